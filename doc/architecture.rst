@@ -1,0 +1,153 @@
+Gustavia-ROC architecture
+=========================
+
+Gustavia-ROC reads a SiPM front end through an analog column memory. Hits are
+captured every bunch into speculative columns, kept columns wait in a latency
+buffer until an accept claims them or their time runs out, and claimed columns
+are converted by a Wilkinson ADC, corrected for pedestals and sent out as
+framed events. The same units build two chips. The continuous build
+(``gr_cont_top``) has 64 channels and 32 columns and sends frames on a 32-bit
+uplink. The train build (``gr_train_top``) has 36 channels and 16 columns,
+keeps every column of a bunch train and reads out over a daisy-chained
+single line. Build parameters select the channel count, the column count and
+the build. A unit's logic for one build only is removed by a generate on the
+build parameter.
+
+.. code-block:: text
+
+                   bunch domain (40 / 5 MHz)                 |     core domain (384 MHz)
+                                                             |
+   i_fcmd ---> gr_fcmd --(delayed commands, TS, BCID)--+     |
+                                                       v     |
+   i_disc ---> gr_trig --(hits of bunch k)--> gr_colmgr <----+------ return FIFO <--+
+                                                 |   ^       |                      |
+                          o_col_sel/erase <------+   |       |                      |
+                                                 v   |       |                      |
+                                               gr_l1m ---- stream FIFO ---> gr_wilk --> gr_ped --> gr_evb
+                                                             |            (ramp, i_cmp)  (tables)  (derandomizer)
+   I2C <-----> gr_cfg --(shadows, snapshot)------------------+-- mailbox -----------------^           |
+                                                             |                                      |
+   o_up_data <-- gr_uplink <------------------------------- uplink FIFO <--------------------------+
+   o_dout    <-- gr_dchain (train build)                     |
+                                                   gr_xdom holds every crossing
+
+Clock domains
+-------------
+
+The bunch clock ``i_clk_bx`` drives capture, matching, configuration and the
+output. The core clock ``i_clk_core`` drives the ADC counter, the memories and
+event building. The clocks are asynchronous, and ``gr_xdom`` holds every
+crossing between them: the stream FIFO from ``gr_l1m`` to the core, the
+return FIFO from the core to ``gr_colmgr``, the uplink FIFO from ``gr_evb``
+to ``gr_uplink``, the mailbox for indirect register access, level
+synchronizers, the reset synchronizer and the soft-reset handshake. No other
+register of one domain is read in the other.
+
+Acquisition
+-----------
+
+``gr_trig`` catches every discriminator pulse in a catch cell and samples it
+on the rising and then the falling bunch edge, so the hits of a bunch are
+known at the second edge after it. ``gr_colmgr`` opens a column every bunch
+and decides it at that edge: a column with a valid hit and no noise veto is
+committed with its BCID, hit bits and gain bits; any other is erased and can
+be reused at once. Two columns are therefore speculative at any time.
+
+``gr_fcmd`` decodes the Hamming-protected fast commands and delays the whole
+decoded stream by the same two bunches, so an accept, a BC0 or a resync is
+handled in the same cycle as the hits of its own bunch.
+
+Matching
+--------
+
+``gr_l1m`` keeps committed columns in a pending list in capture order and
+matches accepts against its head with modulo-512 timestamp compares, which
+makes BCID wraps and BC0 jumps irrelevant to matching. An expired column is
+always at the head, so matching and release need no search. Each accept
+becomes an entry of the 16-entry accept queue, and the queue is written out
+in order as a tagged stream of EVENT, COLUMN and CONFIG entries. CONFIG
+entries carry the core settings in force at each phase boundary, so every
+event is converted with the settings of its own accept.
+
+Conversion and event building
+-----------------------------
+
+``gr_wilk`` converts one column at a time with a Gray counter up to
+``2^R - 1``, charge first and then time, and drains the codes scaled to
+12-bit weight as soon as the time run ends. It starts a column only when
+``gr_evb`` has room for it, so a ramp never stalls. ``gr_ped`` subtracts the
+pedestal and drops channels at or below threshold per gain, and measures
+pedestals on request. ``gr_evb`` writes each event into the derandomizer,
+header last, and releases it to the reader only when complete. The reader
+feeds ``gr_uplink``, which adds the CRC and sends one word per bunch clock.
+
+Train build
+-----------
+
+In the train build ``gr_fcmd`` runs the DAQ handshake of the SPIROC digital
+part, columns are never released during the train, and after the train every
+filled column is converted into a column-major map. ``gr_dchain`` reads the
+map out bit-serially when the token arrives and passes the token on.
+
+Memories
+--------
+
+Every RAM sits behind the one-port wrapper ``gr_ram_sp``, which maps arrays
+over 4,096 bits to the ASAP7 fakeram macros for synthesis and has its own
+behavioural model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Size
+     - Macro
+   * - Derandomizer
+     - ``gr_evb``
+     - 512 × 34
+     - two fakeram7_256x34
+   * - Train map
+     - ``gr_evb``
+     - 576 × 26
+     - three fakeram7_256x34
+   * - Pedestal table
+     - ``gr_ped``
+     - 128 × 64
+     - fakeram7_128x64
+   * - Pedestal accumulators
+     - ``gr_ped``
+     - 128 × 64
+     - fakeram7_128x64
+
+The column hit and gain bits, the pending list, the accept queue, the sample
+counts and the capture banks are flops.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Basis
+   * - Columns waiting for a decision
+     - 13.2 on average
+     - one bunch in ten for L + W + pipeline of about 132 bunches
+   * - Accepts hitting a blind bunch
+     - below 3·10^-4
+     - pending count reaching about 28 of 32 columns
+   * - Uplink load
+     - 6.9 M of 40 M words/s at 100 kHz
+     - 69 words for a single unsuppressed column
+   * - Train readout, full map
+     - 18,736 bits, 3.75 ms at 5 MHz
+     - header 16, BCIDs 16 × 16, map 1,152 × 16, end of event 32
+   * - Train conversion, 12 bits
+     - at most 139,000 core cycles
+     - 131,072 counts, 32 runs of at most 120 cycles of reset and settle, 16
+       drains of 36 cycles, settling and handshakes
+
+These are design estimates. Measured figures are in the README, each with the
+make target that measured it.

@@ -1,0 +1,218 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who worked
+concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the budgets. Each finding
+below was fixed in the architecture before the RTL was written. The last
+column names the test or run that covers it; "open" means no test covers it
+yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-01
+     - high
+     - Window 1 with hits in two bunches and one accept: a frame with one
+       BCID and no column boundary puts a channel in the wrong bunch, and a
+       fully suppressed column vanishes.
+     - A column word with the bunch offset and kept count precedes each
+       column's channel words.
+     - open
+   * - DR-02
+     - high
+     - Pedestal run with every channel in high gain: low-gain buckets never
+       fill and the run never ends.
+     - The run takes a gain and a channel mask, each bucket stops at 2^K, the
+       run ends when every enabled bucket is full or on abort, unfilled
+       buckets are listed.
+     - open
+   * - DR-03
+     - high
+     - Results drain only during the next column's ramp reset, so the last
+       event of a quiet period never leaves.
+     - The drain starts when the time run ends.
+     - open
+   * - DR-04
+     - high
+     - Throttle held for 1 ms: overflow records and a resync's CONFIG entry
+       have no ordered storage, so numbers skip or events overtake.
+     - Overflow records are counted on the last queue entry; CONFIG entries
+       have a reserved queue slot and replace an unsent one.
+     - open
+   * - DR-05
+     - high
+     - A core soft reset mid-frame: the early end-of-event and CRC are read
+       as channel words by a receiver that frames by count.
+     - A cut frame is padded to its announced count and closed with the
+       truncation flag and a correct CRC.
+     - open
+   * - DR-06
+     - high
+     - A bunch soft reset during the conversion of a column: the column is
+       reopened while still being converted, and freed twice.
+     - Soft reset is a handshake; the core aborts first, and no column is
+       opened until it completes.
+     - open
+   * - DR-07
+     - high
+     - A core soft reset moves the return FIFO's write pointer backwards;
+       the bunch side sees phantom entries.
+     - Both sides of every crossing are cleared together inside the
+       handshake.
+     - open
+   * - DR-08
+     - high
+     - Pedestals measured at 12 bits, then a resync selects 10 bits: every
+       channel is suppressed.
+     - Codes are scaled to 12-bit weight after conversion; a resolution
+       change aborts a statistics run.
+     - open
+   * - DR-09
+     - high
+     - Train build with four speculative columns: a fifth of later hits is
+       lost before saturation is signalled.
+     - Decision at the second bunch edge and immediate reuse, so two columns
+       are speculative.
+     - open
+   * - DR-10
+     - high
+     - An unsuppressed column needs about 145 cycles through one converter,
+       so codes are overwritten or the uplink FIFO runs dry in a frame.
+     - Two Gray converters, the next ramp starts after the drain, the reader
+       has a guaranteed port slot and a 16-word FIFO.
+     - open
+   * - DR-11
+     - medium
+     - A 1 ms train at 5 MHz is 5,000 bunches, so two columns read the same
+       BCID.
+     - A wrap count in the spare bits of the BCID word.
+     - open
+   * - DR-12
+     - medium
+     - The chain readout in the bunch domain has no path to the train map in
+       the core.
+     - The core reader walks the map into the core-to-bunch FIFO.
+     - open
+   * - DR-13
+     - medium
+     - A statistics run needs two RAM accesses and a multiply per drained
+       channel.
+     - Squarer in its own stage, half-rate drain during statistics runs,
+       sample counts in flops.
+     - open
+   * - DR-14
+     - medium
+     - A suppressed channel in the train map keeps the previous train's
+       value.
+     - A suppressed channel is written as zero with its hit bit clear.
+     - open
+   * - DR-15
+     - medium
+     - An empty train writes no last column, so saturation never falls.
+     - Saturation falls when the core reports the end of the train event.
+     - open
+   * - DR-16
+     - medium
+     - An accept followed by a resync one bunch later is matched with the
+       new settings, and an ECR renumbers it.
+     - The whole decoded command stream is delayed by the capture pipeline.
+     - open
+   * - DR-17
+     - medium
+     - A soft-reset bit resets the I2C target during the ACK of its own
+       write; an indirect access during a core reset never completes.
+     - Soft-reset bits act after STOP; configuration is reset by the
+       external reset only; an access in reset answers not-ready.
+     - open
+   * - DR-18
+     - medium
+     - Train conversion at 12 bits exceeds 139,000 cycles with 200 cycles of
+       ramp overhead per run.
+     - Reset and settle at most 120 cycles per run; ADC settling default at
+       most 500 cycles.
+     - open
+   * - DR-19
+     - medium
+     - I2C at 400 kHz on a 5 MHz bunch clock misses the data valid time.
+     - 100 kHz in the train build, 400 kHz in the continuous build, no clock
+       stretching.
+     - open
+   * - DR-20
+     - low
+     - A 64-bit mask written as eight bytes, with a resync between bytes,
+       loads half of it.
+     - A boundary inside a write transaction is applied after its STOP.
+     - open
+   * - DR-21
+     - low
+     - The rms comes out 0.25 LSB off with a variance of four fractional
+       bits.
+     - Variance with eight fractional bits, rounded mean.
+     - open
+
+Second review
+-------------
+
+A second review of the plan and requirements found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-22
+     - high
+     - A discriminator pulse shorter than a bunch period falls between two
+       samples and is lost (75 % of 50 ns pulses at 5 MHz).
+     - A catch cell per channel holds the pulse until the next rising edge;
+       the minimum pulse width and the double-pulse resolution are
+       specified.
+     - open
+   * - DR-23
+     - high
+     - A train chip soft-reset while another chip reads out ignores the token
+       as a wrong-phase edge and hangs the chain.
+     - A chip answers the token in every phase, with an empty flagged record
+       if it has no map, and closes its record before a soft reset.
+     - open (train build not built)
+   * - DR-24
+     - high
+     - After a core soft reset the core runs with reset defaults until the
+       next resync, because settings reach it only in CONFIG entries.
+     - The applied settings snapshot is kept in the bunch domain and sent as
+       the first CONFIG entry after every reset.
+     - open
+   * - DR-25
+     - medium
+     - Pedestals measured at 8 bits lose their fraction; used at 12 bits
+       every channel passes the threshold.
+     - Each table entry records its resolution; a mismatch sets
+       ``ped_stale`` and is counted.
+     - open
+   * - DR-26
+     - medium
+     - Synthesis merges the three copies of a triplicated register, and every
+       check still passes.
+     - Each copy is its own kept module; the netlist is checked for three
+       flops per protected bit.
+     - open
+   * - DR-27
+     - medium
+     - Overflow records kept only as a count cannot give their BCIDs.
+     - An 8-entry FIFO keeps each overflow record's number, BCID and flags;
+       beyond it the record carries ``bcid_unknown``.
+     - open

@@ -1,0 +1,1468 @@
+Gustavia-ROC interface specification
+====================================
+
+Gustavia-ROC is the digital back end of a SiPM readout chip. This document
+specifies what you see at its ports and registers. It is written so that a
+reference model and a testbench can be built from it without the RTL. Types
+and constants named here are defined in the package ``gr_pkg``
+(``rtl/pkg/gr_pkg.sv``), and register addresses also in ``sw/gr_regs.h``.
+
+Two tops are built from the same units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Channels
+     - Columns
+     - Core clock
+     - Bunch clock
+     - Readout
+   * - ``gr_cont_top``
+     - 64
+     - 32
+     - 384 MHz
+     - 40 MHz
+     - 32-bit framed uplink, one word per bunch clock
+   * - ``gr_train_top``
+     - 36
+     - 16
+     - 384 MHz
+     - 5 MHz
+     - daisy-chained single line with token
+
+Clocks and resets
+-----------------
+
+The bunch clock ``i_clk_bx`` drives capture, matching, configuration and the
+output. The core clock ``i_clk_core`` drives conversion, pedestals and event
+building. The two clocks are asynchronous. Every transfer between them goes
+through the crossings described in ``doc/crossings.rst``.
+
+``i_rst_n`` is the external reset, active low, asynchronous to both clocks.
+It passes through the two-domain reset synchronizer of the SPIROC digital
+part (Section III, Master reset of digital part): two bunch-clock flops give
+the bunch-domain reset, and two core-clock flops behind them give the
+core-domain reset. The core therefore leaves reset two core cycles after the
+bunch domain. Both clocks must run while ``i_rst_n`` is low for at least four
+bunch clock periods. Every register inside the units is reset synchronously.
+
+After ``i_rst_n`` every register holds its reset value, both pedestal tables
+are rewritten with their defaults (this takes 128 core cycles, during which
+the core accepts no stream entry), and the first entry the core receives is a
+CONFIG entry with the register values.
+
+Each domain can also be reset alone through the self-clearing bits of
+``SOFT_RESET``. The bit acts after the I2C STOP of the write that set it.
+
+.. list-table:: Reset of one domain
+   :header-rows: 1
+
+   * - Reset
+     - What is reset
+     - What is kept
+     - What you see
+   * - Bunch soft reset
+     - ``gr_trig`` (rate counters and automatic masks), ``gr_colmgr`` (every
+       column freed and erased), ``gr_l1m`` (pending list, accept queue,
+       overflow records), ``gr_uplink`` (after the frame in progress),
+       ``gr_dchain``
+     - ``gr_cfg`` and its registers, counters and shadows; ``gr_fcmd``
+       (BCID, orbit, TS, event counter); the core settings snapshot; the
+       core
+     - ``o_col_erase`` for every column not free; events accepted before and
+       during the handshake are lost and numbered, so the next frame's event
+       number skips them; that frame carries ``soft_reset``
+   * - Core soft reset
+     - ``gr_wilk`` (conversion aborted), ``gr_ped`` datapath and any
+       statistics run (aborted, flagged), ``gr_evb`` (derandomizer emptied)
+     - Pedestal tables and accumulators, core counters
+     - a frame in progress is padded and closed as under `Cut frames`_;
+       every column held by the core is freed and erased by ``gr_colmgr``;
+       the next frame carries ``soft_reset``
+   * - ``i_rst_n``
+     - everything
+     - nothing
+     - idle words on the uplink, every column erased
+
+A soft reset is a handshake. The bunch domain stops writing into the
+crossings and raises a request. The core aborts its conversion, drops its
+queued entries and acknowledges. The bunch domain then frees every column
+held by the core, both sides of every crossing are cleared together, and the
+target domain's units are held in reset. The request then drops, the core is
+released and acknowledges the release, and the bunch domain is released last.
+For a bunch soft reset the handshake starts only when ``gr_uplink`` is
+between frames, and no new frame starts meanwhile. No column is opened and
+no accept is matched while a handshake is in progress. Accepts that arrive
+meanwhile are numbered and lost. No FIFO pointer moves backwards outside the
+handshake. The handshake takes at most 12 bunch clocks plus the time to
+finish the frame in progress. ``STATUS.SRESET`` is high during it.
+
+The first stream entry after every soft reset and after ``i_rst_n`` is a
+CONFIG entry holding the core settings last applied at a phase boundary (not
+the register values, which may not have been applied yet). The core therefore
+never converts an event with settings other than those in force when the
+event was accepted.
+
+Ports of gr_cont_top
+--------------------
+
+All bunch-domain inputs are sampled on the rising edge of ``i_clk_bx``
+unless stated. All outputs are registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Function
+   * - ``i_clk_bx``
+     - in
+     - 1
+     - ---
+     - bunch clock, 40 MHz
+   * - ``i_clk_core``
+     - in
+     - 1
+     - ---
+     - core clock, 384 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - async
+     - external reset, active low
+   * - ``i_chip_id``
+     - in
+     - 8
+     - static
+     - chip-ID strap pins; bits 3:0 form the I2C address
+   * - ``i_scl``
+     - in
+     - 1
+     - async
+     - I2C clock
+   * - ``i_sda``
+     - in
+     - 1
+     - async
+     - I2C data in
+   * - ``o_sda_oe``
+     - out
+     - 1
+     - bx
+     - I2C data pull-down: 1 drives SDA low
+   * - ``i_fcmd``
+     - in
+     - 8
+     - bx
+     - fast command code, one per bunch
+   * - ``i_disc``
+     - in
+     - 64
+     - async
+     - discriminator pulses, one per channel
+   * - ``i_gain``
+     - in
+     - 64
+     - async
+     - gain bit per channel (1 = high gain)
+   * - ``i_ext_trig``
+     - in
+     - 1
+     - async
+     - external trigger pulse
+   * - ``i_trig_valid``
+     - in
+     - 1
+     - async
+     - trigger validation level
+   * - ``i_noise_veto``
+     - in
+     - 1
+     - bx, falling edge
+     - noise veto for the previous bunch
+   * - ``o_col_sel_en``
+     - out
+     - 1
+     - bx
+     - a column is selected for capture this bunch
+   * - ``o_col_sel``
+     - out
+     - 5
+     - bx
+     - column selected for capture
+   * - ``o_col_erase``
+     - out
+     - 32
+     - bx
+     - one bit per column: erase that column during this bunch
+   * - ``o_chip_sat``
+     - out
+     - 1
+     - bx
+     - fewer free columns than the capture needs
+   * - ``o_cal_pulse``
+     - out
+     - 1
+     - bx
+     - calibration pulse, one bunch long
+   * - ``o_pwr_analog``
+     - out
+     - 1
+     - bx
+     - power enable of preamplifiers, shapers and discriminators
+   * - ``o_pwr_adc``
+     - out
+     - 1
+     - bx
+     - power enable of the ramp and comparators
+   * - ``o_pwr_link``
+     - out
+     - 1
+     - bx
+     - power enable of the serializer or line driver
+   * - ``o_rd_col_en``
+     - out
+     - 1
+     - core
+     - a column is connected to the ADC
+   * - ``o_rd_col``
+     - out
+     - 5
+     - core
+     - column connected to the ADC
+   * - ``o_rd_time``
+     - out
+     - 1
+     - core
+     - 0 converts the stored charge, 1 the stored time
+   * - ``o_ramp_reset``
+     - out
+     - 1
+     - core
+     - holds the ramp at its start level
+   * - ``o_ramp_start``
+     - out
+     - 1
+     - core
+     - ramp running
+   * - ``i_cmp``
+     - in
+     - 64
+     - async
+     - comparator outputs, high once the ramp passes the stored value
+   * - ``o_up_data``
+     - out
+     - 32
+     - bx
+     - uplink word to the serializer
+   * - ``i_up_throttle``
+     - in
+     - 1
+     - bx
+     - holds off the start of the next frame
+   * - ``o_busy``
+     - out
+     - 1
+     - bx
+     - accept queue or derandomizer above its high-water mark
+
+Ports of gr_train_top
+---------------------
+
+``gr_train_top`` has the ports of ``gr_cont_top`` with 36-bit ``i_disc``,
+``i_gain`` and ``i_cmp``, 4-bit ``o_col_sel`` and ``o_rd_col``, and 16-bit
+``o_col_erase``. It has no ``o_up_data`` and ``i_up_throttle``, and adds the
+DAQ handshake and the chain line. The bunch clock is 5 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Function
+   * - ``i_start_acq``
+     - in
+     - 1
+     - bx
+     - start-acquisition level: high during the bunch train
+   * - ``i_start_conv_n``
+     - in
+     - 1
+     - bx
+     - start-conversion, active low: its falling edge starts conversion
+   * - ``i_start_readout``
+     - in
+     - 1
+     - bx
+     - start-readout, the token in: its rising edge starts readout
+   * - ``o_end_readout``
+     - out
+     - 1
+     - bx
+     - end-readout, the token out: a pulse one bunch clock long
+   * - ``o_dout``
+     - out
+     - 1
+     - bx
+     - chain data line
+   * - ``o_dout_oe``
+     - out
+     - 1
+     - bx
+     - chain line driven by this chip
+
+In the train build ``o_chip_sat`` is the saturation signal of the DAQ
+handshake (see `Train build`_) and ``o_busy`` is high from the first trigger
+of a train to the end of this chip's transmission.
+
+Fast commands
+-------------
+
+One 8-bit fast command arrives per bunch on ``i_fcmd``. It carries a 4-bit
+command in an extended Hamming code: bits 6:0 are a Hamming(7,4) code word
+with bit ``i`` at position ``i+1``, and bit 7 makes the parity of all eight
+bits even.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - 7
+     - 6
+     - 5
+     - 4
+     - 3
+     - 2
+     - 1
+     - 0
+   * - Content
+     - overall parity
+     - d3
+     - d2
+     - d1
+     - p4 = d1^d2^d3
+     - d0
+     - p2 = d0^d2^d3
+     - p1 = d0^d1^d3
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Data
+     - Code
+     - Command
+     - Action
+   * - 0
+     - 0x00
+     - IDLE
+     - none
+   * - 1
+     - 0x87
+     - BC0
+     - BCID set to ``BC0_OFFSET``, orbit counter incremented
+   * - 2
+     - 0x99
+     - ACCEPT
+     - accept of this bunch
+   * - 3
+     - 0x1E
+     - ACCEPT_BC0
+     - ACCEPT and BC0 in the same bunch
+   * - 4
+     - 0xAA
+     - CAL_PULSE
+     - ``o_cal_pulse`` if ``CTRL.CAL_EN``
+   * - 5
+     - 0x2D
+     - RESYNC
+     - BCID set to ``BC0_OFFSET``; phase boundary
+   * - 6
+     - 0x33
+     - ECR
+     - event counter set to 0
+   * - 7 to 15
+     - ---
+     - reserved
+     - ignored like IDLE
+
+Decoding follows the usual rules. The syndrome ``s = {s4, s2, s1}`` with
+``s1 = c0^c2^c4^c6``, ``s2 = c1^c2^c5^c6`` and ``s4 = c3^c4^c5^c6``, and the
+overall parity ``P`` of the eight bits, give: no error when ``s = 0`` and
+``P = 0``; a single error when ``P = 1`` (bit ``s - 1`` is flipped, or bit 7
+when ``s = 0``), which is corrected and counted in ``CNT_FCMD_SEC``; a
+double error when ``s != 0`` and ``P = 0``, in which case the command is
+dropped (taken as IDLE), counted in ``CNT_FCMD_DED``, and the next frame
+header carries ``cmd_error``.
+
+The command sampled at the rising edge that starts bunch ``k`` belongs to
+bunch ``k``. The whole decoded stream (accept, BC0, resync, ECR, calibration
+for the event counter) is delayed by the capture pipeline depth of two
+bunches, so the command of bunch ``k`` is acted upon together with the hits
+of bunch ``k``. The BCID stamped on a column is therefore the BCID of its own
+bunch, and latency 1 works. ``o_cal_pulse`` is not delayed: it is high during
+the bunch after the command was sampled.
+
+Counters kept by ``gr_fcmd``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Width
+     - Behaviour
+   * - TS
+     - 9
+     - free running, +1 every bunch, never set; used only for matching
+   * - BCID
+     - 12
+     - +1 every bunch, wraps at 4,096; BC0 and RESYNC set it to
+       ``BC0_OFFSET`` for the bunch that carries them
+   * - orbit
+     - 16
+     - +1 on every BC0, wraps
+   * - event counter
+     - 24
+     - number of the next accept; +1 on each accept while running; ECR sets
+       it to 0 for the next accept; wraps
+
+In the continuous build a run starts when ``CTRL.RUN`` is set (after the
+STOP of the write) and stops when it is cleared. Columns are opened and
+accepts are numbered and matched only while running. Run start and every
+RESYNC are phase boundaries (see `Shadow registers and phase boundaries`_).
+The power enables are high while running or while ``CTRL.PWR_FORCE`` is set.
+
+Analog side
+-----------
+
+Discriminators
+~~~~~~~~~~~~~~
+
+``i_disc`` carries asynchronous pulses of at least 1 ns. Each channel goes
+through a catch cell, a flop on the rising bunch edge and a flop on the
+falling bunch edge. The catch cell is set by the pulse and cleared at every
+rising edge unless the pulse is still high, so it holds any pulse until the
+next rising edge. The sample of bunch ``k`` is 1 if the discriminator was
+high at any time during bunch ``k`` (from its starting rising edge to the
+next). A pulse that starts within the flop's setup window of an edge is seen
+in the next bunch. A hit is reported for bunch ``k`` when its sample is 1 and
+the sample of bunch ``k - 1`` was 0. A pulse that overlaps several bunches,
+or pulses in consecutive bunches, therefore give one hit, in the first of
+those bunches. The double-pulse resolution is two bunches.
+
+``i_gain`` is captured through the same two flops without the catch cell.
+The gain bit of bunch ``k`` is the value sampled at the rising edge that ends
+bunch ``k``. Hold it stable from the discriminator's rising edge to that
+edge.
+
+``i_ext_trig`` goes through the same catch path. A bunch with an external
+trigger, when ``TRIG_CTRL.EXT_EN`` is set, is a hit on every channel not
+masked in ``CH_MASK``. ``i_trig_valid`` goes through the two flops without
+the catch cell. When ``TRIG_CTRL.VALID_EN`` is set, the hits of bunch ``k``
+are kept only if its sample for bunch ``k`` is 1.
+
+A channel's hit is valid when it is not masked in ``CH_MASK``, not masked
+automatically, and validated. The hits of bunch ``k`` are known at the
+second rising edge after the bunch starts (the edge that starts bunch
+``k + 2``).
+
+Rate counters
+~~~~~~~~~~~~~
+
+Every channel counts its hits (before any mask) over a window of
+``RATE_WINDOW`` bunches. At the end of each window the counts restart from
+zero. If ``TRIG_CTRL.AUTOMASK_EN`` is set and a channel's count exceeds
+``RATE_LIMIT`` within one window, the channel is masked automatically from
+the next bunch. The mask is sticky: it stays until you write a 1 to its bit
+in ``AUTOMASK``, and it is cleared by a bunch soft reset. Each channel masked
+this way increments ``CNT_AUTOMASK`` once.
+
+Noise veto
+~~~~~~~~~~
+
+``i_noise_veto`` is synchronous to the bunch clock and sampled on the
+falling edge. A veto sampled in bunch ``k + 1`` cancels bunch ``k``: its
+column is erased instead of committed. It never affects bunch ``k + 1``, so a
+veto in the same bunch as a new hit erases only the previous bunch's column,
+and the new hit is committed normally. Each sampled veto increments
+``CNT_VETO``.
+
+Column select and erase
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At each rising edge that starts bunch ``k``, ``gr_colmgr`` selects the first
+free column (lowest number) within the active depth ``DEPTH`` and drives it
+on ``o_col_sel`` with ``o_col_sel_en`` for the whole bunch. The analog memory
+captures into the selected column. When no column is free, ``o_col_sel_en``
+is low and bunch ``k`` is blind.
+
+At the edge that starts bunch ``k + 2`` the column of bunch ``k`` is decided:
+
+* committed, if it has at least one valid hit and no veto: its BCID (and in
+  the train build its wrap count), hit bits and gain bits are stored and the
+  column enters the pending list of ``gr_l1m``;
+* otherwise erased: its bit of ``o_col_erase`` is high during bunch ``k + 2``
+  and the column is free at once, so it may be selected at that same edge.
+
+The analog memory must treat an erase and a select of the same column in the
+same bunch as erase first, then capture. Only two columns are open
+speculatively at any time (the columns of bunches ``k + 1`` and ``k + 2``).
+
+A column is also erased for one bunch, and freed, when ``gr_l1m`` releases it
+unmatched and when the core returns it after conversion. Several columns may
+be erased in the same bunch.
+
+A blind bunch whose hits turn out to include a valid hit is recorded for
+matching and counted in ``CNT_BLIND``. ``o_chip_sat`` is high while fewer
+than two columns within the active depth are free.
+
+Conversion pins
+~~~~~~~~~~~~~~~
+
+``gr_wilk`` converts one column at a time, charge first and then time. For a
+column it drives ``o_rd_col`` with ``o_rd_col_en``, holds them for both runs,
+and drops ``o_rd_col_en`` after the time run. Each run has three phases, all
+in core cycles:
+
+#. ``o_ramp_reset`` high for ``RAMP_RESET`` cycles;
+#. both low for ``RAMP_SETTLE`` cycles;
+#. ``o_ramp_start`` high until the run ends; the Gray counter starts from 0
+   at the rising core edge where ``o_ramp_start`` rises and counts once per
+   core cycle up to ``2^R - 1``.
+
+``o_rd_time`` is 0 during the charge run and 1 during the time run, and
+changes only while ``o_ramp_reset`` is high.
+
+``i_cmp`` is asynchronous. The comparator of a channel whose stored value is
+``v`` (in LSB at resolution ``R``, real valued) rises ``(v + d)`` core
+periods after the ramp starts, with ``0 <= d < 1`` a sub-cycle delay. It
+falls during the next ``o_ramp_reset``. The captured code ``c`` satisfies
+``|c - v| <= 1`` for ``0 <= v <= 2^R - 2``. Each comparator passes through a
+two-flop synchronizer, and the code is taken from a copy of the counter
+delayed by the synchronizer depth.
+
+A run ends when every enabled comparator (the channels not masked in the
+event's ``CH_MASK``) has fired, or when the counter reaches ``2^R - 1``. A
+comparator that never fired gets the full-scale code ``2^R - 1`` and the
+``conv_timeout`` flag. A comparator already high when the ramp starts gets
+code 0 and the ``conv_stuck`` flag. Codes leave ``gr_wilk`` scaled to 12-bit
+weight (shifted left by ``12 - R``), so the full-scale code at 10 bits is
+``1023 << 2 = 4092``.
+
+Conversion time
+~~~~~~~~~~~~~~~
+
+A column takes two runs of ``RAMP_RESET + RAMP_SETTLE + 2^R`` cycles at
+most, plus a drain of one cycle per channel after the time run, plus a fixed
+overhead. The figures below are the specification's worst case with the
+default ramp counts (40 and 40), every comparator at full scale, measured by
+``make test-unit UNIT=wilk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R
+     - Cycles per column (at most)
+     - Time per column
+     - Sustainable single-column accept rate
+   * - 8
+     - 760
+     - 2.0 µs
+     - 500 kHz
+   * - 9
+     - 1,272
+     - 3.3 µs
+     - 300 kHz
+   * - 10
+     - 2,296
+     - 6.0 µs
+     - 167 kHz
+   * - 11
+     - 4,344
+     - 11.3 µs
+     - 88 kHz
+   * - 12
+     - 8,440
+     - 22.0 µs
+     - 45 kHz
+
+At 11 and 12 bits a 100 kHz rate of single-column accepts is not
+sustainable; the derandomizer and accept queue fill, ``o_busy`` asserts, and
+accepts beyond the queue leave as overflow records.
+
+Power enables
+~~~~~~~~~~~~~
+
+In the continuous build ``o_pwr_analog``, ``o_pwr_adc`` and ``o_pwr_link``
+are high while running or while ``CTRL.PWR_FORCE`` is set. The train build
+pulses them as described under `Train build`_.
+
+Matching
+--------
+
+Matching uses the 9-bit TS, never the BCID. Let ``L`` be the latency (1 to
+255) and ``W`` the window (0 to 3) in force. An accept of bunch ``A`` matches
+every pending column whose bunch ``t`` satisfies
+``(A - L - t) mod 512 <= W``. The target bunch of the accept is ``A - L``.
+
+* The pending list holds committed columns in capture order, at most one per
+  bunch. Matching compares the four head entries only.
+* A column goes to the earliest accept whose window covers it. A later accept
+  with an overlapping window does not get it.
+* A pending column of bunch ``t`` is released (erased and freed) at the end
+  of the processing of bunch ``t + L + W``, when no later accept can match
+  it. Release and matching never compete for a column, because the window of
+  the accept of bunch ``t + L + W`` ends at ``t``.
+* An accept always makes an event, even with no column (an empty record).
+* If a bunch inside the window was blind with a valid hit, the event carries
+  ``data_lost``.
+* The event's header BCID is the BCID of the target bunch ``A - L``,
+  correct across the 4,096 wrap and across at most one BC0 or RESYNC between
+  the target bunch and the accept. It is computed from the BCID at ``A`` and
+  the bunch and pre-jump value of the most recent BC0 or RESYNC.
+* The event number is the event counter at the accept.
+
+Each event holds at most four columns and is queued in the 16-entry accept
+queue. The stream writer then sends, in accept order, an EVENT entry with
+the column count, the event number, the header BCID and the flags, followed
+by one COLUMN entry per matched column in capture order.
+
+Accept queue full
+~~~~~~~~~~~~~~~~~
+
+One queue slot is kept for a CONFIG entry, so 15 slots hold events. An
+accept that finds them full becomes an overflow record: it gets its event
+number, leaves in order as an empty event with the ``overflow`` flag, and
+its matching columns are released at once. Overflow records are counted on
+the queue's last entry for ordering, and each record's event number, header
+BCID and flags are stored in an 8-entry overflow FIFO. When that FIFO is also
+full, the record is still counted and sent in order; its header carries the
+event number that follows its predecessor, BCID 0 and the ``bcid_unknown``
+flag. Each overflow record increments ``CNT_OVERFLOW``. ``o_busy`` asserts
+when the accept queue holds ``AQ_HIGH_WATER`` or more entries, which leaves
+room for the accepts the DAQ sends before it reacts.
+
+Phase boundaries
+~~~~~~~~~~~~~~~~
+
+At a phase boundary (run start, RESYNC, and in the train build the rise of
+``i_start_acq``) the bunch-domain shadows load from the register file, and
+the core settings are snapshot into a CONFIG entry placed in the accept queue
+in order with the events. When the previous boundary's CONFIG entry has not
+yet left the queue and no accept came since, the new entry replaces it.
+
+If the latency or the window changes at a boundary, every column pending at
+that moment is released, and any accept of the next ``L_new + W_new`` bunches
+whose window reaches back before the boundary leaves as an empty record with
+the ``config_change`` flag.
+
+Conversion and event building
+-----------------------------
+
+The core receives the stream in order. A CONFIG entry takes effect for every
+later entry. For each COLUMN entry ``gr_wilk`` converts the column (charge
+then time) as soon as ``gr_evb`` has room for the column's worst case and the
+previous column's drain is done. It then drains the channels in channel
+order, one per core cycle (one every two cycles during a pedestal statistics
+run). ``gr_ped`` processes each channel and ``gr_evb`` writes the column
+word, the kept channel words and, at the event's end, the end-of-event word
+and the two header words into the derandomizer. Each column is returned to
+``gr_colmgr`` once its channels are written, and is then erased and freed.
+
+A channel word carries the channel's hit and gain bits from the COLUMN entry.
+Channels masked in the event's ``CH_MASK`` are neither waited for nor
+written.
+
+Pedestal subtraction and suppression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pedestal table holds one entry per channel and gain (index
+``gain * channels + channel``):
+
+.. list-table:: Pedestal table entry (64 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 63:61
+     - ``res_tag``
+     - 7
+     - resolution the entry was measured at, ``R - 8``; 7 means any
+   * - 60:53
+     - reserved
+     - 0
+     - reads as written
+   * - 52:48
+     - ``nsig``
+     - 12
+     - N in quarter steps (0 to 31 is 0 to 7.75)
+   * - 47:32
+     - ``ped``
+     - 0
+     - pedestal, 12-bit weight with four fractional bits
+   * - 31:16
+     - ``rms``
+     - 0
+     - rms, same format
+   * - 15:0
+     - ``thr``
+     - 0
+     - threshold, same format
+
+For a channel with charge code ``q`` (12-bit weight) and gain ``g`` (0 low,
+1 high):
+
+* if ``PED_CTRL`` enables subtraction for ``g``, the charge written is
+  ``max(0, 16q - ped)`` rounded to the nearest integer (``(x + 8) >> 4``),
+  else ``q``;
+* if ``PED_CTRL`` enables suppression for ``g``, the channel is dropped when
+  ``16q <= thr``; the comparison uses the raw code ``q``;
+* the time code is written unchanged;
+* if either is enabled for ``g`` and the entry's ``res_tag`` is neither 7
+  nor the event's ``R - 8``, the event carries ``ped_stale``; the entry is
+  still used.
+
+In the train build a suppressed channel is written as zero charge and time
+with its hit bit clear, so the map keeps its fixed layout.
+
+Pedestal statistics
+~~~~~~~~~~~~~~~~~~~
+
+A statistics run measures every enabled channel's pedestal for one gain over
+``2^K`` samples, ``K`` from 4 to 10. Start it through the indirect window
+(target 2). Each charge code drained from a column whose gain bit for that
+channel equals the run's gain, and whose bucket has fewer than ``2^K``
+samples, is added to the bucket's sum and sum of squares, before
+subtraction. Events are built as usual meanwhile. The run ends when every
+enabled bucket holds ``2^K`` samples, or on an abort. A run aborts with a
+flag when a CONFIG entry changes the resolution. At the end every full bucket
+is finalized, in integer arithmetic, with ``n = 2^K``, ``S = Σq`` and
+``Q = Σq²``:
+
+* ``ped = (16 S + 2^(K-1)) >> K``;
+* ``var = ((n Q - S²) · 256) >> 2K``, exact, with eight fractional bits;
+* ``rms = floor(sqrt(var))``, with four fractional bits;
+* ``thr = min(65535, ped + ((nsig · rms) >> 2))``;
+* ``res_tag = R - 8`` of the run's samples.
+
+The entry's ``nsig`` is kept. An entry whose bucket did not fill is left
+unchanged and listed in the unfilled mask. With rms from 0.5 to 20 LSB and
+1,024 samples, ``ped / 16`` is within 1/32 LSB of NumPy's mean and
+``rms / 16`` within 1/16 LSB of NumPy's population standard deviation.
+
+Derandomizer and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+The derandomizer holds 512 words. An event becomes visible to the uplink
+reader only when complete. ``o_busy`` also asserts while the derandomizer
+holds ``DERAND_HW`` or more words (taken from the CONFIG entry). A full
+derandomizer stops conversion, which fills the accept queue.
+
+Truncation
+~~~~~~~~~~
+
+``TRUNC_LIMIT`` (4 to 511) bounds the total words of a frame. When an event
+would exceed it, the column and channel words past ``TRUNC_LIMIT - 4`` are
+dropped, the header carries ``truncated`` and the count of words actually
+sent, and each column word counts only the channel words that were kept.
+Each truncated event increments ``CNT_TRUNCATED``.
+
+Uplink frame
+------------
+
+``o_up_data`` carries one 32-bit word per bunch clock. Between frames it
+carries ``IDLE_WORD`` (``0xBCBCBCBC``). A frame is sent without any idle
+word inside it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Count
+     - Content
+   * - header 0
+     - 1
+     - ``[31:28]`` 0xA, ``[27:24]`` ``R - 8``, ``[23:0]`` event number
+   * - header 1
+     - 1
+     - ``[31:20]`` BCID, ``[19:9]`` flags, ``[8:0]`` total word count
+   * - column word
+     - one per matched column
+     - ``[31:28]`` 0xC, ``[20:16]`` column, ``[9:8]`` bunch offset,
+       ``[6:0]`` kept channel count, other bits 0
+   * - channel word
+     - one per kept channel, after its column word
+     - ``[31:26]`` channel, ``[25]`` hit, ``[24]`` gain, ``[23:12]`` charge,
+       ``[11:0]`` time
+   * - end of event
+     - 1
+     - ``[31:28]`` 0xE, ``[27:19]`` hit count, ``[18]`` truncated, ``[17]``
+       conversion error (timeout or stuck), ``[16]`` data lost, ``[15:0]``
+       event number bits 15:0
+   * - CRC
+     - 1
+     - CRC-32 of the frame
+
+The word count counts every word from header 0 to the CRC word, so an empty
+event has four words and a single unsuppressed column of 64 channels has 69.
+The bunch offset is the header BCID minus the column's BCID (0 to 3). The hit
+count is the number of channel words with the hit bit set. Columns appear in
+capture order.
+
+.. list-table:: Flags (header 1 bits 19:9)
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 9
+     - ``data_lost``
+     - a bunch in the window was blind with a valid hit
+   * - 10
+     - ``overflow``
+     - the accept found the accept queue full
+   * - 11
+     - ``truncated``
+     - words were dropped at the truncation limit, or the frame was cut
+   * - 12
+     - ``cmd_error``
+     - a fast command was dropped for a double error since the previous
+       event
+   * - 13
+     - ``conv_timeout``
+     - a comparator never fired in one of the event's columns
+   * - 14
+     - ``conv_stuck``
+     - a comparator was high at ramp start in one of the event's columns
+   * - 15
+     - ``soft_reset``
+     - first event after a soft reset
+   * - 16
+     - ``config_change``
+     - the window reached back before a latency or window change
+   * - 17
+     - ``ped_stale``
+     - a pedestal entry of another resolution was used
+   * - 18
+     - ``bcid_unknown``
+     - overflow record beyond the overflow FIFO
+   * - 19
+     - reserved
+     - 0
+
+The CRC is zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value
+0xFFFFFFFF, final inversion) over the bytes of every word from header 0
+through the end-of-event word, each word most significant byte first. In
+Python, ``zlib.crc32(b"".join(w.to_bytes(4, "big") for w in words))``.
+
+A receiver frames by the header marker and the word count, never by content,
+because a channel word can take any value.
+
+Throttle and gap
+~~~~~~~~~~~~~~~~
+
+``i_up_throttle`` is sampled at each bunch edge. While it is high no new frame
+starts; a frame in progress always completes. At least ``UPLINK_GAP``
+(minimum 1) idle words separate two frames.
+
+Cut frames
+~~~~~~~~~~
+
+When a core reset (soft or the handshake of a bunch soft reset) cuts a frame
+that has started, ``gr_uplink`` sends ``FILL_WORD`` (``0xF1F1F1F1``) until the
+announced word count less two, then an end-of-event word with the truncated
+bit set, hit count 0 and the event number from header 0, then the CRC of
+everything it sent. A frame is never started before both header words are
+available.
+
+Train build
+-----------
+
+The train build follows the DAQ handshake of the SPIROC digital part
+(Section IV). Its phases are IDLE, ACQUISITION, CONVERSION, CONVERTED,
+READOUT and DONE; ``STATUS.TRAIN_PHASE`` reads 1 outside IDLE.
+
+#. The rise of ``i_start_acq`` is a phase boundary. ``o_pwr_analog`` rises,
+   and after ``FE_SETTLE`` bunches acquisition starts with BCID 0 and wrap
+   count 0. ``o_busy`` rises at the first hit.
+#. Columns are committed as in the continuous build but never released.
+   ``o_chip_sat`` rises when fewer than two free columns remain. Capture
+   continues into the free columns and blind bunches with hits are counted
+   in ``CNT_BLIND``. When every column is full, hits are counted in
+   ``CNT_DROPPED_HITS`` and dropped. The BCID word of each column carries
+   the 4-bit wrap count of the 12-bit BCID.
+#. The fall of ``i_start_acq`` ends acquisition; ``o_pwr_analog`` falls.
+#. The fall of ``i_start_conv_n`` raises ``o_pwr_adc``, waits
+   ``ADC_SETTLE`` bunches, raises ``o_chip_sat`` if it is not already high,
+   and streams one EVENT entry and every filled column in capture order to the
+   core. ``o_chip_sat`` falls when the core reports the end of the train
+   event, at once for a train without a filled column. From the fall of
+   ``i_start_conv_n`` to the fall of ``o_chip_sat`` a full memory at 12 bits
+   takes at most 139,000 core cycles.
+#. The rise of ``i_start_readout`` (the token) raises ``o_pwr_link``. One
+   bunch clock later the chip drives ``o_dout`` with ``o_dout_oe`` and sends
+   the record below, most significant bit first, one bit per bunch clock.
+   After its last bit it releases ``o_dout_oe``, and one bunch clock later it
+   pulses ``o_end_readout`` for one bunch clock and lowers ``o_busy``.
+
+.. list-table:: Chain record
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - header
+     - 16
+     - ``[15:13]`` 0b101, ``[12:8]`` filled column count, ``[7:0]`` chip ID
+   * - BCID words
+     - 16 each, one per filled column
+     - ``[15:12]`` wrap count, ``[11:0]`` BCID
+   * - column data
+     - 36 time words then 36 charge words per filled column, 16 bits each
+     - ``[15:14]`` 0, ``[13]`` hit, ``[12]`` gain, ``[11:0]`` code
+   * - end of event
+     - 32
+     - ``[31:28]`` 0xE, ``[27]`` truncated, ``[26]`` no map, ``[25]`` soft
+       reset, ``[24]`` saturated, ``[23:14]`` hit count, ``[13:0]`` train
+       number
+
+A full map is 18,736 bits, 3.75 ms at 5 MHz. Only the chip holding the token
+drives the line. The hold limit ``HOLD_LIMIT`` (default 20,000 bunch clocks,
+4 ms at 5 MHz) counts from the token's arrival. A chip that would pass it
+stops sending map words early enough to send its end-of-event word with the
+truncated bit inside the limit, then releases the line and passes the token.
+
+A chip answers the token in every phase. A chip without a converted map (a
+train not converted, or lost to a soft reset) sends a header with column
+count 0 and an end-of-event word with the no-map bit, then passes the token.
+A bunch soft reset while the chip holds the token takes effect after the chip
+has closed its record (with the truncated and soft-reset bits) and passed the
+token. Any other handshake edge in the wrong phase is ignored and counted in
+``CNT_WRONG_PHASE``.
+
+Configuration
+-------------
+
+I2C
+~~~
+
+``gr_cfg`` is an I2C target at the 7-bit address ``{0b101, i_chip_id[3:0]}``.
+It supports standard and fast mode: 400 kHz with the 40 MHz bunch clock and
+100 kHz with the 5 MHz one. It never stretches the clock. SCL and SDA pass
+through synchronizers and a spike filter that rejects pulses shorter than
+50 ns (one sample at 5 MHz, two at 40 MHz).
+
+A write is ``START, address+W, register address, data...``, and the register
+address increments after each data byte. A read sets the address with a
+write, then ``repeated START, address+R`` and reads bytes from that address
+on, incrementing after each; the master ends with NACK and STOP. The target
+NACKs other addresses and releases SDA. Reading an unmapped address returns
+0; writing it is ignored. Register address 0xFF increments to 0x00.
+
+Each written byte is stored at its ACK. Multi-byte fields are little endian
+(lowest byte at the lowest address). Reading the lowest byte of a multi-byte
+counter or status field latches the whole field, so the following bytes of
+the same read are consistent.
+
+Register map
+~~~~~~~~~~~~
+
+Access: RO read only; RW read and write; W1S self-clearing, reads 0; W1C
+write 1 to clear a bit; WC any write clears the field. Taken: *shadow* at a
+phase boundary; *config* at a phase boundary into a CONFIG entry;
+*STOP* after the STOP of the write; *now* when written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 18 8 10 8 10 39
+
+   * - Addr
+     - Name
+     - Bits
+     - Reset
+     - Access
+     - Taken
+     - Function
+   * - 0x00
+     - CHIP_ID
+     - 7:0
+     - pins
+     - RO
+     - ---
+     - ``i_chip_id``
+   * - 0x01
+     - BUILD_INFO
+     - 7:0
+     - 0x01 / 0x81
+     - RO
+     - ---
+     - bit 7 train build, bits 6:0 version 1
+   * - 0x02
+     - CTRL
+     - 2:0
+     - 0
+     - RW
+     - STOP
+     - bit 0 RUN, bit 1 CAL_EN, bit 2 PWR_FORCE
+   * - 0x03
+     - SOFT_RESET
+     - 1:0
+     - 0
+     - W1S
+     - STOP
+     - bit 0 bunch domain, bit 1 core domain
+   * - 0x04
+     - LATENCY
+     - 7:0
+     - 128
+     - RW
+     - shadow
+     - latency in bunches, 1 to 255 (0 is taken as 1)
+   * - 0x05
+     - WINDOW
+     - 1:0
+     - 0
+     - RW
+     - shadow
+     - window in bunches, 0 to 3
+   * - 0x06
+     - DEPTH
+     - 5:0
+     - 32 / 16
+     - RW
+     - shadow
+     - active column depth, 4 to the physical depth (clamped)
+   * - 0x07
+     - TRIG_CTRL
+     - 2:0
+     - 0
+     - RW
+     - shadow
+     - bit 0 EXT_EN, bit 1 VALID_EN, bit 2 AUTOMASK_EN
+   * - 0x08
+     - BC0_OFFSET
+     - 11:0
+     - 0
+     - RW
+     - now
+     - BCID loaded by BC0 and RESYNC
+   * - 0x0A
+     - RATE_WINDOW
+     - 15:0
+     - 40000
+     - RW
+     - shadow
+     - rate counter window in bunches (0 is taken as 1)
+   * - 0x0C
+     - RATE_LIMIT
+     - 15:0
+     - 1000
+     - RW
+     - shadow
+     - hits per window above which a channel is masked
+   * - 0x0E
+     - AQ_HIGH_WATER
+     - 4:0
+     - 12
+     - RW
+     - shadow
+     - accept queue entries that assert ``o_busy``
+   * - 0x0F
+     - UPLINK_GAP
+     - 7:0
+     - 1
+     - RW
+     - now
+     - idle words between frames (0 is taken as 1)
+   * - 0x10
+     - CH_MASK
+     - 63:0
+     - 0
+     - RW
+     - shadow, config
+     - 1 masks a channel (trigger and conversion)
+   * - 0x18
+     - AUTOMASK
+     - 63:0
+     - 0
+     - W1C
+     - now
+     - channels masked automatically
+   * - 0x20
+     - RESOLUTION
+     - 3:0
+     - 12
+     - RW
+     - config
+     - ADC resolution R, 8 to 12 (clamped)
+   * - 0x21
+     - RAMP_RESET
+     - 7:0
+     - 40
+     - RW
+     - config
+     - ramp reset in core cycles (0 is taken as 1)
+   * - 0x22
+     - RAMP_SETTLE
+     - 7:0
+     - 40
+     - RW
+     - config
+     - ramp settling in core cycles
+   * - 0x23
+     - PED_CTRL
+     - 3:0
+     - 0
+     - RW
+     - config
+     - bit 0 subtract low gain, bit 1 subtract high gain, bit 2 suppress
+       low gain, bit 3 suppress high gain
+   * - 0x24
+     - TRUNC_LIMIT
+     - 8:0
+     - 511
+     - RW
+     - config
+     - frame word limit, 4 to 511 (clamped)
+   * - 0x26
+     - DERAND_HW
+     - 8:0
+     - 384
+     - RW
+     - config
+     - derandomizer words that assert ``o_busy``
+   * - 0x28
+     - FE_SETTLE
+     - 15:0
+     - 10
+     - RW
+     - now
+     - train: front-end settling in bunches
+   * - 0x2A
+     - ADC_SETTLE
+     - 15:0
+     - 6
+     - RW
+     - now
+     - train: ADC settling in bunches
+   * - 0x2C
+     - HOLD_LIMIT
+     - 15:0
+     - 20000
+     - RW
+     - now
+     - train: hold limit in bunch clocks
+   * - 0x30
+     - IND_ADDR
+     - 15:0
+     - 0
+     - RW
+     - now
+     - bits 15:12 target, bits 11:0 index
+   * - 0x32
+     - IND_DATA
+     - 63:0
+     - 0
+     - RW
+     - now
+     - write data, and read data when an access completes
+   * - 0x3A
+     - IND_CMD
+     - 1:0
+     - 0
+     - W1S
+     - STOP
+     - bit 0 read, bit 1 write
+   * - 0x3B
+     - IND_STATUS
+     - 2:0
+     - 0
+     - RO
+     - ---
+     - bit 0 BUSY, bit 1 NOT_READY, bit 2 ERROR
+   * - 0x40
+     - BCID
+     - 11:0
+     - 0
+     - RO
+     - ---
+     - current BCID
+   * - 0x42
+     - EVENT_COUNT
+     - 23:0
+     - 0
+     - RO
+     - ---
+     - next event number
+   * - 0x45
+     - ORBIT
+     - 15:0
+     - 0
+     - RO
+     - ---
+     - orbit counter
+   * - 0x47
+     - STATUS
+     - 4:0
+     - 0
+     - RO
+     - ---
+     - bit 0 RUNNING, bit 1 BUSY, bit 2 SRESET, bit 3 CORE_RESET, bit 4
+       TRAIN_PHASE
+   * - 0x50
+     - CNT_FCMD_SEC
+     - 15:0
+     - 0
+     - WC
+     - now
+     - fast commands with a corrected single error
+   * - 0x52
+     - CNT_FCMD_DED
+     - 15:0
+     - 0
+     - WC
+     - now
+     - fast commands dropped for a double error
+   * - 0x54
+     - CNT_BLIND
+     - 15:0
+     - 0
+     - WC
+     - now
+     - blind bunches with a valid hit
+   * - 0x56
+     - CNT_OVERFLOW
+     - 15:0
+     - 0
+     - WC
+     - now
+     - overflow records
+   * - 0x58
+     - CNT_VETO
+     - 15:0
+     - 0
+     - WC
+     - now
+     - noise vetoes sampled
+   * - 0x5A
+     - CNT_AUTOMASK
+     - 15:0
+     - 0
+     - WC
+     - now
+     - channels masked automatically
+   * - 0x5C
+     - CNT_CONV_TIMEOUT
+     - 15:0
+     - 0
+     - WC
+     - now
+     - frames with ``conv_timeout``
+   * - 0x5E
+     - CNT_CONV_STUCK
+     - 15:0
+     - 0
+     - WC
+     - now
+     - frames with ``conv_stuck``
+   * - 0x60
+     - CNT_TRUNCATED
+     - 15:0
+     - 0
+     - WC
+     - now
+     - frames with ``truncated``
+   * - 0x62
+     - CNT_WRONG_PHASE
+     - 15:0
+     - 0
+     - WC
+     - now
+     - handshake edges in the wrong phase
+   * - 0x64
+     - CNT_SRESET_LOST
+     - 15:0
+     - 0
+     - WC
+     - now
+     - events lost to soft resets (event-number gap at the first frame after
+       a soft reset)
+   * - 0x66
+     - CNT_FRAMES
+     - 31:0
+     - 0
+     - WC
+     - now
+     - frames sent
+   * - 0x6A
+     - CNT_PED_STALE
+     - 15:0
+     - 0
+     - WC
+     - now
+     - frames with ``ped_stale``
+   * - 0x6C
+     - CNT_DROPPED_HITS
+     - 15:0
+     - 0
+     - WC
+     - now
+     - train: hits dropped with every column full
+
+Counters saturate at their maximum. A write to any byte of a counter clears
+the whole counter; an increment in the same bunch as the clear is lost.
+
+Triplication
+~~~~~~~~~~~~
+
+Every RW register and every shadow register is held in three copies with a
+majority vote, and the voted value is written back into all three copies
+every bunch clock, so a single upset in one copy is corrected at the next
+edge. Each copy is its own module instance that synthesis must keep. Counters
+and the I2C target are not triplicated.
+
+Shadow registers and phase boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Registers marked *shadow* are used by the bunch-domain units only through
+their shadows, and registers marked *config* reach the core only through a
+CONFIG entry. Both load at a phase boundary. A boundary that falls inside an
+I2C write transaction (between its START and its STOP) is applied right
+after the STOP, so a multi-byte setting is never torn. The boundary's other
+effects (BCID set by RESYNC, run start) are not delayed.
+
+Indirect window
+~~~~~~~~~~~~~~~
+
+The pedestal tables, the core counters and the statistics run live in the
+core domain and are reached through ``IND_ADDR``, ``IND_DATA`` and
+``IND_CMD``. Write the address (and the data for a write), then set a bit of
+``IND_CMD``. ``IND_STATUS.BUSY`` is high until the access completes; then a
+read's data is in ``IND_DATA``. An access issued while the core is in reset
+completes at once with ``NOT_READY`` set and ``IND_DATA`` unchanged. An
+unknown target or index completes with ``ERROR``. A command written while
+``BUSY`` is ignored. The core serves an access between columns, so it can
+wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
+
+.. list-table:: Indirect targets
+   :header-rows: 1
+
+   * - Target
+     - Index
+     - Data
+     - Access
+   * - 0 pedestal table
+     - ``gain * channels + channel``
+     - the 64-bit entry
+     - read, write
+   * - 1 core counters
+     - 0 columns converted, 1 comparator timeouts, 2 stuck comparators, 3
+       events built, 4 events truncated, 5 stale pedestal uses
+     - 32-bit saturating count in bits 31:0
+     - read; a write clears
+   * - 2 statistics
+     - 0 control and status
+     - write: bits 3:0 K, bit 4 gain, bit 8 start, bit 9 abort; read: bit 0
+       busy, bit 1 done, bit 2 aborted, bit 3 aborted by a resolution
+       change, bits 7:4 K, bit 8 gain
+     - read, write
+   * -
+     - 1 channel enable mask
+     - bit per channel
+     - read, write
+   * -
+     - 2 unfilled buckets
+     - bit per channel, set for an enabled bucket that did not fill
+     - read
+
+A table write during a statistics run lands; the run's finalization later
+overwrites the entries it fills. A start while a run is busy is ignored. K
+outside 4 to 10 is clamped.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - fast command with one bit error
+     - corrected, ``CNT_FCMD_SEC``
+   * - fast command with two bit errors
+     - taken as IDLE, ``CNT_FCMD_DED``, ``cmd_error`` in the next frame
+   * - blind bunch with a valid hit
+     - hits lost, ``CNT_BLIND``, ``data_lost`` on an event whose window
+       covers it
+   * - accept with the accept queue full
+     - overflow record in order, columns released, ``CNT_OVERFLOW``
+   * - event longer than ``TRUNC_LIMIT``
+     - words dropped, ``truncated``, ``CNT_TRUNCATED``
+   * - comparator never fires
+     - full-scale code, ``conv_timeout``, counted
+   * - comparator high at ramp start
+     - code 0, ``conv_stuck``, counted
+   * - statistics bucket not filled
+     - run ends on abort, bucket listed as unfilled, entry unchanged
+   * - resolution change during statistics
+     - run aborted, flagged in the statistics status
+   * - pedestal entry of another resolution
+     - entry used, ``ped_stale``, counted
+   * - hold limit reached in the chain
+     - truncated record, token passed
+   * - handshake edge in the wrong phase
+     - ignored, ``CNT_WRONG_PHASE``
+   * - soft reset in traffic
+     - handshake, in-flight events dropped and counted, ``soft_reset`` on
+       the next frame
+   * - indirect access with the core in reset
+     - completes with ``NOT_READY``
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - accept and release on the same bunch
+     - disjoint by construction: the release covers bunch ``A - L - W - 1``
+       and earlier
+   * - two accepts whose windows overlap
+     - each column goes to the earlier accept
+   * - noise veto in the same bunch as a new hit
+     - the veto erases only the previous bunch's column
+   * - erase and select of one column in one bunch
+     - the memory erases first, then captures
+   * - release, return and commit in one bunch
+     - all taken; each frees or commits a different column
+   * - phase boundary during an I2C write
+     - shadows and CONFIG load after the STOP
+   * - soft-reset bit written
+     - acts after the STOP, so the write is acknowledged
+   * - table access during conversion
+     - served after the column in progress
+   * - table write during a statistics run
+     - lands; finalization overwrites filled entries
+   * - throttle during a frame
+     - the frame completes; the next waits
+   * - bunch soft reset during a frame
+     - the frame completes first
+   * - core soft reset during a frame
+     - the frame is padded and closed with ``truncated``
+   * - accept during a soft-reset handshake
+     - numbered and lost
+   * - counter clear and increment in one bunch
+     - the increment is lost
+   * - ECR and accept
+     - cannot meet (one command per bunch); the accept after an ECR is
+       event 0

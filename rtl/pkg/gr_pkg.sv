@@ -1,0 +1,432 @@
+// Gustavia-ROC shared types
+
+package gr_pkg;
+
+  // Build selection
+  typedef enum logic {
+    BUILD_CONT  = 1'b0,
+    BUILD_TRAIN = 1'b1
+  } build_e;
+
+  localparam int CONT_CHANNELS = 64;
+  localparam int CONT_COLUMNS = 32;
+  localparam int TRAIN_CHANNELS = 36;
+  localparam int TRAIN_COLUMNS = 16;
+
+  // Widths sized for the larger build
+  localparam int CH_MAX = 64;
+  localparam int COL_MAX = 32;
+  localparam int CH_W = 6;
+  localparam int COL_W = 5;
+  localparam int NCOL_W = 6;
+  localparam int TS_W = 9;
+  localparam int BCID_W = 12;
+  localparam int WRAP_W = 4;
+  localparam int EVNUM_W = 24;
+  localparam int ORBIT_W = 16;
+  localparam int CODE_W = 12;
+  localparam int RES_W = 3;
+  localparam int RES_MIN = 8;
+  localparam int RES_MAX = 12;
+  localparam int WORD_W = 32;
+  localparam int WCNT_W = 9;
+  localparam int OFFSET_W = 2;
+  localparam int GAINS = 2;
+  localparam int MAX_MATCH = 4;
+  localparam int AQ_DEPTH = 16;
+  localparam int OVF_DEPTH = 8;
+  localparam int DERAND_DEPTH = 512;
+  localparam int UPLINK_FIFO_DEPTH = 16;
+
+  typedef logic [TS_W-1:0] ts_t;
+  typedef logic [BCID_W-1:0] bcid_t;
+  typedef logic [WRAP_W-1:0] wrap_t;
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [NCOL_W-1:0] ncol_t;
+  typedef logic [CH_W-1:0] ch_t;
+  typedef logic [EVNUM_W-1:0] evnum_t;
+  typedef logic [CODE_W-1:0] code_t;
+  typedef logic [RES_W-1:0] res_t;
+  typedef logic [WCNT_W-1:0] wcnt_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [CH_MAX-1:0] chmask_t;
+  typedef logic [COL_MAX-1:0] colmask_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Fast command codes (data nibble of the extended Hamming code)
+  typedef enum logic [3:0] {
+    CMD_IDLE       = 4'h0,
+    CMD_BC0        = 4'h1,
+    CMD_ACCEPT     = 4'h2,
+    CMD_ACCEPT_BC0 = 4'h3,
+    CMD_CAL_PULSE  = 4'h4,
+    CMD_RESYNC     = 4'h5,
+    CMD_ECR        = 4'h6
+  } fcmd_e;
+
+  // Encode a data nibble as c[7:0]: c[6:0] Hamming(7,4) positions 1..7, c[7] even parity
+  function automatic logic [7:0] fcmd_encode(logic [3:0] data);
+    logic [7:0] code;
+    code[2] = data[0];
+    code[4] = data[1];
+    code[5] = data[2];
+    code[6] = data[3];
+    code[0] = code[2] ^ code[4] ^ code[6];
+    code[1] = code[2] ^ code[5] ^ code[6];
+    code[3] = code[4] ^ code[5] ^ code[6];
+    code[7] = ^code[6:0];
+    return code;
+  endfunction
+
+  // Decoded command of one bunch
+  typedef struct packed {
+    logic accept;
+    logic bc0;
+    logic cal_pulse;
+    logic resync;
+    logic ecr;
+  } fcmd_dec_t;
+
+  // Event flags, as carried in the second header word
+  typedef struct packed {
+    logic reserved;
+    logic bcid_unknown;
+    logic ped_stale;
+    logic config_change;
+    logic soft_reset;
+    logic conv_stuck;
+    logic conv_timeout;
+    logic cmd_error;
+    logic truncated;
+    logic overflow;
+    logic data_lost;
+  } flags_t;
+
+  localparam int FLAGS_W = $bits(flags_t);
+
+  // Core settings carried by a CONFIG entry
+  typedef struct packed {
+    chmask_t ch_mask;
+    res_t res_code;
+    logic [7:0] ramp_reset;
+    logic [7:0] ramp_settle;
+    logic [GAINS-1:0] ped_sub_en;
+    logic [GAINS-1:0] ped_sup_en;
+    wcnt_t trunc_limit;
+    wcnt_t derand_high_water;
+  } core_cfg_t;
+
+  localparam int CORE_CFG_W = $bits(core_cfg_t);
+
+  localparam core_cfg_t CORE_CFG_RESET = '{
+      ch_mask: '0,
+      res_code: res_t'(RES_MAX - RES_MIN),
+      ramp_reset: 8'd40,
+      ramp_settle: 8'd40,
+      ped_sub_en: '0,
+      ped_sup_en: '0,
+      trunc_limit: wcnt_t'(511),
+      derand_high_water: wcnt_t'(384)
+  };
+
+  // Tagged stream entries, bunch domain to core
+  typedef enum logic [1:0] {
+    ENT_EVENT  = 2'd0,
+    ENT_COLUMN = 2'd1,
+    ENT_CONFIG = 2'd2
+  } ent_tag_e;
+
+  localparam int PAYLOAD_W = 152;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-NCOL_W-EVNUM_W-BCID_W-FLAGS_W-1:0] pad;
+    ncol_t ncol;
+    evnum_t evnum;
+    bcid_t bcid;
+    flags_t flags;
+  } ent_event_t;
+
+  typedef struct packed {
+    col_t col;
+    bcid_t bcid;
+    wrap_t wrap;
+    offset_t offset;
+    logic last;
+    chmask_t hit;
+    chmask_t gain;
+  } ent_column_t;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-CORE_CFG_W-1:0] pad;
+    core_cfg_t cfg;
+  } ent_config_t;
+
+  typedef struct packed {
+    ent_tag_e tag;
+    logic [PAYLOAD_W-1:0] payload;
+  } stream_t;
+
+  localparam int STREAM_W = $bits(stream_t);
+
+  // Return entries, core to bunch domain
+  typedef enum logic [1:0] {
+    RET_COLUMN    = 2'd0,
+    RET_EVENT_END = 2'd1
+  } ret_kind_e;
+
+  typedef struct packed {
+    ret_kind_e kind;
+    col_t col;
+  } ret_t;
+
+  localparam int RET_W = $bits(ret_t);
+
+  // Uplink FIFO word, core to bunch domain
+  typedef struct packed {
+    logic sof;
+    logic eof;
+    word_t data;
+  } upw_t;
+
+  localparam int UPW_W = $bits(upw_t);
+
+  // Frame words
+  localparam word_t IDLE_WORD = 32'hBCBC_BCBC;
+  localparam word_t FILL_WORD = 32'hF1F1_F1F1;
+  localparam logic [3:0] HEADER_MARKER = 4'hA;
+  localparam logic [3:0] COLUMN_MARKER = 4'hC;
+  localparam logic [3:0] EOE_MARKER = 4'hE;
+  localparam int EOE_EVNUM_W = 16;
+  localparam int HITCNT_W = 9;
+
+  typedef struct packed {
+    logic [3:0] marker;
+    logic [3:0] res_code;
+    evnum_t evnum;
+  } header0_t;
+
+  typedef struct packed {
+    bcid_t bcid;
+    flags_t flags;
+    wcnt_t wcount;
+  } header1_t;
+
+  typedef struct packed {
+    logic [3:0] marker;
+    logic [6:0] reserved_hi;
+    col_t col;
+    logic [5:0] reserved_mid;
+    offset_t offset;
+    logic reserved_lo;
+    logic [6:0] kept;
+  } column_word_t;
+
+  typedef struct packed {
+    ch_t ch;
+    logic hit;
+    logic gain;
+    code_t charge;
+    code_t time_code;
+  } channel_word_t;
+
+  typedef struct packed {
+    logic [3:0] marker;
+    logic [HITCNT_W-1:0] hit_count;
+    logic truncated;
+    logic conv_error;
+    logic data_lost;
+    logic [EOE_EVNUM_W-1:0] evnum;
+  } eoe_word_t;
+
+  // Core-internal stream, gr_wilk to gr_ped to gr_evb
+  typedef enum logic [2:0] {
+    CORE_EVENT   = 3'd0,
+    CORE_CONFIG  = 3'd1,
+    CORE_COLUMN  = 3'd2,
+    CORE_CHANNEL = 3'd3,
+    CORE_COL_END = 3'd4
+  } core_tag_e;
+
+  typedef struct packed {
+    ch_t ch;
+    logic hit;
+    logic gain;
+    code_t charge;
+    code_t time_code;
+    logic timeout;
+    logic stuck;
+    logic ped_stale;
+  } core_channel_t;
+
+  typedef struct packed {
+    core_tag_e tag;
+    logic [PAYLOAD_W-1:0] payload;
+  } core_ent_t;
+
+  localparam int CORE_ENT_W = $bits(core_ent_t);
+
+  // Pedestal table entry, 12-bit weight with four fractional bits
+  localparam int PED_W = 16;
+  localparam int NSIG_W = 5;
+  localparam res_t RES_TAG_ANY = 3'd7;
+
+  typedef struct packed {
+    res_t res_tag;
+    logic [7:0] reserved;
+    logic [NSIG_W-1:0] nsig;
+    logic [PED_W-1:0] ped;
+    logic [PED_W-1:0] rms;
+    logic [PED_W-1:0] thr;
+  } ped_entry_t;
+
+  localparam ped_entry_t PED_ENTRY_RESET = '{
+      res_tag: RES_TAG_ANY,
+      reserved: '0,
+      nsig: 5'd12,
+      ped: '0,
+      rms: '0,
+      thr: '0
+  };
+
+  // Indirect access through the mailbox
+  typedef enum logic [3:0] {
+    IND_PED_TABLE = 4'd0,
+    IND_CORE_COUNTERS = 4'd1,
+    IND_STATISTICS = 4'd2
+  } ind_target_e;
+
+  typedef struct packed {
+    logic write;
+    ind_target_e target;
+    logic [11:0] index;
+    logic [63:0] data;
+  } ind_req_t;
+
+  typedef struct packed {
+    logic error;
+    logic [63:0] data;
+  } ind_rsp_t;
+
+  localparam int IND_REQ_W = $bits(ind_req_t);
+  localparam int IND_RSP_W = $bits(ind_rsp_t);
+
+  // Core counter indices
+  localparam int CCNT_COLUMNS = 0;
+  localparam int CCNT_TIMEOUTS = 1;
+  localparam int CCNT_STUCK = 2;
+  localparam int CCNT_EVENTS = 3;
+  localparam int CCNT_TRUNCATED = 4;
+  localparam int CCNT_PED_STALE = 5;
+  localparam int CCNT_COUNT = 6;
+
+  // Statistics window indices
+  localparam int STAT_CONTROL = 0;
+  localparam int STAT_MASK = 1;
+  localparam int STAT_UNFILLED = 2;
+
+  // Register addresses
+  localparam logic [7:0] GR_REG_CHIP_ID = 8'h00;
+  localparam logic [7:0] GR_REG_BUILD_INFO = 8'h01;
+  localparam logic [7:0] GR_REG_CTRL = 8'h02;
+  localparam logic [7:0] GR_REG_SOFT_RESET = 8'h03;
+  localparam logic [7:0] GR_REG_LATENCY = 8'h04;
+  localparam logic [7:0] GR_REG_WINDOW = 8'h05;
+  localparam logic [7:0] GR_REG_DEPTH = 8'h06;
+  localparam logic [7:0] GR_REG_TRIG_CTRL = 8'h07;
+  localparam logic [7:0] GR_REG_BC0_OFFSET = 8'h08;
+  localparam logic [7:0] GR_REG_RATE_WINDOW = 8'h0A;
+  localparam logic [7:0] GR_REG_RATE_LIMIT = 8'h0C;
+  localparam logic [7:0] GR_REG_AQ_HIGH_WATER = 8'h0E;
+  localparam logic [7:0] GR_REG_UPLINK_GAP = 8'h0F;
+  localparam logic [7:0] GR_REG_CH_MASK = 8'h10;
+  localparam logic [7:0] GR_REG_AUTOMASK = 8'h18;
+  localparam logic [7:0] GR_REG_RESOLUTION = 8'h20;
+  localparam logic [7:0] GR_REG_RAMP_RESET = 8'h21;
+  localparam logic [7:0] GR_REG_RAMP_SETTLE = 8'h22;
+  localparam logic [7:0] GR_REG_PED_CTRL = 8'h23;
+  localparam logic [7:0] GR_REG_TRUNC_LIMIT = 8'h24;
+  localparam logic [7:0] GR_REG_DERAND_HW = 8'h26;
+  localparam logic [7:0] GR_REG_FE_SETTLE = 8'h28;
+  localparam logic [7:0] GR_REG_ADC_SETTLE = 8'h2A;
+  localparam logic [7:0] GR_REG_HOLD_LIMIT = 8'h2C;
+  localparam logic [7:0] GR_REG_IND_ADDR = 8'h30;
+  localparam logic [7:0] GR_REG_IND_DATA = 8'h32;
+  localparam logic [7:0] GR_REG_IND_CMD = 8'h3A;
+  localparam logic [7:0] GR_REG_IND_STATUS = 8'h3B;
+  localparam logic [7:0] GR_REG_BCID = 8'h40;
+  localparam logic [7:0] GR_REG_EVENT_COUNT = 8'h42;
+  localparam logic [7:0] GR_REG_ORBIT = 8'h45;
+  localparam logic [7:0] GR_REG_STATUS = 8'h47;
+  localparam logic [7:0] GR_REG_CNT_FCMD_SEC = 8'h50;
+  localparam logic [7:0] GR_REG_CNT_FCMD_DED = 8'h52;
+  localparam logic [7:0] GR_REG_CNT_BLIND = 8'h54;
+  localparam logic [7:0] GR_REG_CNT_OVERFLOW = 8'h56;
+  localparam logic [7:0] GR_REG_CNT_VETO = 8'h58;
+  localparam logic [7:0] GR_REG_CNT_AUTOMASK = 8'h5A;
+  localparam logic [7:0] GR_REG_CNT_CONV_TIMEOUT = 8'h5C;
+  localparam logic [7:0] GR_REG_CNT_CONV_STUCK = 8'h5E;
+  localparam logic [7:0] GR_REG_CNT_TRUNCATED = 8'h60;
+  localparam logic [7:0] GR_REG_CNT_WRONG_PHASE = 8'h62;
+  localparam logic [7:0] GR_REG_CNT_SRESET_LOST = 8'h64;
+  localparam logic [7:0] GR_REG_CNT_FRAMES = 8'h66;
+  localparam logic [7:0] GR_REG_CNT_PED_STALE = 8'h6A;
+  localparam logic [7:0] GR_REG_CNT_DROPPED_HITS = 8'h6C;
+
+  // Register fields
+  localparam int CTRL_RUN = 0;
+  localparam int CTRL_CAL_EN = 1;
+  localparam int CTRL_PWR_FORCE = 2;
+  localparam int SOFT_RESET_BX = 0;
+  localparam int SOFT_RESET_CORE = 1;
+  localparam int TRIG_EXT_EN = 0;
+  localparam int TRIG_VALID_EN = 1;
+  localparam int TRIG_AUTOMASK_EN = 2;
+  localparam int PED_SUB_LOW = 0;
+  localparam int PED_SUB_HIGH = 1;
+  localparam int PED_SUP_LOW = 2;
+  localparam int PED_SUP_HIGH = 3;
+  localparam int IND_CMD_READ = 0;
+  localparam int IND_CMD_WRITE = 1;
+  localparam int IND_STATUS_BUSY = 0;
+  localparam int IND_STATUS_NOT_READY = 1;
+  localparam int IND_STATUS_ERROR = 2;
+  localparam int STATUS_RUNNING = 0;
+  localparam int STATUS_BUSY = 1;
+  localparam int STATUS_SRESET = 2;
+  localparam int STATUS_CORE_RESET = 3;
+  localparam int STATUS_TRAIN_PHASE = 4;
+
+  // I2C target address: fixed upper bits, chip-ID straps below
+  localparam logic [2:0] I2C_ADDR_BASE = 3'b101;
+
+  // Bunch-domain settings loaded into the shadows at a phase boundary
+  typedef struct packed {
+    logic [7:0] latency;
+    logic [1:0] window;
+    ncol_t depth;
+    logic ext_trig_en;
+    logic valid_en;
+    logic automask_en;
+    logic [15:0] rate_window;
+    logic [15:0] rate_limit;
+    logic [4:0] aq_high_water;
+    chmask_t ch_mask;
+  } bx_cfg_t;
+
+  // Direct (not shadowed) settings
+  typedef struct packed {
+    logic run;
+    logic cal_en;
+    logic pwr_force;
+    bcid_t bc0_offset;
+    logic [7:0] uplink_gap;
+    logic [15:0] fe_settle;
+    logic [15:0] adc_settle;
+    logic [15:0] hold_limit;
+  } direct_cfg_t;
+
+  // Train map chain words
+  localparam logic [2:0] CHAIN_START_MARKER = 3'b101;
+  localparam logic [3:0] CHAIN_EOE_MARKER = 4'hE;
+
+endpackage

@@ -1,0 +1,87 @@
+/* Gustavia-ROC register map */
+
+#ifndef GR_REGS_H
+#define GR_REGS_H
+
+/* Register addresses */
+#define GR_REG_CHIP_ID          0x00u
+#define GR_REG_BUILD_INFO       0x01u
+#define GR_REG_CTRL             0x02u
+#define GR_REG_SOFT_RESET       0x03u
+#define GR_REG_LATENCY          0x04u
+#define GR_REG_WINDOW           0x05u
+#define GR_REG_DEPTH            0x06u
+#define GR_REG_TRIG_CTRL        0x07u
+#define GR_REG_BC0_OFFSET       0x08u
+#define GR_REG_RATE_WINDOW      0x0Au
+#define GR_REG_RATE_LIMIT       0x0Cu
+#define GR_REG_AQ_HIGH_WATER    0x0Eu
+#define GR_REG_UPLINK_GAP       0x0Fu
+#define GR_REG_CH_MASK          0x10u
+#define GR_REG_AUTOMASK         0x18u
+#define GR_REG_RESOLUTION       0x20u
+#define GR_REG_RAMP_RESET       0x21u
+#define GR_REG_RAMP_SETTLE      0x22u
+#define GR_REG_PED_CTRL         0x23u
+#define GR_REG_TRUNC_LIMIT      0x24u
+#define GR_REG_DERAND_HW        0x26u
+#define GR_REG_FE_SETTLE        0x28u
+#define GR_REG_ADC_SETTLE       0x2Au
+#define GR_REG_HOLD_LIMIT       0x2Cu
+#define GR_REG_IND_ADDR         0x30u
+#define GR_REG_IND_DATA         0x32u
+#define GR_REG_IND_CMD          0x3Au
+#define GR_REG_IND_STATUS       0x3Bu
+#define GR_REG_BCID             0x40u
+#define GR_REG_EVENT_COUNT      0x42u
+#define GR_REG_ORBIT            0x45u
+#define GR_REG_STATUS           0x47u
+#define GR_REG_CNT_FCMD_SEC     0x50u
+#define GR_REG_CNT_FCMD_DED     0x52u
+#define GR_REG_CNT_BLIND        0x54u
+#define GR_REG_CNT_OVERFLOW     0x56u
+#define GR_REG_CNT_VETO         0x58u
+#define GR_REG_CNT_AUTOMASK     0x5Au
+#define GR_REG_CNT_CONV_TIMEOUT 0x5Cu
+#define GR_REG_CNT_CONV_STUCK   0x5Eu
+#define GR_REG_CNT_TRUNCATED    0x60u
+#define GR_REG_CNT_WRONG_PHASE  0x62u
+#define GR_REG_CNT_SRESET_LOST  0x64u
+#define GR_REG_CNT_FRAMES       0x66u
+#define GR_REG_CNT_PED_STALE    0x6Au
+#define GR_REG_CNT_DROPPED_HITS 0x6Cu
+
+/* Field bit positions */
+#define GR_BIT_PED_W                16u
+#define GR_BIT_CTRL_RUN             0u
+#define GR_BIT_CTRL_CAL_EN          1u
+#define GR_BIT_CTRL_PWR_FORCE       2u
+#define GR_BIT_SOFT_RESET_BX        0u
+#define GR_BIT_SOFT_RESET_CORE      1u
+#define GR_BIT_TRIG_EXT_EN          0u
+#define GR_BIT_TRIG_VALID_EN        1u
+#define GR_BIT_TRIG_AUTOMASK_EN     2u
+#define GR_BIT_PED_SUB_LOW          0u
+#define GR_BIT_PED_SUB_HIGH         1u
+#define GR_BIT_PED_SUP_LOW          2u
+#define GR_BIT_PED_SUP_HIGH         3u
+#define GR_BIT_IND_CMD_READ         0u
+#define GR_BIT_IND_CMD_WRITE        1u
+#define GR_BIT_IND_STATUS_BUSY      0u
+#define GR_BIT_IND_STATUS_NOT_READY 1u
+#define GR_BIT_IND_STATUS_ERROR     2u
+#define GR_BIT_STATUS_RUNNING       0u
+#define GR_BIT_STATUS_BUSY          1u
+#define GR_BIT_STATUS_SRESET        2u
+#define GR_BIT_STATUS_CORE_RESET    3u
+#define GR_BIT_STATUS_TRAIN_PHASE   4u
+
+/* I2C target address: base bits above chip-ID straps 3:0 */
+#define GR_I2C_ADDR(chip_id) (0x50u | ((chip_id) & 0x0Fu))
+
+/* Indirect targets */
+#define GR_IND_PED_TABLE     0u
+#define GR_IND_CORE_COUNTERS 1u
+#define GR_IND_STATISTICS    2u
+
+#endif
