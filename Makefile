@@ -1,0 +1,263 @@
+# Gustavia-ROC build and checks
+#
+# Tool command lines live in tools/tools.mk. Outputs go to build/<target>/.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CC ?= cc
+JOBS ?= $(shell nproc)
+
+# Give BUILD=build/<name> to keep your outputs apart from other runs in the same tree
+BUILD ?= build
+
+# Units and tops
+UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
+UNIT_MODULES := gr_xdom gr_fcmd gr_trig gr_colmgr gr_l1m gr_wilk gr_ped gr_evb gr_uplink gr_cfg gr_dchain
+TOPS := gr_cont_top gr_train_top
+RTL_SOURCES := $(shell find rtl -name '*.sv' 2>/dev/null)
+ELAB_FILELIST ?= rtl/gr_cont_top.f
+
+# Source files of a file list, and whether some file of a list defines a module
+list_sources = $(if $(wildcard $(1)),$(shell grep -v -E '^\s*($$|[-+#]|//)' $(1)))
+defines = $(if $(2),$(shell grep -l -E '^\s*module\s+$(1)\b' $(2) 2>/dev/null | head -1))
+ready_tops = $(strip $(foreach top,$(TOPS),$(if $(call defines,$(top),$(call list_sources,rtl/$(top).f)),$(top))))
+unit_sources = $(or $(call list_sources,$(ELAB_FILELIST)),$(RTL_SOURCES))
+
+# Lint every shipped top, or every unit until the continuous top builds from its list
+LINT_FILELISTS ?= $(wildcard $(foreach top,$(TOPS),rtl/$(top).f))
+LINT_TOPS ?= $(or $(ready_tops),$(strip $(foreach module,$(UNIT_MODULES),$(if $(call defines,$(module),$(unit_sources)),$(module)))))
+
+# Units whose mutants run in CI
+MUTANT_UNITS ?=
+
+# ASAP7 slow corner with the RAM macros
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACROS := fakeram7_256x34 fakeram7_128x64
+MACRO_LIBS := $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+MACRO_MODELS := $(PLATFORM_DIR)/verilog/fakeram7_256x34.v $(PLATFORM_DIR)/verilog/fakeram7_128x64.sv
+CLOCK_GATE_MODULES ?=
+
+# Leave out the cells that the stock flow leaves out on this platform
+export SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Map large arrays to the RAM macros in synthesis and its structural checks
+export SYNTH_DEFINES := GR_RAM_MACROS
+
+# Name no reset port, because every unit resets from the synchronized reset
+export SYNTH_RESET ?=
+
+SYNTH_TOP ?= gr_cont_top
+SYNTH_FILELIST ?= rtl/$(SYNTH_TOP).f
+SYNTH_SDC ?= syn/$(SYNTH_TOP).sdc
+
+# Murphi models, each with a limit of five minutes
+MODELS := $(wildcard dv/murphi/*.m)
+MODEL_LIMIT ?= 300
+MODEL_CFLAGS := -O2 -mcx16
+
+# Verilator builds of the testbenches
+# Warnings do not stop the build: make lint judges the RTL, and the testbench
+# code is not linted.
+VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) lint/verilator.vlt
+
+# Every RTL file, packages first, for use until the top file lists exist
+write_rtl_list = { ls rtl/pkg/*.sv 2>/dev/null; printf '%s\n' $(sort $(RTL_SOURCES)) | grep -v '^rtl/pkg/'; }
+
+# Fail unless the command exists
+require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(firstword $(1)) not found on PATH" >&2; exit 2; }
+
+# Fail unless the file exists
+require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
+
+.PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
+  synth pnr coverage formal versions clean
+
+help:
+	@echo "make ci                      lint, test, elab and the mutants of MUTANT_UNITS"
+	@echo "make test                    every unit in the simulator and in Verilator"
+	@echo "make test-unit UNIT=name     one unit in the simulator (RUNS=a,b for some runs)"
+	@echo "make verilate-unit UNIT=name one unit's first run in Verilator"
+	@echo "make lint                    Verilator and slang on each top's file list"
+	@echo "make elab                    structural checks of LINT_TOPS by synthesis"
+	@echo "make model                   Murphi models"
+	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
+	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
+	@echo "make versions                versions of the tools"
+
+# Run every step even after a failure, so one CI run reports them all
+ci:
+	@status=0; failed=""; \
+	for step in lint test elab $(addprefix mutants-unit@,$(MUTANT_UNITS)); do \
+	  target=$${step%@*}; unit=$${step#*@}; \
+	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
+	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \
+	  $(MAKE) --no-print-directory $$target $${unit:+UNIT=$$unit} || { status=1; failed="$$failed $$step"; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make ci"; else echo "FAIL: make ci ($${failed# })"; fi; \
+	exit $$status
+
+# Unit tests
+
+test-unit:
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
+	@$(call require_file,dv/units/$(UNIT))
+	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run $(UNIT) --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	  --jobs $(JOBS) $(if $(RUNS),--runs $(RUNS)) $(if $(SIM_TIMEOUT),--timeout $(SIM_TIMEOUT))
+
+verilate-unit:
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
+	@$(call require,$(VERILATOR))
+	@$(call require_file,dv/units/$(UNIT))
+	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNIT) --verilator "$(VERILATOR_BUILD)"
+
+test:
+	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
+	@status=0; \
+	for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory test-unit UNIT=$$unit || status=1; \
+	  $(MAKE) --no-print-directory verilate-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) || status=1; \
+	exit $$status
+
+# Lint
+
+lint:
+	@$(call require,$(VERILATOR))
+	@$(call require,$(SLANG))
+	@mkdir -p $(BUILD)/lint
+	@lists="$(LINT_FILELISTS)"; \
+	if [ -z "$$lists" ]; then \
+	  test -n "$(RTL_SOURCES)" || { echo "error: no file list and no RTL" >&2; exit 2; }; \
+	  echo "note: no top file list yet, linting every RTL file"; \
+	  lists=$(BUILD)/lint/rtl.f; $(write_rtl_list) > $$lists; \
+	fi; \
+	status=0; \
+	for list in $$lists; do \
+	  top=$$(basename $$list .f); \
+	  sources=$$(grep -v -E '^\s*($$|[-+#]|//)' $$list || true); \
+	  if [ -n "$$sources" ] && grep -q -E "^\s*module\s+$$top\b" $$sources; then \
+	    verilator_top="--top-module $$top"; slang_top="--top $$top"; \
+	  else \
+	    echo "note: module $$top not found, linting every module of $$list"; \
+	    verilator_top=""; slang_top=""; \
+	  fi; \
+	  echo "lint $$list (Verilator)"; \
+	  if $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $$list $$verilator_top \
+	      > $(BUILD)/lint/$$top-verilator.log 2>&1; then \
+	    echo "  PASS  Verilator $$top"; \
+	  else \
+	    cat $(BUILD)/lint/$$top-verilator.log; echo "  FAIL  Verilator $$top"; status=1; \
+	  fi; \
+	  echo "lint $$list (slang)"; \
+	  if $(SLANG) -q -f $$list $$slang_top > $(BUILD)/lint/$$top-slang.log 2>&1; then \
+	    echo "  PASS  slang $$top"; \
+	  else \
+	    cat $(BUILD)/lint/$$top-slang.log; echo "  FAIL  slang $$top"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make lint"; else echo "FAIL: make lint"; fi; \
+	exit $$status
+
+# Structural checks: latches, loops, undriven and multiply driven nets
+
+elab:
+	@$(call require,$(SYNTH_LINT_EXE))
+	@test -n "$(LINT_TOPS)" || { echo "error: LINT_TOPS is empty (no unit or top module in rtl/)" >&2; exit 2; }
+	@for model in $(MACRO_MODELS); do $(call require_file,$$model); done
+	@mkdir -p $(BUILD)/elab
+	@status=0; \
+	fallback=$(BUILD)/elab/rtl.f; $(write_rtl_list) > $$fallback; \
+	for top in $(LINT_TOPS); do \
+	  list=$(ELAB_FILELIST); \
+	  if [ -f rtl/$$top.f ]; then list=rtl/$$top.f; fi; \
+	  if [ ! -f $$list ]; then echo "note: $$list not found, reading every RTL file"; list=$$fallback; fi; \
+	  echo "elab $$top ($$list)"; \
+	  if $(SYNTH_LINT) --top $$top -f $$list > $(BUILD)/elab/$$top.log 2>&1; then \
+	    echo "  PASS  $$top"; \
+	  else \
+	    cat $(BUILD)/elab/$$top.log; echo "  FAIL  $$top"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make elab"; else echo "FAIL: make elab"; fi; \
+	exit $$status
+
+# Murphi models
+
+model:
+	@$(call require,$(RUMUR))
+	@$(call require,$(CC))
+	@test -n "$(MODELS)" || { echo "error: no model in dv/murphi" >&2; exit 2; }
+	@mkdir -p $(BUILD)/model
+	@status=0; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  out=$(BUILD)/model/$$name; \
+	  echo "model $$model"; \
+	  if ! $(RUMUR) --output $$out.c $$model > $$out.log 2>&1 \
+	      || ! $(CC) $(MODEL_CFLAGS) -o $$out $$out.c -lpthread >> $$out.log 2>&1; then \
+	    tail -20 $$out.log; echo "  FAIL  $$name (does not build)"; status=1; continue; \
+	  fi; \
+	  code=0; timeout $(MODEL_LIMIT) $$out >> $$out.log 2>&1 || code=$$?; \
+	  if [ $$code -eq 0 ]; then \
+	    echo "  PASS  $$name"; \
+	  elif [ $$code -eq 124 ]; then \
+	    echo "  FAIL  $$name (no end within $(MODEL_LIMIT) s)"; status=1; \
+	  else \
+	    tail -40 $$out.log; echo "  FAIL  $$name (exit $$code)"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make model"; else echo "FAIL: make model"; fi; \
+	exit $$status
+
+# Mutants
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run
+
+mutants-unit:
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
+	@$(PYTHON) scripts/mutants.py run --unit $(UNIT)
+
+mutants-draw:
+	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
+	@$(PYTHON) scripts/mutants.py draw --unit $(UNIT)
+
+# Synthesis
+
+synth:
+	@$(call require_file,$(SYNTH_FILELIST))
+	@$(call require_file,$(SYNTH_SDC))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set (platform files)" >&2; exit 2; }
+	@$(SYNTH) $(SYNTH_TOP) $(SYNTH_FILELIST) $(SYNTH_SDC) $(BUILD)/synth $(ASAP7_SLOW_LIBS) $(MACRO_LIBS)
+
+# Steps not written yet
+
+pnr coverage formal:
+	@echo "make $@: not implemented" >&2
+	@exit 1
+
+versions:
+	@for command in $(TOOL_VERSION_COMMANDS) "$(VERILATOR) --version" "$(SLANG) --version" \
+	  "$(RUMUR) --version" "verible-verilog-format --version"; do \
+	  echo "$$command: $$($$command 2>&1 | head -2 | paste -sd " ")"; \
+	done
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth

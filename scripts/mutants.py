@@ -1,0 +1,612 @@
+#!/usr/bin/env python3
+"""Mutant draw and run."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import math
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+TABLE = Path("dv/mutants/mutants.tsv")
+WORK = Path("build/mutants")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+
+# Share of the 30 mutants per unit, and how many of them come from control logic
+SHARES = {
+    "gr_xdom": (3, 2),
+    "gr_fcmd": (2, 1),
+    "gr_trig": (2, 1),
+    "gr_colmgr": (4, 2),
+    "gr_l1m": (4, 2),
+    "gr_wilk": (3, 2),
+    "gr_ped": (3, 1),
+    "gr_evb": (3, 2),
+    "gr_uplink": (2, 1),
+    "gr_cfg": (3, 1),
+    "gr_dchain": (1, 0),
+}
+
+MAX_WAIVED = 2
+KILL_STATES = {"killed"}
+ACCEPTED_SURVIVORS = ("equivalent", "waived")
+
+HEADER = """\
+# Mutant table
+#
+# Every row is a deliberate one-line fault, put into a copy of the RTL to test
+# the tests. None of them is a fault of the design. scripts/mutants.py draws the
+# rows and only appends to this file. A row is removed only when its mutant does
+# not build or its line is gone. A survivor proved equivalent has the status
+# "equivalent: <how>" and a waived one "waived: <reason>" (two at most). An id
+# ending in c marks a line of control logic, d any other logic.
+"""
+
+DECLARATION = re.compile(
+    r"^(input|output|inout|logic|wire|reg|bit|byte|int|integer|longint|shortint|genvar|"
+    r"parameter|localparam|typedef|import|export|package|endpackage|module|endmodule|"
+    r"function|endfunction|task|endtask|generate|endgenerate|interface|endinterface|"
+    r"struct|enum|default\s*:?\s*$|end\b|begin\b|endcase|`)")
+ASSERTION = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence|"
+                       r"\$past|\$rose|\$fell|\$stable|\$error|\$fatal|\$display)\b")
+CONTROL_WORD = re.compile(r"\b(if|case|unique|priority)\b|state")
+COMPARISON = re.compile(r"==|!=|>=|(?<![<])<(?![<=])|(?<![-=>|])>(?![>=])")
+
+
+def fail(message):
+    print(f"error: {message}", file=sys.stderr)
+    sys.exit(2)
+
+
+def unit_name(name):
+    return name if name.startswith("gr_") else f"gr_{name}"
+
+
+def test_folder(unit):
+    """The dv/units folder that holds the unit's own tests."""
+    for folder in (unit, unit[3:]):
+        if (Path("dv/units") / folder / "tests.txt").is_file():
+            return folder
+    return None
+
+
+def unit_files(unit):
+    if unit == "gr_xdom":
+        files = sorted(Path("rtl/xdom").glob("*.sv"))
+    else:
+        files = sorted(path for path in Path("rtl").rglob(f"{unit}*.sv")
+                       if path.parts[1] != "xdom" and re.match(rf"{unit}(_\w+)?\.sv$", path.name))
+    return files
+
+
+# Fault operators, in a fixed order. Each takes the code part of a line and
+# returns the mutated code, or None where it does not apply.
+
+def replace_at(code, pattern, new, salt):
+    matches = list(re.finditer(pattern, code))
+    if not matches:
+        return None
+    match = matches[pick(salt, len(matches))]
+    return code[:match.start()] + new + code[match.end():]
+
+
+def outside_brackets(code, position):
+    depth = 0
+    for char in code[:position]:
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+    return depth == 0
+
+
+def invert_condition(code, salt):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                condition = code[match.end():index]
+                return code[:match.end()] + "!(" + condition + ")" + code[index:]
+    return None
+
+
+def constant_plus_one(code, salt):
+    candidates = []
+    for match in re.finditer(r"\b(\d+)'([dhDH])([0-9a-fA-F_]+)\b", code):
+        width = int(match.group(1))
+        base = 10 if match.group(2) in "dD" else 16
+        value = (int(match.group(3).replace("_", ""), base) + 1) % (1 << width)
+        text = f"{width}'{match.group(2)}{value if base == 10 else format(value, 'X')}"
+        candidates.append((match.start(), match.end(), text))
+    for match in re.finditer(r"(?<![\w'.$])(\d+)(?![\w'.])", code):
+        if outside_brackets(code, match.start()):
+            candidates.append((match.start(), match.end(), str(int(match.group(1)) + 1)))
+    if not candidates:
+        return None
+    start, end, text = candidates[pick(salt, len(candidates))]
+    return code[:start] + text + code[end:]
+
+
+def drop_not(code, salt):
+    return replace_at(code, r"~(?![&|^])|!(?!=)", "", salt)
+
+
+def swap_bit(code, salt):
+    matches = list(re.finditer(r"1'b[01]|(?<![\w'])'[01]\b", code))
+    if not matches:
+        return None
+    match = matches[pick(salt, len(matches))]
+    text = match.group(0)
+    swapped = text[:-1] + ("1" if text[-1] == "0" else "0")
+    return code[:match.start()] + swapped + code[match.end():]
+
+
+OPERATORS = [
+    ("eq-to-ne", lambda code, salt: replace_at(code, r"(?<![=!<>])==(?!=)", "!=", salt)),
+    ("ne-to-eq", lambda code, salt: replace_at(code, r"!=(?!=)", "==", salt)),
+    ("lt-to-le", lambda code, salt: replace_at(code, r"(?<![<])<(?![<=])", "<=", salt)),
+    ("gt-to-ge", lambda code, salt: replace_at(code, r"(?<![-=>|])>(?![>=])", ">=", salt)),
+    ("ge-to-gt", lambda code, salt: replace_at(code, r"(?<![>])>=", ">", salt)),
+    ("add-to-sub", lambda code, salt: replace_at(code, r"(?<![+])\+(?![+:=])", "-", salt)),
+    ("sub-to-add", lambda code, salt: replace_at(code, r"(?<![-])-(?![-:>=]|\s*1\s*:)", "+", salt)),
+    ("and-to-or", lambda code, salt: replace_at(code, r"(?<![&])&(?![&=])", "|", salt)),
+    ("or-to-and", lambda code, salt: replace_at(code, r"(?<![|])\|(?![|=\-])", "&", salt)),
+    ("land-to-lor", lambda code, salt: replace_at(code, r"&&", "||", salt)),
+    ("lor-to-land", lambda code, salt: replace_at(code, r"\|\|", "&&", salt)),
+    ("invert-condition", invert_condition),
+    ("constant-plus-one", constant_plus_one),
+    ("drop-not", drop_not),
+    ("swap-bit", swap_bit),
+]
+
+
+def pick(salt, count):
+    digest = hashlib.sha256(salt.encode()).digest()
+    return int.from_bytes(digest[:8], "big") % count
+
+
+def split_comment(line):
+    index = line.find("//")
+    if index < 0:
+        return line, ""
+    return line[:index], line[index:]
+
+
+def candidates(path):
+    """Yield (line number, text, is_control) for each line a fault can go on."""
+    lines = path.read_text().splitlines()
+    conditional = []
+    in_block_comment = False
+    in_header = False
+    always_depth = None
+    always_opened = False
+    for number, raw in enumerate(lines, 1):
+        code, _ = split_comment(raw)
+        if in_block_comment:
+            if "*/" not in code:
+                continue
+            code = code.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in code:
+            before, _, after = code.partition("/*")
+            if "*/" in after:
+                code = before + after.split("*/", 1)[1]
+            else:
+                code = before
+                in_block_comment = True
+        stripped = code.strip()
+
+        # Track conditional compilation: assertions sit behind `ifndef SYNTHESIS
+        directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", stripped)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                conditional.append(kind == "ifndef" and name == "SYNTHESIS"
+                                   or name in ("FORMAL", "SIMULATION", "VERILATOR"))
+            elif kind in ("else", "elsif") and conditional:
+                conditional[-1] = False
+            elif kind == "endif" and conditional:
+                conditional.pop()
+            continue
+        if any(conditional):
+            continue
+
+        # Skip the module header
+        if re.match(r"(module|interface)\b", stripped):
+            in_header = not stripped.endswith(";")
+            continue
+        if in_header:
+            if re.search(r"\)\s*;\s*$", stripped):
+                in_header = False
+            continue
+
+        # Track always blocks
+        in_always = always_depth is not None
+        if re.search(r"\balways(_ff|_comb|_latch)?\b", stripped):
+            always_depth = 0
+            always_opened = False
+            in_always = True
+        if always_depth is not None:
+            begins = len(re.findall(r"\bbegin\b", stripped))
+            ends = len(re.findall(r"\bend\b", stripped))
+            always_depth += begins - ends
+            always_opened = always_opened or begins > 0
+            if (always_opened and always_depth <= 0) or (not always_opened and stripped.endswith(";")):
+                always_depth = None
+
+        if not stripped or DECLARATION.match(stripped) or ASSERTION.search(stripped):
+            continue
+        if re.match(r"(always(_ff|_comb|_latch)?|for|while|assert)\b", stripped) and stripped.endswith("begin"):
+            continue
+        if "\t" in raw or re.match(r"if\s*\(\s*!\s*\w*rst\w*\s*\)", stripped):
+            continue
+        if not any(operator(code, "probe") is not None for _, operator in OPERATORS):
+            continue
+        control = in_always and bool(CONTROL_WORD.search(stripped) or COMPARISON.search(stripped))
+        yield number, raw.strip(), control
+
+
+def mutate(file, text, salt):
+    """Pick an operator that changes the line and return (name, new text)."""
+    code, comment = split_comment(text)
+    applicable = []
+    for name, operator in OPERATORS:
+        new = operator(code, salt + name)
+        if new is not None and new != code:
+            applicable.append((name, new))
+    if not applicable:
+        return None
+    name, new = applicable[pick(f"{file}:{text}", len(applicable))]
+    return name, (new.rstrip() + (" " + comment if comment else "")).strip()
+
+
+# Table
+
+def read_table():
+    if not TABLE.is_file():
+        fail(f"{TABLE} not found")
+    rows = []
+    for raw in TABLE.read_text().splitlines():
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if fields == COLUMNS:
+            continue
+        if len(fields) != len(COLUMNS):
+            fail(f"{TABLE}: malformed row: {raw}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    text = HEADER + "\t".join(COLUMNS) + "\n"
+    text += "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
+    TABLE.write_text(text)
+
+
+def random_source(unit):
+    """A fixed stream of bytes for shuf, derived from the unit name."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    path = WORK / f"random-{unit}.bin"
+    blocks = [hashlib.sha256(f"{unit}:{index}".encode()).digest() for index in range(8192)]
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def command_draw(args):
+    unit = unit_name(args.unit)
+    if unit not in SHARES:
+        fail(f"unknown unit {unit}; units: {' '.join(SHARES)}")
+    folder = test_folder(unit)
+    if folder is None:
+        fail(f"no dv/units folder with tests.txt for {unit}")
+    files = unit_files(unit)
+    if not files:
+        fail(f"no RTL file found for {unit}")
+    if not shutil.which("shuf"):
+        fail("shuf not found on PATH")
+
+    rows = read_table()
+    share, control_share = SHARES[unit]
+    mine = [row for row in rows if row["unit"] == unit]
+    used = {(row["file"], row["old"]) for row in mine}
+    # The kind of a row is kept in its id suffix: c for control, d for other logic
+    need_control = control_share - sum(1 for row in mine if row["id"].endswith("c"))
+    need_other = (share - control_share) - sum(1 for row in mine if row["id"].endswith("d"))
+    if need_control <= 0 and need_other <= 0:
+        print(f"{unit}: share of {share} already drawn")
+        return 0
+
+    # List the candidate lines and let shuf order them
+    pool = []
+    for path in files:
+        for number, text, control in candidates(path):
+            pool.append((str(path), number, text, control))
+    print(f"{unit}: {len(pool)} candidate lines in {len(files)} files, "
+          f"{sum(1 for entry in pool if entry[3])} in control logic")
+    listing = "".join(f"{index}\n" for index in range(len(pool)))
+    order = subprocess.run(["shuf", f"--random-source={random_source(unit)}"], input=listing,
+                           capture_output=True, text=True, check=True).stdout.split()
+
+    next_id = 1 + max([int(re.match(r"M(\d+)", row["id"]).group(1)) for row in rows] or [0])
+    added = []
+    for index in order:
+        file, number, text, control = pool[int(index)]
+        if (file, text) in used:
+            continue
+        if control and need_control <= 0 or not control and need_other <= 0:
+            continue
+        fault = mutate(file, text, f"{unit}:{file}:{number}")
+        if fault is None:
+            continue
+        operator, new = fault
+        row = {
+            "id": f"M{next_id:03d}{'c' if control else 'd'}",
+            "unit": unit,
+            "file": file,
+            "line": str(number),
+            "old": text,
+            "new": new,
+            "test": f"{folder}/*",
+            "status": "new",
+        }
+        next_id += 1
+        used.add((file, text))
+        added.append(row)
+        if control:
+            need_control -= 1
+        else:
+            need_other -= 1
+        print(f"  {row['id']}  {file}:{number}  {operator}")
+        print(f"      - {text}")
+        print(f"      + {new}")
+        if need_control <= 0 and need_other <= 0:
+            break
+
+    if need_control > 0 or need_other > 0:
+        fail(f"{unit}: not enough candidate lines ({need_control} control and {need_other} other still missing)")
+    write_table(rows + added)
+    print(f"{unit}: {len(added)} rows added to {TABLE}")
+    return 0
+
+
+# Run
+
+def committed_rows():
+    try:
+        text = subprocess.run(["git", "show", f"HEAD:{TABLE}"], capture_output=True, text=True,
+                              check=True).stdout
+    except (subprocess.CalledProcessError, FileNotFoundError):
+        return {}
+    rows = {}
+    for raw in text.splitlines():
+        fields = raw.split("\t")
+        if raw.startswith("#") or len(fields) != len(COLUMNS) or fields == COLUMNS:
+            continue
+        rows[fields[0]] = (fields[2], fields[4], fields[5])
+    return rows
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    ignore = shutil.ignore_patterns(".git", "build", "__pycache__", "*.pyc")
+    destination.mkdir(parents=True)
+    for entry in Path(".").iterdir():
+        if entry.name in (".git", "build"):
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, destination / entry.name, ignore=ignore, symlinks=True)
+        else:
+            shutil.copy2(entry, destination / entry.name)
+
+
+def locate(row, lines):
+    """Index of the row's line, following it if it moved; None if it is gone."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def unit_results(copy, folder):
+    results = copy / "build/test" / folder / "results.tsv"
+    if not results.is_file():
+        return []
+    return [line.split("\t") for line in results.read_text().splitlines() if line]
+
+
+def run_one(row, timeout, make):
+    copy = WORK / row["id"]
+    log = WORK / f"{row['id']}.log"
+    source = Path(row["file"])
+    if not source.is_file():
+        return "line-gone", ""
+    lines = source.read_text().splitlines(keepends=True)
+    index = locate(row, lines)
+    if index is None:
+        return "line-gone", ""
+
+    # Apply the fault to a copy, never in place
+    copy_tree(copy)
+    indent = re.match(r"\s*", lines[index]).group(0)
+    lines[index] = indent + row["new"] + "\n"
+    (copy / source).write_text("".join(lines))
+
+    folder, _, run_name = row["test"].partition("/")
+    command = [make, "-C", str(copy), "--no-print-directory", "test-unit", f"UNIT={folder}",
+               "BUILD=build", "JOBS=1", f"SIM_TIMEOUT={timeout}"]
+    if run_name and run_name != "*":
+        command.append(f"RUNS={run_name}")
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout * 4 + 120)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", ""
+
+    # A failed run kills the mutant; a build error or a timeout does not
+    results = unit_results(copy, folder)
+    failing = [result[0] for result in results if result[1] == "FAIL" and result[2] != "KNOWN-FAIL"]
+    if failing:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "killed", failing[0]
+    if results and all(result[1] == "BUILD-ERROR" for result in results):
+        return "no-build", ""
+    if any(result[1] == "TIMEOUT" for result in results):
+        return "timeout", ""
+    if not results:
+        return "no-build", ""
+    shutil.rmtree(copy, ignore_errors=True)
+    return "survived", ""
+
+
+def baseline(folder, make):
+    """Run the unit's own tests on the unchanged tree; they must pass."""
+    print(f"baseline: {folder}", flush=True)
+    start = time.monotonic()
+    result = subprocess.run([make, "--no-print-directory", "test-unit", f"UNIT={folder}"],
+                            capture_output=True, text=True)
+    seconds = time.monotonic() - start
+    if result.returncode != 0:
+        print(result.stdout[-4000:], result.stderr[-2000:])
+        fail(f"the tests of {folder} fail without a mutant; mutants cannot be judged")
+    return seconds
+
+
+def command_run(args):
+    rows = read_table()
+    units = [unit_name(args.unit)] if args.unit else sorted({row["unit"] for row in rows})
+    selected = [row for row in rows if row["unit"] in units]
+    if not selected:
+        fail(f"no mutant drawn for {' '.join(units) or 'any unit'}")
+
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        fail(f"{len(waived)} rows are waived; at most {MAX_WAIVED} may be")
+    for row in waived + [row for row in rows if row["status"].startswith("equivalent")]:
+        if ":" not in row["status"] or not row["status"].split(":", 1)[1].strip():
+            fail(f"{row['id']}: status '{row['status']}' gives no reason")
+
+    # Only committed rows run
+    if not args.uncommitted:
+        committed = committed_rows()
+        for row in selected:
+            if committed.get(row["id"]) != (row["file"], row["old"], row["new"]):
+                fail(f"{row['id']} is not committed in {TABLE}; commit the table before running")
+
+    make = os.environ.get("MAKE", "make")
+    WORK.mkdir(parents=True, exist_ok=True)
+    timeouts = {}
+    for unit in units:
+        folder = {row["test"].split("/")[0] for row in selected if row["unit"] == unit}
+        for name in folder:
+            seconds = baseline(name, make)
+            timeouts[name] = max(args.min_timeout, math.ceil(seconds * 5))
+
+    print(f"running {len(selected)} mutants of {' '.join(units)}", flush=True)
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, row, timeouts[row["test"].split("/")[0]], make): row
+                   for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, killer = future.result()
+            outcomes[row["id"]] = (status, killer)
+            print(f"  {status:<10} {row['id']}  {row['file']}:{row['line']}"
+                  f"{'  by ' + killer if killer else ''}", flush=True)
+
+    # Summary
+    print()
+    print(f"{'id':<7} {'unit':<11} {'result':<10} {'test':<28} status in table")
+    bad = 0
+    killed = 0
+    for row in selected:
+        status, killer = outcomes[row["id"]]
+        test = f"{row['test'].split('/')[0]}/{killer}" if killer else row["test"]
+        accepted = row["status"].startswith(ACCEPTED_SURVIVORS)
+        if status == "killed":
+            killed += 1
+        elif status in ("survived", "timeout") and not accepted:
+            bad += 1
+        print(f"{row['id']:<7} {row['unit']:<11} {status:<10} {test:<28} {row['status']}")
+        if args.record:
+            if status == "killed":
+                row["test"] = test
+            if not accepted or status == "killed":
+                row["status"] = status
+    if args.record:
+        write_table(rows)
+        print(f"results recorded in {TABLE}")
+    gone = [row["id"] for row in selected if outcomes[row["id"]][0] in ("no-build", "line-gone")]
+    if gone:
+        print(f"note: {' '.join(gone)} do not build or lost their line; remove them with 'prune' "
+              "and draw again")
+    print(f"{killed} passed, {bad} failed")
+    print("PASS: mutants" if bad == 0 else "FAIL: mutants")
+    return 1 if bad else 0
+
+
+def command_prune(args):
+    rows = read_table()
+    keep = [row for row in rows if row["status"] not in ("no-build", "line-gone")]
+    for row in rows:
+        if row not in keep:
+            print(f"removed {row['id']} ({row['status']})")
+    write_table(keep)
+    return 0
+
+
+def command_list(args):
+    unit = unit_name(args.unit)
+    for path in unit_files(unit):
+        for number, text, control in candidates(path):
+            print(f"{'control' if control else 'logic  '}  {path}:{number}  {text}")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    draw = sub.add_parser("draw", help="draw a unit's share of lines and append rows")
+    draw.add_argument("--unit", required=True)
+    draw.set_defaults(handler=command_draw)
+
+    run = sub.add_parser("run", help="run the mutants of one unit or all")
+    run.add_argument("--unit")
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run.add_argument("--min-timeout", type=int, default=120,
+                     help="least wall-clock limit of one test run in seconds")
+    run.add_argument("--record", action="store_true", help="write results back into the table")
+    run.add_argument("--uncommitted", action="store_true", help="also run rows not yet committed")
+    run.set_defaults(handler=command_run)
+
+    prune = sub.add_parser("prune", help="remove rows that do not build or lost their line")
+    prune.set_defaults(handler=command_prune)
+
+    listing = sub.add_parser("candidates", help="list a unit's candidate lines")
+    listing.add_argument("--unit", required=True)
+    listing.set_defaults(handler=command_list)
+
+    args = parser.parse_args()
+    sys.exit(args.handler(args))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,379 @@
+#!/usr/bin/env python3
+"""Unit test runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+UNITS_DIR = Path("dv/units")
+KNOWN_ISSUES = Path("dv/known_issues.txt")
+BUILD_DIR = Path("build/test")
+
+PASS_LINE = re.compile(r"\bPASS(ED)?\b")
+FAIL_LINE = re.compile(r"\bFAIL(ED|URE)?\b")
+
+
+def fail(message):
+    print(f"error: {message}", file=sys.stderr)
+    sys.exit(2)
+
+
+def read_tests(unit):
+    tests_file = UNITS_DIR / unit / "tests.txt"
+    if not tests_file.is_file():
+        fail(f"{tests_file} not found")
+    tests = []
+    names = set()
+    for number, raw in enumerate(tests_file.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 3 or not words[2].isdigit():
+            fail(f"{tests_file}:{number}: expected '<run-name> <tb-top> <seed> [+plusargs...]'")
+        if words[0] in names:
+            fail(f"{tests_file}:{number}: run name '{words[0]}' used twice")
+        for word in words[3:]:
+            if not word.startswith("+"):
+                fail(f"{tests_file}:{number}: '{word}' is not a plusarg")
+        names.add(words[0])
+        tests.append({"name": words[0], "top": words[1], "seed": words[2], "plusargs": words[3:]})
+    if not tests:
+        fail(f"{tests_file} lists no run")
+    return tests
+
+
+def read_known_issues():
+    known = {}
+    if not KNOWN_ISSUES.is_file():
+        return known
+    for raw in KNOWN_ISSUES.read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        key, _, reason = line.partition(" ")
+        known[key] = reason.strip()
+    return known
+
+
+def check_files(unit):
+    files = UNITS_DIR / unit / "files.f"
+    if not files.is_file():
+        fail(f"{files} not found")
+    missing = []
+    for raw in files.read_text().splitlines():
+        word = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        if not word or word.startswith(("+", "-")):
+            continue
+        if not Path(word).exists():
+            missing.append(word)
+    if missing:
+        fail(f"{files} names missing files: {' '.join(missing)}")
+    return files
+
+
+def prepare(unit, work):
+    """Run the unit's own generator, if it has one, before any build."""
+    hook = UNITS_DIR / unit / "prepare"
+    if not hook.exists():
+        return True
+    log = work / "prepare.log"
+    print(f"  prepare  {hook}", flush=True)
+    with open(log, "w") as out:
+        result = subprocess.run([str(hook), str(work)], stdout=out, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        print(f"  BUILD-ERROR  {hook} failed, see {log}", flush=True)
+        return False
+    return True
+
+
+def judge(returncode, log):
+    """A run passes on exit 0 with a PASS line and no FAIL line in its log."""
+    text = log.read_text(errors="replace")
+    if returncode != 0:
+        return "FAIL", f"exit {returncode}"
+    if FAIL_LINE.search(text):
+        return "FAIL", "FAIL line in log"
+    if not PASS_LINE.search(text):
+        return "FAIL", "no PASS line in log"
+    return "PASS", ""
+
+
+def run_command(command, log, timeout):
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        out.flush()
+        code = run_group(command, out, timeout)
+    return code, time.monotonic() - start
+
+
+def run_group(command, out, timeout):
+    """Run a command in its own process group; on timeout stop the group and return None."""
+    process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def classify(unit, name, status, known):
+    key = f"{unit}/{name}"
+    if key not in known:
+        return status, False
+    if status == "PASS":
+        return "PASS", True
+    return "KNOWN-FAIL", True
+
+
+def write_results(path, rows):
+    with open(path, "w") as out:
+        for row in rows:
+            out.write("\t".join(row) + "\n")
+
+
+def forget(path):
+    """Drop an earlier result, so that a run that stops early leaves none."""
+    if path.exists():
+        path.unlink()
+
+
+def command_run(args):
+    unit = args.unit
+    forget(BUILD_DIR / unit / "results.tsv")
+    if not (UNITS_DIR / unit).is_dir():
+        fail(f"{UNITS_DIR / unit} not found")
+    tests = read_tests(unit)
+    if args.runs:
+        wanted = set(args.runs.split(","))
+        unknown = wanted - {test["name"] for test in tests}
+        if unknown:
+            fail(f"no run named {' '.join(sorted(unknown))} in {unit}")
+        tests = [test for test in tests if test["name"] in wanted]
+    files = check_files(unit)
+    known = read_known_issues()
+    compile_cmd = shlex.split(args.compile)
+    run_cmd = shlex.split(args.run)
+
+    work = BUILD_DIR / unit
+    work.mkdir(parents=True, exist_ok=True)
+    results_file = work / "results.tsv"
+    print(f"unit {unit}: {len(tests)} runs", flush=True)
+
+    results = {}
+    if not prepare(unit, work):
+        for test in tests:
+            results[test["name"]] = ("BUILD-ERROR", "prepare failed")
+        return report(unit, tests, results, known, results_file)
+
+    # Compile each testbench top once
+    tops = []
+    for test in tests:
+        if test["top"] not in tops:
+            tops.append(test["top"])
+    broken = set()
+    for top in tops:
+        top_work = work / top
+        top_work.mkdir(parents=True, exist_ok=True)
+        log = work / f"compile-{top}.log"
+        print(f"  compile  {top}", flush=True)
+        code, _ = run_command(compile_cmd + [str(files), top, str(top_work)], log, args.timeout)
+        if code != 0:
+            print(f"  BUILD-ERROR  {top}, see {log}", flush=True)
+            broken.add(top)
+
+    def one(test):
+        log = work / f"{test['name']}.log"
+        command = run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]] + test["plusargs"]
+        code, seconds = run_command(command, log, args.timeout)
+        if code is None:
+            return test["name"], ("TIMEOUT", f"no end after {args.timeout} s"), seconds
+        status, detail = judge(code, log)
+        return test["name"], (status, detail), seconds
+
+    def show(name, outcome, seconds):
+        status, detail = outcome
+        shown, is_known = classify(unit, name, status, known)
+        note = ""
+        if is_known and shown == "PASS":
+            note = "  (known issue passes now)"
+        elif is_known:
+            note = f"  ({known[f'{unit}/{name}']})"
+        elif detail:
+            note = f"  ({detail})"
+        print(f"  {shown:<11} {unit + '/' + name:<32} {seconds:6.1f} s{note}", flush=True)
+
+    runnable = []
+    for test in tests:
+        if test["top"] in broken:
+            results[test["name"]] = ("BUILD-ERROR", "compile failed")
+            show(test["name"], results[test["name"]], 0.0)
+        else:
+            runnable.append(test)
+
+    # Run the first line of each top alone so that it fills the shared image
+    first = {}
+    for test in runnable:
+        first.setdefault(test["top"], test)
+    for test in first.values():
+        name, outcome, seconds = one(test)
+        results[name] = outcome
+        show(name, outcome, seconds)
+
+    rest = [test for test in runnable if test["name"] not in results]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for name, outcome, seconds in pool.map(one, rest):
+            results[name] = outcome
+            show(name, outcome, seconds)
+
+    return report(unit, tests, results, known, results_file)
+
+
+def report(unit, tests, results, known, results_file):
+    rows = []
+    failed = 0
+    for test in tests:
+        status, detail = results[test["name"]]
+        shown, _ = classify(unit, test["name"], status, known)
+        rows.append((test["name"], status, shown, detail))
+        if shown not in ("PASS", "KNOWN-FAIL"):
+            failed += 1
+    write_results(results_file, rows)
+    passed = sum(1 for row in rows if row[2] == "PASS")
+    known_fail = sum(1 for row in rows if row[2] == "KNOWN-FAIL")
+    print(f"unit {unit}: {passed} passed, {failed} failed, {known_fail} known-fail", flush=True)
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {unit}", flush=True)
+    return 1 if failed else 0
+
+
+def command_verilate(args):
+    unit = args.unit
+    forget(BUILD_DIR / unit / "verilator" / "results.tsv")
+    if not (UNITS_DIR / unit).is_dir():
+        fail(f"{UNITS_DIR / unit} not found")
+    test = read_tests(unit)[0]
+    files = check_files(unit)
+    known = read_known_issues()
+    work = BUILD_DIR / unit / "verilator"
+    work.mkdir(parents=True, exist_ok=True)
+    results_file = work / "results.tsv"
+    key = f"{unit}/verilator"
+
+    def finish(status, detail):
+        shown = status
+        note = f"  ({detail})" if detail else ""
+        if key in known:
+            shown = "PASS" if status == "PASS" else "KNOWN-FAIL"
+            note = "  (known issue passes now)" if status == "PASS" else f"  ({known[key]})"
+        print(f"  {shown:<11} {unit}/verilator {test['name']}{note}", flush=True)
+        write_results(results_file, [(test["name"], status, shown, detail)])
+        ok = shown in ("PASS", "KNOWN-FAIL")
+        print(f"{'PASS' if ok else 'FAIL'}: {unit} (Verilator)", flush=True)
+        return 0 if ok else 1
+
+    if not prepare(unit, BUILD_DIR / unit):
+        return finish("BUILD-ERROR", "prepare failed")
+
+    # Build the testbench of the first run
+    print(f"unit {unit}: Verilator build of {test['top']}", flush=True)
+    build_log = work / "build.log"
+    command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", test["top"],
+                                             "-Mdir", str(work / "obj"), "-o", "sim"]
+    code, _ = run_command(command, build_log, args.timeout)
+    if code is None:
+        return finish("BUILD-ERROR", f"build took over {args.timeout:.0f} s")
+    if code != 0:
+        return finish("BUILD-ERROR", f"see {build_log}")
+
+    # Run it with the same seed and plusargs
+    log = work / f"{test['name']}.log"
+    runner = [str(work / "obj" / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    code, _ = run_command(runner, log, args.timeout)
+    if code is None:
+        return finish("TIMEOUT", f"no end after {args.timeout} s")
+    status, detail = judge(code, log)
+    return finish(status, detail)
+
+
+def command_summary(args):
+    print()
+    print(f"{'unit':<14} {'runs':>5} {'pass':>5} {'fail':>5} {'known':>6}  {'Verilator':<12}")
+    print("-" * 54)
+    total_pass = total_fail = total_known = 0
+    for unit in args.units:
+        rows = []
+        results_file = BUILD_DIR / unit / "results.tsv"
+        if results_file.is_file():
+            rows = [line.split("\t") for line in results_file.read_text().splitlines() if line]
+        passed = sum(1 for row in rows if row[2] == "PASS")
+        known_fail = sum(1 for row in rows if row[2] == "KNOWN-FAIL")
+        failed = len(rows) - passed - known_fail
+        if not rows:
+            failed = 1
+        verilator = "not run"
+        verilator_file = BUILD_DIR / unit / "verilator" / "results.tsv"
+        if verilator_file.is_file():
+            row = verilator_file.read_text().split("\t")
+            verilator = row[2]
+            if row[2] == "PASS":
+                total_pass += 1
+            elif row[2] == "KNOWN-FAIL":
+                total_known += 1
+            else:
+                total_fail += 1
+        else:
+            total_fail += 1
+        total_pass += passed
+        total_fail += failed
+        total_known += known_fail
+        runs = str(len(rows)) if rows else "-"
+        print(f"{unit:<14} {runs:>5} {passed:>5} {failed:>5} {known_fail:>6}  {verilator:<12}")
+    print("-" * 54)
+    line = f"{total_pass} passed, {total_fail} failed"
+    if total_known:
+        line += f", {total_known} known-fail"
+    print(line)
+    return 1 if total_fail else 0
+
+
+def main():
+    global BUILD_DIR
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default=str(BUILD_DIR), help="output folder (default: build/test)")
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    run = sub.add_parser("run", help="run a unit's tests in the simulator")
+    run.add_argument("unit")
+    run.add_argument("--compile", required=True, help="compile command prefix (FILES TOP WORKDIR follow)")
+    run.add_argument("--run", required=True, help="run command prefix (FILES TOP WORKDIR SEED PLUSARGS follow)")
+    run.add_argument("--runs", default="", help="comma-separated run names (default: all)")
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit of each step in seconds")
+    run.set_defaults(handler=command_run)
+
+    verilate = sub.add_parser("verilate", help="build a unit's testbench in Verilator and run its first line")
+    verilate.add_argument("unit")
+    verilate.add_argument("--verilator", required=True, help="Verilator build command prefix")
+    verilate.add_argument("--timeout", type=float, default=600.0)
+    verilate.set_defaults(handler=command_verilate)
+
+    summary = sub.add_parser("summary", help="print the results of earlier runs")
+    summary.add_argument("units", nargs="*")
+    summary.set_defaults(handler=command_summary)
+
+    args = parser.parse_args()
+    BUILD_DIR = Path(args.build_dir)
+    sys.exit(args.handler(args))
+
+
+if __name__ == "__main__":
+    main()
