@@ -265,6 +265,13 @@ package gr_pkg;
 
   localparam int CORE_ENT_W = $bits(core_ent_t);
 
+  // COL_END payload: column in the low bits, then the column's flags
+  localparam int COL_END_TIMEOUT = COL_W;
+  localparam int COL_END_STUCK = COL_W + 1;
+  localparam int COL_END_STALE = COL_W + 2;
+
+  localparam int UPF_LEVEL_W = $clog2(UPLINK_FIFO_DEPTH) + 1;
+
   // Pedestal table entry, 12-bit weight with four fractional bits
   localparam int PED_W = 16;
   localparam int NSIG_W = 5;

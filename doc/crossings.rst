@@ -1,0 +1,498 @@
+Clock-domain crossings
+======================
+
+The bunch clock ``i_clk_bx`` and the core clock ``i_clk_core`` are
+asynchronous. Every signal that passes between them goes through
+``gr_xdom``, which holds the reset synchronizer, three asynchronous FIFOs, a
+mailbox, two banks of level synchronizers and the soft-reset handshake. No
+other register of one domain is read in the other. The synchronizer flops,
+the pulse catch cells, the RAMs and the triplicated registers sit behind the
+wrappers in ``rtl/cells``, so that a chip flow can map each one to a library
+cell or a macro.
+
+.. list-table:: Crossings of one top
+   :header-rows: 1
+
+   * - Crossing
+     - Direction
+     - Width
+     - Depth
+     - Writer
+     - Reader
+   * - stream FIFO (``b2c``)
+     - bunch to core
+     - ``STREAM_W``
+     - 8
+     - ``gr_l1m``
+     - core units
+   * - return FIFO (``ret``)
+     - core to bunch
+     - ``RET_W``
+     - 8
+     - core units
+     - ``gr_colmgr``
+   * - uplink FIFO (``upf``)
+     - core to bunch
+     - ``UPW_W`` (34)
+     - 16
+     - ``gr_evb`` reader
+     - ``gr_uplink``
+   * - mailbox (``mb``)
+     - bunch to core and back
+     - ``REQ_W``, ``RSP_W``
+     - 1
+     - ``gr_cfg``
+     - ``gr_ped``
+   * - level banks
+     - each way
+     - ``LEVELS_C2B``, ``LEVELS_B2C``
+     - ---
+     - any unit
+     - any unit
+
+Resets
+------
+
+``i_rst_n`` goes through ``gr_cell_rst_sync``, the two-domain reset
+synchronizer of the SPIROC digital part (Section III). Two flops on the bunch
+clock give ``o_bx_rst_n`` and two flops on the core clock behind them give
+``o_core_rst_n``. Both outputs fall as soon as ``i_rst_n`` falls. After
+``i_rst_n`` rises, ``o_bx_rst_n`` rises at the second rising bunch edge and
+``o_core_rst_n`` at the second rising core edge after that. These are the
+only flops with an asynchronous reset. Every other register, in the crossings
+and in the units, is reset synchronously by one of the two outputs.
+
+The soft-reset handshake adds ``o_bx_srst_n`` and ``o_core_srst_n``. Each is
+low while its hard reset is low and while a soft reset of its domain holds
+the units. Connect ``o_bx_srst_n`` to ``gr_trig``, ``gr_colmgr``, ``gr_l1m``
+and ``gr_uplink``, and ``o_core_srst_n`` to ``gr_wilk``, the datapath of
+``gr_ped`` and ``gr_evb``. ``gr_cfg`` and the pedestal tables take the hard
+resets only.
+
+Asynchronous FIFOs
+------------------
+
+``gr_afifo`` is a first-word-fall-through FIFO with Gray-coded pointers. The
+storage is written in the write domain and read through a multiplexer in the
+read domain. Each pointer reaches the other domain through two synchronizer
+flops, so an entry becomes visible to the reader two to three read cycles
+after it is written, and its space is returned to the writer two to three
+write cycles after it is read. A transfer takes place at a rising edge where
+valid and ready are both high. ``o_r_data`` holds the oldest entry while
+``o_r_valid`` is high and does not change until that entry is read.
+
+Each side has a synchronous clear and a stop input besides its reset. While a
+side is in reset or clear, its pointers and its copy of the other side's
+pointer are held at zero and it offers no transfer (``o_w_ready`` or
+``o_r_valid`` is low). While a side is stopped it keeps its pointers and
+offers no transfer. Pointers only move forward, except through a reset or a
+clear, and the handshake below clears both sides of every FIFO together.
+
+The levels are registered and lag the pointers by one cycle. The write level
+counts the entries that the writer knows of, and is frozen while the write
+side is stopped. The read level counts the entries that the reader can see,
+and reads 0 while the read side is stopped. Both are 0 in reset and clear.
+
+.. list-table:: gr_afifo ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_wclk``, ``i_wrst_n``
+     - in
+     - 1
+     - write clock and synchronous reset
+   * - ``i_wclr``
+     - in
+     - 1
+     - write-side clear, held during the soft-reset handshake
+   * - ``i_wstop``
+     - in
+     - 1
+     - write side offers no transfer and keeps its pointers
+   * - ``i_w_valid``, ``o_w_ready``, ``i_w_data``
+     - in, out, in
+     - 1, 1, ``WIDTH``
+     - write port
+   * - ``o_w_level``
+     - out
+     - ``DEPTH_LOG2`` + 1
+     - entries seen by the writer
+   * - ``i_rclk``, ``i_rrst_n``
+     - in
+     - 1
+     - read clock and synchronous reset
+   * - ``i_rclr``, ``i_rstop``
+     - in
+     - 1
+     - read-side clear and stop
+   * - ``o_r_valid``, ``i_r_ready``, ``o_r_data``
+     - out, in, out
+     - 1, 1, ``WIDTH``
+     - read port, first word falls through
+   * - ``o_r_level``
+     - out
+     - ``DEPTH_LOG2`` + 1
+     - entries seen by the reader
+
+Mailbox
+-------
+
+``gr_mailbox`` carries one request at a time from the bunch domain to the
+core and its answer back, with a four-phase handshake. When you offer a
+request on ``i_mb_req_valid`` and ``o_mb_req_ready`` is high, the mailbox
+stores the data and raises its request level. The core side sees the level
+through a synchronizer, only then copies the data, and gives one pulse on
+``o_mb_creq_valid`` with ``o_mb_creq_data``. The responder answers with one
+pulse on ``i_mb_crsp_valid`` and the data on ``i_mb_crsp_data``. The core
+side keeps the answer and raises its acknowledge. The bunch side copies the
+answer when the acknowledge arrives, gives one pulse on ``o_mb_rsp_valid``
+with ``o_mb_rsp_data`` and drops the request. The core drops its acknowledge
+when it sees the request fall, and ``o_mb_req_ready`` rises again when the
+bunch side sees the acknowledge fall. A request takes a few bunch cycles
+plus the responder's time.
+
+A request offered while ``o_core_in_reset`` is high is accepted and answered
+one cycle later with ``o_mb_rsp_valid`` and ``o_mb_rsp_not_ready`` both high.
+It never reaches the core, and ``o_mb_rsp_data`` keeps its previous value.
+``o_core_in_reset`` is high while the core has not yet left ``i_rst_n`` and
+during every soft-reset handshake, from the stop of the crossings to the
+release of the bunch side. A request that is waiting for its answer when
+``o_core_in_reset`` rises is completed at once with not-ready. Note that the
+core may already have carried out such a request, so repeat a write that was
+answered not-ready.
+
+The responder must answer every ``o_mb_creq_valid`` exactly once, unless
+``o_core_abort`` rises first. In that case it drops the request and never
+answers it, because the core side of the mailbox is cleared with the other
+crossings.
+
+Level synchronizers
+-------------------
+
+``gr_sync_bit`` is a bank of two-flop synchronizers. An input that is held
+for three destination cycles appears at the output within three destination
+edges. Each bit is synchronized alone, so a value of several bits can be
+seen in a mixed state for one cycle while it changes. Use the banks for
+levels such as the derandomizer high-water mark, not for pulses or counts.
+
+Soft-reset handshake
+--------------------
+
+``gr_sreset_hs`` resets one domain, or both, without ``i_rst_n``.
+``gr_cfg`` requests it with a one-cycle pulse on ``i_bx_sreq`` (bunch
+domain), on ``i_core_sreq`` (core domain) or on both. Requests of both kinds
+that are pending together are served by one handshake that resets both
+domains. A request that arrives during a handshake is kept and served by the
+next one. The handshake runs in the following phases.
+
+.. list-table:: Handshake phases
+   :header-rows: 1
+
+   * - Phase
+     - Bunch side
+     - Core side
+   * - 1
+     - ``o_up_hold`` rises. For a bunch reset, the handshake waits for
+       ``i_up_idle``, so ``gr_uplink`` ends its frame first.
+     - ---
+   * - 2
+     - ``o_bx_quiesce`` rises, the bunch side of every crossing stops and a
+       request level goes to the core
+     - ---
+   * - 3
+     - ---
+     - ``o_core_abort`` rises, the core side of every crossing is cleared,
+       ``o_core_srst_n`` falls for a core reset, and one cycle later the
+       acknowledge goes back
+   * - 4
+     - ``o_bx_free_core_cols`` pulses, the bunch side of every crossing is
+       cleared and ``o_bx_srst_n`` falls for a bunch reset; one cycle later
+       the request drops
+     - ---
+   * - 5
+     - ---
+     - the core is released and drops its acknowledge
+   * - 6
+     - the bunch side is released, ``o_sreset_done`` pulses and
+       ``o_up_hold`` falls
+     - ---
+
+Both sides of every crossing are therefore in clear at the same time, the
+bunch side stops before the core clears, and the core is released while the
+bunch side is still in clear. After phase 5 the core units can write into
+the core-to-bunch FIFOs, and those entries are kept. ``o_sreset_done`` gives
+one pulse for each reset domain, with ``o_sreset_which`` low for the bunch
+and high for the core, so a handshake that resets both gives a bunch pulse
+and a core pulse on the next cycle. ``o_sreset_busy`` is high from a request
+until the end of its handshake.
+
+At 40 MHz and 384 MHz, ``o_sreset_done`` follows the request pulse by at
+most 9 bunch cycles, plus the wait for the uplink frame, and the testbench
+checks the limit of 12 bunch cycles that the specification sets. ``o_core_abort`` is a
+level that stays high from phase 3 to phase 5, and the core units stay idle
+while it is high. ``i_rst_n`` during a handshake ends it without
+``o_sreset_done``, and the request is lost.
+
+.. list-table:: gr_sreset_hs ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Function
+   * - ``i_clk_bx``, ``i_bx_rst_n``
+     - in
+     - ---
+     - bunch clock and hard reset
+   * - ``i_bx_sreq``
+     - in
+     - bunch
+     - pulse, bunch soft reset requested
+   * - ``i_core_sreq``
+     - in
+     - bunch
+     - pulse, core soft reset requested
+   * - ``i_up_idle``
+     - in
+     - bunch
+     - ``gr_uplink`` is between frames
+   * - ``o_up_hold``
+     - out
+     - bunch
+     - ``gr_uplink`` starts no new frame
+   * - ``o_bx_quiesce``
+     - out
+     - bunch
+     - bunch units stop writing into the crossings and drop their stream work
+   * - ``o_bx_free_core_cols``
+     - out
+     - bunch
+     - pulse, ``gr_colmgr`` frees every column handed to the core
+   * - ``o_bx_xclr``
+     - out
+     - bunch
+     - clear of the bunch side of every crossing
+   * - ``o_bx_srst_n``
+     - out
+     - bunch
+     - reset of the soft-resettable bunch units
+   * - ``o_core_in_reset``
+     - out
+     - bunch
+     - the mailbox answers not-ready
+   * - ``o_sreset_done``, ``o_sreset_which``
+     - out
+     - bunch
+     - pulse per reset domain at the end; 0 bunch, 1 core
+   * - ``o_busy``
+     - out
+     - bunch
+     - a request is pending or a handshake runs
+   * - ``i_clk_core``, ``i_core_rst_n``
+     - in
+     - ---
+     - core clock and hard reset
+   * - ``o_core_abort``
+     - out
+     - core
+     - core units abort and drop their queued work
+   * - ``o_core_xclr``
+     - out
+     - core
+     - clear of the core side of every crossing
+   * - ``o_core_srst_n``
+     - out
+     - core
+     - reset of the soft-resettable core units
+
+gr_xdom ports
+-------------
+
+``gr_xdom`` takes the widths and depths as parameters: ``STREAM_W``,
+``B2C_DEPTH_LOG2`` (3), ``RET_W``, ``RET_DEPTH_LOG2`` (3), ``UPW_W`` (34),
+``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B`` and
+``LEVELS_B2C``. Ports with ``_w_`` belong to the writing domain and ports
+with ``_r_`` to the reading domain of their FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ports
+     - Clock
+   * - clocks and reset
+     - ``i_clk_bx``, ``i_clk_core``, ``i_rst_n``
+     - ---
+   * - domain resets
+     - ``o_bx_rst_n``, ``o_bx_srst_n``
+     - bunch
+   * -
+     - ``o_core_rst_n``, ``o_core_srst_n``
+     - core
+   * - soft reset
+     - ``i_bx_sreq``, ``i_core_sreq``, ``i_up_idle``, ``o_up_hold``,
+       ``o_bx_quiesce``, ``o_bx_free_core_cols``, ``o_bx_xclr``,
+       ``o_core_in_reset``, ``o_sreset_done``, ``o_sreset_which``,
+       ``o_sreset_busy``
+     - bunch
+   * -
+     - ``o_core_abort``
+     - core
+   * - stream, bunch to core
+     - ``i_b2c_w_valid``, ``o_b2c_w_ready``, ``i_b2c_w_data``,
+       ``o_b2c_w_level``
+     - bunch
+   * -
+     - ``o_b2c_r_valid``, ``i_b2c_r_ready``, ``o_b2c_r_data``,
+       ``o_b2c_r_level``
+     - core
+   * - returned columns, core to bunch
+     - ``i_ret_w_valid``, ``o_ret_w_ready``, ``i_ret_w_data``,
+       ``o_ret_w_level``
+     - core
+   * -
+     - ``o_ret_r_valid``, ``i_ret_r_ready``, ``o_ret_r_data``,
+       ``o_ret_r_level``
+     - bunch
+   * - uplink words, core to bunch
+     - ``i_upf_w_valid``, ``o_upf_w_ready``, ``i_upf_w_data``,
+       ``o_upf_w_level``
+     - core
+   * -
+     - ``o_upf_r_valid``, ``i_upf_r_ready``, ``o_upf_r_data``,
+       ``o_upf_r_level``
+     - bunch
+   * - mailbox
+     - ``i_mb_req_valid``, ``o_mb_req_ready``, ``i_mb_req_data``,
+       ``o_mb_rsp_valid``, ``o_mb_rsp_data``, ``o_mb_rsp_not_ready``
+     - bunch
+   * -
+     - ``o_mb_creq_valid``, ``o_mb_creq_data``, ``i_mb_crsp_valid``,
+       ``i_mb_crsp_data``
+     - core
+   * - levels, core to bunch
+     - ``i_levels_c2b`` in, ``o_levels_c2b`` out
+     - core in, bunch out
+   * - levels, bunch to core
+     - ``i_levels_b2c`` in, ``o_levels_b2c`` out
+     - bunch in, core out
+
+The bunch side of each FIFO is stopped by ``o_bx_quiesce`` inside
+``gr_xdom``, so a bunch unit never sees a transfer offered during a
+handshake, even if it has not yet reacted to ``o_bx_quiesce``.
+
+Discriminator capture
+---------------------
+
+``gr_sync_rf`` captures asynchronous inputs for ``gr_trig``. Each bit
+passes through a catch cell (when ``CATCH`` is 1), a flop on the rising edge
+of the bunch clock and a flop on the falling edge, which drives ``o_q``. The
+catch cell ``gr_cell_catch`` is a flop set by the pulse itself and cleared
+at every rising edge while the pulse is low. Its output is therefore high at
+the rising edge that ends every bunch period in which the pulse was high,
+for any pulse of at least 1 ns. The value for the period that ends at rising
+edge ``k`` appears on ``o_q`` at the falling edge after edge ``k``.
+
+Two cases need care. A pulse that is high across a rising edge is seen in
+both periods. A pulse that starts within the setup and hold window of a
+rising edge is seen in the next period, and may be seen in the current one
+as well. With ``CATCH`` at 0 the input is sampled at the rising edge, for
+levels such as the gain bits.
+
+Cell wrappers
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Parameters
+     - Function
+   * - ``gr_cell_sync``
+     - ``STAGES`` (2), ``RESET_VALUE`` (0), ``FALLING_EDGE`` (0)
+     - the synchronizer flop chain, with a synchronous reset
+   * - ``gr_cell_catch``
+     - ---
+     - pulse catch flop, set by ``i_pulse``, cleared by ``i_clk``
+   * - ``gr_cell_rst_sync``
+     - ---
+     - two-domain reset synchronizer
+   * - ``gr_cell_tmr``
+     - ``WIDTH``, ``RESET_VALUE``
+     - one copy of a triplicated register, kept as its own module so that
+       synthesis neither flattens nor merges the copies
+   * - ``gr_ram_sp``
+     - ``WIDTH``, ``DEPTH``
+     - one-port RAM without write mask
+
+``gr_ram_sp`` reads with ``i_en`` high and ``i_we`` low, and gives the data
+on ``o_rdata`` one cycle later. ``o_rdata`` holds it until the next read,
+also across write and idle cycles. Never rely on the contents before you
+have written them. The simulation model leaves unwritten words unknown.
+Define ``GR_RAM_MACROS`` for synthesis, and the arrays larger than 4,096
+bits are mapped to the ASAP7 macros as below. Smaller arrays stay in flops.
+Any other size above 4,096 bits stops elaboration with an error.
+
+.. list-table:: RAM mapping with GR_RAM_MACROS
+   :header-rows: 1
+
+   * - Size
+     - Macros
+   * - at most 128 words of at most 64 bits (128 × 64, 72 × 64)
+     - one ``fakeram7_128x64``
+   * - at most 1,024 words of at most 34 bits (512 × 34, 576 × 26)
+     - one ``fakeram7_256x34`` per 256 words, selected by the upper address
+       bits
+
+Timing constraints
+------------------
+
+Declare the two clocks asynchronous, or constrain the paths between them
+with a maximum delay of one core period and no hold check. The paths are the
+Gray pointers into the first synchronizer flops, the FIFO storage into the
+read multiplexer, the mailbox request and answer registers into the copies
+on the other side, and the level inputs into their synchronizers. Each of
+these sources is stable for at least one synchronizer delay before its
+destination uses it, so a maximum delay is the only requirement. Keep the two
+flops of each ``gr_cell_sync`` next to each other.
+
+Verification
+------------
+
+The tests are in ``dv/units/xdom`` and ``dv/units/cells``. Run them with
+``make test-unit UNIT=xdom`` and ``make test-unit UNIT=cells``.
+
+``tb_xdom`` drives all three FIFOs with random valid and ready rates that
+change every few hundred bunch cycles, including a phase in which the
+readers stall and every FIFO fills. A scoreboard per FIFO checks the order
+and that no entry is lost or repeated. Entries are dropped only at a core
+clear or at ``i_rst_n``. The mailbox runs with a responder of random delay
+that drops its request at ``o_core_abort``. Bunch, core and combined soft
+resets, and requests during a handshake, are issued in traffic, and
+``i_rst_n`` is pulsed three times in traffic. Each producer and consumer
+attempts a transfer in the first cycle after every reset and clear. The runs
+cover 384 MHz against 40 MHz and 5 MHz, clock ratios close to 1 both ways,
+clock jitter and a random start state.
+
+``tb_cells`` checks the RAM wrapper against a model, with and without the
+macro mapping, and the capture path with pulses of 1 ns and more at random
+phases against the rules above.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Runs
+     - Result
+   * - ``tb_xdom`` in the simulator
+     - 10 in ``tests.txt``, 125 more seeds
+     - all pass
+   * - ``tb_xdom`` in Verilator
+     - 5 seeds
+     - all pass
+   * - ``tb_cells`` in the simulator and Verilator
+     - 4 and 3 seeds
+     - all pass

@@ -1,0 +1,1032 @@
+// Crossings testbench
+
+`timescale 1ps / 1ps
+
+module tb_xdom;
+
+  localparam int STREAM_W = 20;
+  localparam int B2C_DEPTH_LOG2 = 3;
+  localparam int RET_W = 10;
+  localparam int RET_DEPTH_LOG2 = 3;
+  localparam int UPW_W = 34;
+  localparam int UPF_DEPTH_LOG2 = 4;
+  localparam int REQ_W = 24;
+  localparam int RSP_W = 16;
+  localparam int LEVELS_C2B = 3;
+  localparam int LEVELS_B2C = 2;
+  localparam longint DRIVE = 1;
+  localparam longint SPEC_HANDSHAKE_BX = 12;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+
+  int bx_ps;
+  int core_ps;
+  int jitter_ps;
+  int cycles;
+  int soft_resets;
+  int hard_resets;
+  longint max_cycles;
+  int errors;
+
+  initial begin
+    if (!$value$plusargs("bx_ps=%d", bx_ps)) bx_ps = 25000;
+    if (!$value$plusargs("core_ps=%d", core_ps)) core_ps = 2604;
+    if (!$value$plusargs("jitter_ps=%d", jitter_ps)) jitter_ps = 0;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("soft_resets=%d", soft_resets)) soft_resets = 1;
+    if (!$value$plusargs("hard_resets=%d", hard_resets)) hard_resets = 1;
+    max_cycles = 3 * cycles + 20000;
+  end
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 30) $display("%t ERROR %s", $time, message);
+    if (errors == 200) $fatal(1, "FAIL: tb_xdom stopped after 200 errors");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+
+  logic clk_bx;
+  logic clk_core;
+  logic rst_n;
+
+  initial begin
+    clk_bx = 1'b0;
+    #1000;
+    forever begin
+      #(bx_ps / 2) clk_bx = 1'b1;
+      #(bx_ps - bx_ps / 2) clk_bx = 1'b0;
+    end
+  end
+
+  initial begin
+    int half;
+    clk_core = 1'b0;
+    #($urandom_range(1000, 1000 + core_ps));
+    forever begin
+      half = core_ps / 2;
+      if (jitter_ps > 0) half += $urandom_range(0, 2 * jitter_ps) - jitter_ps;
+      #(half) clk_core = 1'b1;
+      half = core_ps - core_ps / 2;
+      if (jitter_ps > 0) half += $urandom_range(0, 2 * jitter_ps) - jitter_ps;
+      #(half) clk_core = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+
+  logic bx_rst_n;
+  logic core_rst_n;
+  logic bx_srst_n;
+  logic core_srst_n;
+  logic bx_sreq;
+  logic core_sreq;
+  logic up_idle;
+  logic up_hold;
+  logic bx_quiesce;
+  logic free_core_cols;
+  logic core_in_reset;
+  logic sreset_done;
+  logic sreset_which;
+  logic sreset_busy;
+  logic core_abort;
+  logic bx_xclr;
+
+  logic stream_w_valid;
+  logic stream_w_ready;
+  logic [STREAM_W-1:0] stream_w_data;
+  logic [B2C_DEPTH_LOG2:0] stream_w_level;
+  logic stream_r_valid;
+  logic stream_r_ready;
+  logic [STREAM_W-1:0] stream_r_data;
+  logic [B2C_DEPTH_LOG2:0] stream_r_level;
+
+  logic ret_w_valid;
+  logic ret_w_ready;
+  logic [RET_W-1:0] ret_w_data;
+  logic [RET_DEPTH_LOG2:0] ret_w_level;
+  logic ret_r_valid;
+  logic ret_r_ready;
+  logic [RET_W-1:0] ret_r_data;
+  logic [RET_DEPTH_LOG2:0] ret_r_level;
+
+  logic up_w_valid;
+  logic up_w_ready;
+  logic [UPW_W-1:0] up_w_data;
+  logic [UPF_DEPTH_LOG2:0] up_w_level;
+  logic up_r_valid;
+  logic up_r_ready;
+  logic [UPW_W-1:0] up_r_data;
+  logic [UPF_DEPTH_LOG2:0] up_r_level;
+
+  logic mb_req_valid;
+  logic mb_req_ready;
+  logic [REQ_W-1:0] mb_req_data;
+  logic mb_rsp_valid;
+  logic [RSP_W-1:0] mb_rsp_data;
+  logic mb_rsp_not_ready;
+  logic mb_creq_valid;
+  logic [REQ_W-1:0] mb_creq_data;
+  logic mb_crsp_valid;
+  logic [RSP_W-1:0] mb_crsp_data;
+
+  logic [LEVELS_C2B-1:0] core_levels;
+  logic [LEVELS_C2B-1:0] bx_levels_out;
+  logic [LEVELS_B2C-1:0] bx_levels;
+  logic [LEVELS_B2C-1:0] core_levels_out;
+
+  gr_xdom #(
+      .STREAM_W      (STREAM_W),
+      .B2C_DEPTH_LOG2(B2C_DEPTH_LOG2),
+      .RET_W         (RET_W),
+      .RET_DEPTH_LOG2(RET_DEPTH_LOG2),
+      .UPW_W         (UPW_W),
+      .UPF_DEPTH_LOG2(UPF_DEPTH_LOG2),
+      .REQ_W         (REQ_W),
+      .RSP_W         (RSP_W),
+      .LEVELS_C2B    (LEVELS_C2B),
+      .LEVELS_B2C    (LEVELS_B2C)
+  ) dut (
+      .i_clk_bx           (clk_bx),
+      .i_clk_core         (clk_core),
+      .i_rst_n            (rst_n),
+      .o_bx_rst_n         (bx_rst_n),
+      .o_core_rst_n       (core_rst_n),
+      .o_bx_srst_n        (bx_srst_n),
+      .o_core_srst_n      (core_srst_n),
+      .i_bx_sreq          (bx_sreq),
+      .i_core_sreq        (core_sreq),
+      .i_up_idle          (up_idle),
+      .o_up_hold          (up_hold),
+      .o_bx_quiesce       (bx_quiesce),
+      .o_bx_free_core_cols(free_core_cols),
+      .o_bx_xclr          (bx_xclr),
+      .o_core_in_reset    (core_in_reset),
+      .o_sreset_done      (sreset_done),
+      .o_sreset_which     (sreset_which),
+      .o_sreset_busy      (sreset_busy),
+      .o_core_abort       (core_abort),
+      .i_b2c_w_valid      (stream_w_valid),
+      .o_b2c_w_ready      (stream_w_ready),
+      .i_b2c_w_data       (stream_w_data),
+      .o_b2c_w_level      (stream_w_level),
+      .o_b2c_r_valid      (stream_r_valid),
+      .i_b2c_r_ready      (stream_r_ready),
+      .o_b2c_r_data       (stream_r_data),
+      .o_b2c_r_level      (stream_r_level),
+      .i_ret_w_valid      (ret_w_valid),
+      .o_ret_w_ready      (ret_w_ready),
+      .i_ret_w_data       (ret_w_data),
+      .o_ret_w_level      (ret_w_level),
+      .o_ret_r_valid      (ret_r_valid),
+      .i_ret_r_ready      (ret_r_ready),
+      .o_ret_r_data       (ret_r_data),
+      .o_ret_r_level      (ret_r_level),
+      .i_upf_w_valid      (up_w_valid),
+      .o_upf_w_ready      (up_w_ready),
+      .i_upf_w_data       (up_w_data),
+      .o_upf_w_level      (up_w_level),
+      .o_upf_r_valid      (up_r_valid),
+      .i_upf_r_ready      (up_r_ready),
+      .o_upf_r_data       (up_r_data),
+      .o_upf_r_level      (up_r_level),
+      .i_mb_req_valid     (mb_req_valid),
+      .o_mb_req_ready     (mb_req_ready),
+      .i_mb_req_data      (mb_req_data),
+      .o_mb_rsp_valid     (mb_rsp_valid),
+      .o_mb_rsp_data      (mb_rsp_data),
+      .o_mb_rsp_not_ready (mb_rsp_not_ready),
+      .o_mb_creq_valid    (mb_creq_valid),
+      .o_mb_creq_data     (mb_creq_data),
+      .i_mb_crsp_valid    (mb_crsp_valid),
+      .i_mb_crsp_data     (mb_crsp_data),
+      .i_levels_c2b       (core_levels),
+      .o_levels_c2b       (bx_levels_out),
+      .i_levels_b2c       (bx_levels),
+      .o_levels_b2c       (core_levels_out)
+  );
+
+  // Core clear, read by the scoreboards
+  logic core_xclr;
+  assign core_xclr = dut.core_xclr;
+
+  // A side is blocked while in reset or clear; the bunch side also while quiesced
+  logic bx_blocked;
+  logic core_blocked;
+  assign bx_blocked   = !bx_rst_n || bx_quiesce;
+  assign core_blocked = !core_rst_n || core_xclr;
+
+  // ---------------------------------------------------------------------------
+  // Traffic control
+
+  bit traffic_on;
+  bit draining;
+  bit stall;
+  int stream_w_rate;
+  int stream_r_rate;
+  int ret_w_rate;
+  int ret_r_rate;
+  int up_w_rate;
+  int up_r_rate;
+  longint bx_cycle;
+  longint core_cycle;
+
+  // Count edges after every process has sampled them
+  always @(posedge clk_bx) bx_cycle <= bx_cycle + 1;
+  always @(posedge clk_core) core_cycle <= core_cycle + 1;
+
+  function automatic int pick_rate();
+    int choice;
+    choice = $urandom_range(0, 5);
+    case (choice)
+      0: return 100;
+      1: return $urandom_range(5, 30);
+      2: return $urandom_range(70, 99);
+      3: return $urandom_range(0, 3);
+      default: return $urandom_range(1, 100);
+    endcase
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(1, 100) <= percent;
+  endfunction
+
+  // Change the rates now and then, so FIFOs run full and empty
+  initial begin
+    forever begin
+      stream_w_rate = pick_rate();
+      stream_r_rate = pick_rate();
+      ret_w_rate = pick_rate();
+      ret_r_rate = pick_rate();
+      up_w_rate = pick_rate();
+      up_r_rate = pick_rate();
+      repeat ($urandom_range(100, 800)) @(posedge clk_bx);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboards. Entries in a FIFO when the core side clears, or when i_rst_n
+  // falls, are dropped; no other entry may be lost, duplicated or reordered.
+
+  logic [STREAM_W-1:0] stream_expect[$];
+  logic [RET_W-1:0] ret_expect[$];
+  logic [UPW_W-1:0] up_expect[$];
+  int stream_sent;
+  int stream_got;
+  int stream_dropped;
+  int ret_sent;
+  int ret_got;
+  int ret_dropped;
+  int up_sent;
+  int up_got;
+  int up_dropped;
+  int stream_full_seen;
+  int ret_full_seen;
+  int up_full_seen;
+  longint stream_last_progress;
+  longint ret_last_progress;
+  longint up_last_progress;
+
+  task automatic flush_queues();
+    stream_dropped += stream_expect.size();
+    ret_dropped += ret_expect.size();
+    up_dropped += up_expect.size();
+    stream_expect.delete();
+    ret_expect.delete();
+    up_expect.delete();
+  endtask
+
+  // Drop at the core clear, after which neither side moves an old entry
+  always @(posedge clk_core) begin
+    if (core_xclr && core_rst_n) flush_queues();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream, bunch to core
+
+  logic [STREAM_W-1:0] stream_seq;
+  bit stream_w_force;
+  bit stream_r_force;
+
+  always @(posedge clk_bx) begin
+    if (stream_w_valid && stream_w_ready) begin
+      stream_expect.push_back(stream_w_data);
+      stream_seq <= stream_seq + 1'b1;
+      stream_sent++;
+    end
+    if (stream_w_valid && !stream_w_ready && stream_w_level == (1 << B2C_DEPTH_LOG2)) begin
+      stream_full_seen++;
+    end
+    if (bx_blocked && stream_w_ready) error("stream write side ready while blocked");
+    stream_w_force <= bx_blocked;
+    #DRIVE;
+    stream_w_data  = stream_seq;
+    stream_w_valid = traffic_on && (stream_w_force || stall || chance(stream_w_rate));
+  end
+
+  always @(posedge clk_core) begin
+    if (stream_r_valid && stream_r_ready) begin
+      stream_got++;
+      stream_last_progress = bx_cycle;
+      if (stream_expect.size() == 0) begin
+        error($sformatf("stream: entry %h read, none expected", stream_r_data));
+      end else begin
+        if (stream_r_data !== stream_expect[0]) begin
+          error($sformatf("stream: read %h, expected %h", stream_r_data, stream_expect[0]));
+        end
+        void'(stream_expect.pop_front());
+      end
+    end
+    if (core_blocked && stream_r_valid) error("stream read side valid while blocked");
+    stream_r_force <= core_blocked;
+    #DRIVE;
+    stream_r_ready = stream_r_force || draining || (!stall && chance(stream_r_rate));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Returned columns and uplink words, core to bunch
+
+  logic [RET_W-1:0] ret_seq;
+  logic [UPW_W-1:0] up_seq;
+  bit ret_w_force;
+  bit up_w_force;
+  bit ret_r_force;
+  bit up_r_force;
+
+  always @(posedge clk_core) begin
+    if (ret_w_valid && ret_w_ready) begin
+      ret_expect.push_back(ret_w_data);
+      ret_seq <= ret_seq + 1'b1;
+      ret_sent++;
+    end
+    if (up_w_valid && up_w_ready) begin
+      up_expect.push_back(up_w_data);
+      up_seq <= up_seq + 1'b1;
+      up_sent++;
+    end
+    if (ret_w_valid && !ret_w_ready && ret_w_level == (1 << RET_DEPTH_LOG2)) ret_full_seen++;
+    if (up_w_valid && !up_w_ready && up_w_level == (1 << UPF_DEPTH_LOG2)) up_full_seen++;
+    if (core_blocked && (ret_w_ready || up_w_ready)) error("core write side ready while blocked");
+    ret_w_force <= core_blocked;
+    up_w_force  <= core_blocked;
+    #DRIVE;
+    ret_w_data  = ret_seq;
+    up_w_data   = {up_seq[UPW_W-1:32] ^ 2'b10, up_seq[31:0]};
+    ret_w_valid = traffic_on && (ret_w_force || stall || chance(ret_w_rate));
+    up_w_valid  = traffic_on && (up_w_force || stall || chance(up_w_rate));
+  end
+
+  always @(posedge clk_bx) begin
+    if (ret_r_valid && ret_r_ready) begin
+      ret_got++;
+      ret_last_progress = bx_cycle;
+      if (ret_expect.size() == 0) begin
+        error($sformatf("return: entry %h read, none expected", ret_r_data));
+      end else begin
+        if (ret_r_data !== ret_expect[0]) begin
+          error($sformatf("return: read %h, expected %h", ret_r_data, ret_expect[0]));
+        end
+        void'(ret_expect.pop_front());
+      end
+    end
+    if (up_r_valid && up_r_ready) begin
+      up_got++;
+      up_last_progress = bx_cycle;
+      if (up_expect.size() == 0) begin
+        error($sformatf("uplink: entry %h read, none expected", up_r_data));
+      end else begin
+        if (up_r_data !== up_expect[0]) begin
+          error($sformatf("uplink: read %h, expected %h", up_r_data, up_expect[0]));
+        end
+        void'(up_expect.pop_front());
+      end
+    end
+    if (bx_blocked && (ret_r_valid || up_r_valid)) error("bunch read side valid while blocked");
+    ret_r_force <= bx_blocked;
+    up_r_force  <= bx_blocked;
+    #DRIVE;
+    ret_r_ready = ret_r_force || draining || (!stall && chance(ret_r_rate));
+    up_r_ready  = up_r_force || draining || (!stall && chance(up_r_rate));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access in the first cycle after each reset or clear ends
+
+  bit bx_blocked_q;
+  bit core_blocked_q;
+  int bx_first_writes;
+  int bx_first_reads;
+  int core_first_writes;
+  int core_first_reads;
+
+  always @(posedge clk_bx) begin
+    if (bx_blocked_q && !bx_blocked) begin
+      if (!stream_w_valid || !ret_r_ready || !up_r_ready) begin
+        if (traffic_on) error("bunch side: no access attempted in the first cycle");
+      end else begin
+        if (!stream_w_ready) error("bunch side: stream write refused in the first cycle");
+        else bx_first_writes++;
+        if (ret_r_valid || up_r_valid) bx_first_reads++;
+      end
+    end
+    bx_blocked_q <= bx_blocked;
+  end
+
+  always @(posedge clk_core) begin
+    if (core_blocked_q && !core_blocked) begin
+      if (!ret_w_valid || !up_w_valid || !stream_r_ready) begin
+        if (traffic_on) error("core side: no access attempted in the first cycle");
+      end else begin
+        if (!ret_w_ready || !up_w_ready) error("core side: write refused in the first cycle");
+        else core_first_writes++;
+        if (stream_r_valid) error("core side: stream entry visible right after the clear");
+        core_first_reads++;
+      end
+    end
+    core_blocked_q <= core_blocked;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mailbox requester, bunch domain
+
+  function automatic logic [RSP_W-1:0] answer(logic [REQ_W-1:0] request);
+    return RSP_W'(request * 7 + 24'h5a5) ^ RSP_W'(request >> 9);
+  endfunction
+
+  logic [REQ_W-1:0] mb_next_data;
+  bit mb_outstanding;
+  bit mb_unavailable;
+  logic [REQ_W-1:0] mb_sent_data;
+  logic [REQ_W-1:0] mb_launched;
+  bit mb_launched_known;
+  logic [RSP_W-1:0] mb_last_rsp;
+  bit mb_last_rsp_known;
+  longint mb_sent_cycle;
+  int mb_requests;
+  int mb_answers;
+  int mb_not_ready;
+  int mb_first;
+  bit mb_force;
+
+  always @(posedge clk_bx) begin
+    if (!bx_rst_n) begin
+      mb_outstanding = 1'b0;
+      mb_last_rsp = '0;
+      mb_last_rsp_known = 1'b1;
+    end else begin
+      if (mb_outstanding && core_in_reset) mb_unavailable = 1'b1;
+      if (mb_rsp_valid) begin
+        if (!mb_outstanding) begin
+          error("mailbox: response without a request");
+        end else if (mb_rsp_not_ready) begin
+          mb_not_ready++;
+          if (!mb_unavailable) error("mailbox: not-ready answer while the core was up");
+          if (mb_last_rsp_known && mb_rsp_data !== mb_last_rsp) begin
+            error("mailbox: response data changed on a not-ready answer");
+          end
+        end else begin
+          mb_answers++;
+          if (mb_rsp_data !== answer(mb_sent_data)) begin
+            error($sformatf(
+                  "mailbox: answer %h to %h, expected %h",
+                  mb_rsp_data,
+                  mb_sent_data,
+                  answer(
+                      mb_sent_data
+                  )
+                  ));
+          end
+          mb_last_rsp = mb_rsp_data;
+          mb_last_rsp_known = 1'b1;
+        end
+        mb_outstanding = 1'b0;
+      end
+      if (mb_outstanding && bx_cycle - mb_sent_cycle > 400) begin
+        error("mailbox: no answer within 400 bunch cycles");
+        mb_outstanding = 1'b0;
+      end
+      if (mb_req_valid && mb_req_ready) begin
+        if (mb_outstanding) error("mailbox: accepted a request before the answer");
+        mb_outstanding = 1'b1;
+        mb_unavailable = core_in_reset;
+        mb_sent_data   = mb_req_data;
+        mb_sent_cycle  = bx_cycle;
+        if (!core_in_reset) begin
+          mb_launched = mb_req_data;
+          mb_launched_known = 1'b1;
+        end
+        if (mb_force) mb_first++;
+        mb_requests++;
+        mb_next_data = REQ_W'({$urandom, $urandom});
+      end
+    end
+    mb_force <= bx_blocked;
+    #DRIVE;
+    if (!(mb_req_valid && !mb_req_ready)) begin
+      mb_req_valid = traffic_on && !mb_outstanding && (mb_force || chance(8));
+      mb_req_data  = mb_next_data;
+    end
+  end
+
+  // Mailbox responder, core domain. A request pending at an abort is dropped.
+  int mb_delay;
+  bit mb_serving;
+  logic [REQ_W-1:0] mb_serving_data;
+  int mb_core_requests;
+  int mb_core_dropped;
+
+  always @(posedge clk_core) begin
+    if (mb_creq_valid && core_rst_n) begin
+      mb_core_requests++;
+      if (mb_serving) error("mailbox: core request while one is served");
+      if (!mb_launched_known || mb_creq_data !== mb_launched) begin
+        error($sformatf("mailbox: core request %h, last launched %h", mb_creq_data, mb_launched));
+      end
+      mb_serving = 1'b1;
+      mb_serving_data = mb_creq_data;
+      mb_delay = $urandom_range(0, 3) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 6);
+    end
+    #DRIVE;
+    mb_crsp_valid = 1'b0;
+    if (!core_rst_n || core_abort) begin
+      if (mb_serving) mb_core_dropped++;
+      mb_serving = 1'b0;
+    end else if (mb_serving) begin
+      if (mb_delay == 0) begin
+        mb_crsp_valid = 1'b1;
+        mb_crsp_data = answer(mb_serving_data);
+        mb_serving = 1'b0;
+      end else begin
+        mb_delay--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Uplink frames seen by the handshake
+
+  int frame_left;
+  int frames;
+
+  always @(posedge clk_bx) begin
+    #DRIVE;
+    if (!bx_srst_n) begin
+      frame_left = 0;
+    end else if (frame_left > 0) begin
+      frame_left--;
+    end else if (!up_hold && traffic_on && chance(10)) begin
+      frame_left = $urandom_range(1, 80);
+      frames++;
+    end
+    up_idle = frame_left == 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Soft-reset requests and their completion
+
+  longint bx_requests[$];
+  longint core_requests[$];
+  longint handshake_start;
+  longint handshake_request;
+  longint handshake_drain;
+  longint last_done;
+  bit handshake_timed;
+  bit handshake_first_done;
+  bit hold_q;
+  bit quiesce_q;
+  int bx_done;
+  int core_done;
+  int both_at_once;
+  int during_handshake;
+  int bx_srst_periods;
+  int core_srst_periods;
+  int free_pulses;
+  int handshakes;
+  int handshakes_cut;
+  longint handshake_max;
+  bit handshake_open;
+  bit expect_bx;
+  bit expect_core;
+  int got_bx;
+  int got_core;
+
+  always @(posedge clk_bx) begin
+    if (!bx_rst_n) begin
+      bx_requests.delete();
+      core_requests.delete();
+      hold_q <= 1'b0;
+      quiesce_q <= 1'b0;
+    end else begin
+      if (bx_sreq) bx_requests.push_back(bx_cycle);
+      if (core_sreq) core_requests.push_back(bx_cycle);
+      // Give every pending request to the handshake that starts now
+      if (up_hold && !hold_q) begin
+        if (handshake_open) close_handshake();
+        handshake_start = bx_cycle - 1;
+        handshake_request = handshake_start;
+        expect_bx = 1'b0;
+        expect_core = 1'b0;
+        while (bx_requests.size() > 0 && bx_requests[0] < handshake_start) begin
+          if (bx_requests[0] < handshake_request) handshake_request = bx_requests[0];
+          expect_bx = 1'b1;
+          void'(bx_requests.pop_front());
+        end
+        while (core_requests.size() > 0 && core_requests[0] < handshake_start) begin
+          if (core_requests[0] < handshake_request) handshake_request = core_requests[0];
+          expect_core = 1'b1;
+          void'(core_requests.pop_front());
+        end
+        if (!expect_bx && !expect_core) error("soft reset: handshake without a request");
+        handshake_timed = handshake_request > last_done;
+        handshake_first_done = 1'b1;
+        handshake_open = 1'b1;
+        got_bx = 0;
+        got_core = 0;
+        handshakes++;
+      end
+      if (bx_quiesce && !quiesce_q) begin
+        handshake_drain = bx_cycle - 1 - handshake_start - 1;
+        if (handshake_drain < 0) handshake_drain = 0;
+      end
+      if (free_core_cols) begin
+        free_pulses++;
+        if (!core_abort) error("columns freed before the core aborted");
+      end
+      if (sreset_done) check_done();
+      hold_q <= up_hold;
+      quiesce_q <= bx_quiesce;
+    end
+  end
+
+  // Each handshake reports exactly the domains that were requested before it
+  task automatic close_handshake();
+    if (got_bx != int'(expect_bx) || got_core != int'(expect_core)) begin
+      error($sformatf(
+            "soft reset: requested bunch %0d core %0d, done bunch %0d core %0d",
+            expect_bx,
+            expect_core,
+            got_bx,
+            got_core
+            ));
+    end
+    handshake_open = 1'b0;
+  endtask
+
+  task automatic check_done();
+    longint length;
+    if (!handshake_open) error("soft reset: done outside a handshake");
+    if (sreset_which == 1'b0) begin
+      bx_done++;
+      got_bx++;
+    end else begin
+      core_done++;
+      got_core++;
+    end
+
+    // Bunch edges from the request to the done pulse, less the uplink frame
+    if (handshake_first_done && handshake_timed) begin
+      length = bx_cycle - 1 - handshake_request - handshake_drain;
+      if (length > handshake_max) handshake_max = length;
+      if (4 * core_ps <= bx_ps && length > SPEC_HANDSHAKE_BX) begin
+        error($sformatf("soft reset: handshake took %0d bunch cycles", length));
+      end
+    end
+    handshake_first_done = 1'b0;
+    last_done = bx_cycle - 1;
+  endtask
+
+  // Unit resets follow the targets
+  bit bx_srst_q;
+  bit core_srst_q;
+
+  always @(posedge clk_bx) begin
+    if (bx_rst_n && !bx_srst_n && !bx_srst_q) bx_srst_periods++;
+    if (!bx_srst_n && bx_rst_n && !bx_xclr) error("bunch units in soft reset outside the clear");
+    bx_srst_q <= !bx_srst_n && bx_rst_n;
+  end
+
+  always @(posedge clk_core) begin
+    if (core_rst_n && !core_srst_n && !core_srst_q) core_srst_periods++;
+    if (!core_srst_n && core_rst_n && !core_xclr)
+      error("core units in soft reset outside the clear");
+    core_srst_q <= !core_srst_n && core_rst_n;
+  end
+
+  // Request generator
+  task automatic pulse_request(bit bunch, bit core);
+    @(posedge clk_bx);
+    #DRIVE;
+    bx_sreq   = bunch;
+    core_sreq = core;
+    @(posedge clk_bx);
+    #DRIVE;
+    bx_sreq   = 1'b0;
+    core_sreq = 1'b0;
+  endtask
+
+  bit resets_on;
+  int request_count;
+  int choice;
+
+  initial begin
+    bx_sreq   = 1'b0;
+    core_sreq = 1'b0;
+    wait (resets_on);
+    request_count = 0;
+    while (resets_on) begin
+      repeat ($urandom_range(150, 1200)) @(posedge clk_bx);
+      if (!resets_on) break;
+      // Cover bunch, core and both first, then draw
+      choice = request_count < 3 ? request_count : $urandom_range(0, 5);
+      case (choice)
+        0: pulse_request(1'b1, 1'b0);
+        1: pulse_request(1'b0, 1'b1);
+        2: begin
+          pulse_request(1'b1, 1'b1);
+          both_at_once++;
+        end
+        3: begin
+          pulse_request(1'b1, 1'b0);
+          repeat ($urandom_range(1, 8)) @(posedge clk_bx);
+          if (sreset_busy) during_handshake++;
+          pulse_request(1'b0, 1'b1);
+        end
+        4: begin
+          pulse_request(1'b0, 1'b1);
+          repeat ($urandom_range(1, 8)) @(posedge clk_bx);
+          if (sreset_busy) during_handshake++;
+          pulse_request($urandom_range(0, 1) == 1, 1'b1);
+        end
+        default: begin
+          pulse_request(1'b1, 1'b0);
+          repeat ($urandom_range(0, 3)) @(posedge clk_bx);
+          pulse_request(1'b1, 1'b0);
+        end
+      endcase
+      request_count++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level synchronizers
+
+  int level_checks;
+
+  always @(posedge clk_core) begin
+    #DRIVE;
+    if (chance(1)) begin
+      core_levels = LEVELS_C2B'($urandom);
+    end
+  end
+
+  always @(posedge clk_bx) begin
+    #DRIVE;
+    if (chance(5)) begin
+      bx_levels = LEVELS_B2C'($urandom);
+    end
+  end
+
+  logic [LEVELS_C2B-1:0] core_levels_seen[3];
+  logic [2:0] bx_up_seen;
+  logic [2:0] core_up_seen;
+
+  // The output follows an input held for three edges out of reset
+  always @(posedge clk_bx) begin
+    if (bx_rst_n && &bx_up_seen && core_levels_seen[0] == core_levels && core_levels_seen[1] == core_levels &&
+        core_levels_seen[2] == core_levels) begin
+      level_checks++;
+      if (bx_levels_out !== core_levels) begin
+        error($sformatf("levels to bunch: %b, expected %b", bx_levels_out, core_levels));
+      end
+    end
+    bx_up_seen <= {bx_up_seen[1:0], bx_rst_n};
+    core_levels_seen[2] <= core_levels_seen[1];
+    core_levels_seen[1] <= core_levels_seen[0];
+    core_levels_seen[0] <= core_levels;
+  end
+
+  logic [LEVELS_B2C-1:0] bx_levels_seen[3];
+
+  always @(posedge clk_core) begin
+    if (core_rst_n && &core_up_seen && bx_levels_seen[0] == bx_levels && bx_levels_seen[1] == bx_levels &&
+        bx_levels_seen[2] == bx_levels) begin
+      if (core_levels_out !== bx_levels) begin
+        error($sformatf("levels to core: %b, expected %b", core_levels_out, bx_levels));
+      end
+    end
+    core_up_seen <= {core_up_seen[1:0], core_rst_n};
+    bx_levels_seen[2] <= bx_levels_seen[1];
+    bx_levels_seen[1] <= bx_levels_seen[0];
+    bx_levels_seen[0] <= bx_levels;
+  end
+
+  // ---------------------------------------------------------------------------
+  // External reset and its synchronizer
+
+  int hard_count;
+  int sync_checks;
+  int sync_skipped;
+  longint last_core_edge;
+
+  always @(posedge clk_core) last_core_edge = $time;
+
+  task automatic hard_reset(int length);
+    longint bx_release_time;
+    longint start;
+    int edges;
+
+    // Assert at a random time; both domains enter reset at once
+    #($urandom_range(0, bx_ps));
+    rst_n = 1'b0;
+    flush_queues();
+    if (sreset_busy) begin
+      handshakes_cut++;
+      $display("tb_xdom: external reset cuts a soft-reset handshake");
+    end
+    bx_srst_periods   = bx_done;
+    core_srst_periods = core_done;
+    handshake_open    = 1'b0;
+    mb_launched_known = 1'b0;
+    #DRIVE;
+    if (bx_rst_n !== 1'b0 || core_rst_n !== 1'b0) error("reset: not asserted at once");
+
+    // Release away from a bunch edge
+    repeat (length) @(posedge clk_bx);
+    #(bx_ps / 4 + $urandom_range(0, bx_ps / 2));
+    rst_n = 1'b1;
+    hard_count++;
+
+    // Bunch domain two edges later
+    edges = 0;
+    while (edges < 2) begin
+      @(posedge clk_bx);
+      edges++;
+      #DRIVE;
+      if (edges == 1 && bx_rst_n) error("reset: bunch released after one edge");
+    end
+    if (!bx_rst_n) error("reset: bunch not released after two edges");
+    bx_release_time = $time - DRIVE;
+
+    // Core domain two core edges after the bunch domain, unless a core edge
+    // met the bunch edge and either count is right
+    #DRIVE;
+    if (last_core_edge >= bx_release_time) begin
+      sync_skipped++;
+      return;
+    end
+    start = core_cycle;
+    wait (core_cycle == start + 1);
+    #DRIVE;
+    if (core_rst_n) error("reset: core released one edge after the bunch");
+    wait (core_cycle == start + 2);
+    #DRIVE;
+    if (!core_rst_n) error("reset: core not released two edges after the bunch");
+    sync_checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdogs
+
+  always @(posedge clk_bx) begin
+    if (bx_cycle > max_cycles) $fatal(1, "FAIL: tb_xdom watchdog after %0d bunch cycles", bx_cycle);
+    if (traffic_on && !sreset_busy && bx_rst_n && core_rst_n) begin
+      if (stream_expect.size() > 0 && bx_cycle - stream_last_progress > 3000) begin
+        error("stream: no progress for 3000 bunch cycles");
+        stream_last_progress = bx_cycle;
+      end
+      if (ret_expect.size() > 0 && bx_cycle - ret_last_progress > 3000) begin
+        error("return: no progress for 3000 bunch cycles");
+        ret_last_progress = bx_cycle;
+      end
+      if (up_expect.size() > 0 && bx_cycle - up_last_progress > 3000) begin
+        error("uplink: no progress for 3000 bunch cycles");
+        up_last_progress = bx_cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+
+  initial begin
+    errors = 0;
+    rst_n = 1'b1;
+    traffic_on = 1'b0;
+    draining = 1'b0;
+    resets_on = 1'b0;
+    stream_w_valid = 1'b0;
+    stream_r_ready = 1'b0;
+    ret_w_valid = 1'b0;
+    ret_r_ready = 1'b0;
+    up_w_valid = 1'b0;
+    up_r_ready = 1'b0;
+    mb_req_valid = 1'b0;
+    mb_crsp_valid = 1'b0;
+    up_idle = 1'b1;
+    core_levels = '0;
+    bx_levels = '0;
+    stream_seq = '0;
+    ret_seq = '0;
+    up_seq = '0;
+
+    // Assert the external reset before the first clock edge
+    #1;
+    rst_n = 1'b0;
+    $display("tb_xdom: bunch %0d ps, core %0d ps, jitter %0d ps, %0d cycles, soft %0d, hard %0d",
+             bx_ps, core_ps, jitter_ps, cycles, soft_resets, hard_resets);
+
+    // Start from the external reset with traffic waiting
+    repeat (3) @(posedge clk_bx);
+    traffic_on = 1'b1;
+    hard_reset(4);
+    $display("tb_xdom: out of reset, traffic on");
+    resets_on = soft_resets != 0;
+
+    for (int block = 0; block < 10; block++) begin
+      repeat (cycles / 10) @(posedge clk_bx);
+      if (block == 4) begin
+        $display("tb_xdom: readers stall, FIFOs fill");
+        stall = 1'b1;
+        repeat (60) @(posedge clk_bx);
+        stall = 1'b0;
+      end
+      if (hard_resets != 0 && block % 3 == 2) begin
+        $display("tb_xdom: external reset in traffic");
+        hard_reset($urandom_range(4, 10));
+      end
+      $display(
+          "tb_xdom: %0d bunch cycles, stream %0d/%0d, return %0d/%0d, uplink %0d/%0d, mailbox %0d, soft resets %0d+%0d, errors %0d",
+          bx_cycle, stream_got, stream_sent, ret_got, ret_sent, up_got, up_sent, mb_requests,
+          bx_done, core_done, errors);
+    end
+
+    // Stop requests, let every handshake finish, then drain
+    resets_on = 1'b0;
+    repeat (100) @(posedge clk_bx);
+    wait (!sreset_busy);
+    traffic_on = 1'b0;
+    draining   = 1'b1;
+    repeat (300) @(posedge clk_bx);
+
+    if (handshake_open) close_handshake();
+
+    // Everything sent must have arrived
+    if (stream_expect.size() != 0)
+      error($sformatf("stream: %0d entries lost", stream_expect.size()));
+    if (ret_expect.size() != 0) error($sformatf("return: %0d entries lost", ret_expect.size()));
+    if (up_expect.size() != 0) error($sformatf("uplink: %0d entries lost", up_expect.size()));
+    if (mb_outstanding) error("mailbox: request left without an answer");
+    if (bx_requests.size() != 0)
+      error($sformatf("soft reset: %0d bunch requests not served", bx_requests.size()));
+    if (core_requests.size() != 0)
+      error($sformatf("soft reset: %0d core requests not served", core_requests.size()));
+    if (bx_srst_periods != bx_done)
+      error($sformatf("soft reset: %0d bunch resets, %0d done", bx_srst_periods, bx_done));
+    if (core_srst_periods != core_done)
+      error($sformatf("soft reset: %0d core resets, %0d done", core_srst_periods, core_done));
+
+    // Coverage of the cases the test is for
+    if (stream_full_seen == 0 || ret_full_seen == 0 || up_full_seen == 0)
+      error("a FIFO never ran full");
+    if (stream_got < 100 || ret_got < 100 || up_got < 100) error("too little traffic");
+    if (mb_answers < 10) error("too few mailbox answers");
+    if (soft_resets != 0) begin
+      if (bx_done == 0 || core_done == 0 || both_at_once == 0)
+        error("soft reset cases not covered");
+      if (bx_first_writes == 0 || core_first_writes == 0)
+        error("no access in the first cycle after a clear");
+      if (mb_not_ready == 0) error("no mailbox request met a reset");
+    end
+    if (hard_resets != 0 && hard_count < 3) error("too few external resets");
+
+    $display("tb_xdom: stream %0d sent, %0d read, %0d dropped, full %0d", stream_sent, stream_got,
+             stream_dropped, stream_full_seen);
+    $display("tb_xdom: return %0d sent, %0d read, %0d dropped, full %0d", ret_sent, ret_got,
+             ret_dropped, ret_full_seen);
+    $display("tb_xdom: uplink %0d sent, %0d read, %0d dropped, full %0d", up_sent, up_got,
+             up_dropped, up_full_seen);
+    $display(
+        "tb_xdom: mailbox %0d requests, %0d answers, %0d not ready, %0d in a first cycle, %0d dropped by the core",
+        mb_requests, mb_answers, mb_not_ready, mb_first, mb_core_dropped);
+    $display(
+        "tb_xdom: handshakes %0d (%0d cut by reset), bunch %0d, core %0d, both at once %0d, during a handshake %0d, free pulses %0d, longest %0d bunch cycles",
+        handshakes, handshakes_cut, bx_done, core_done, both_at_once, during_handshake,
+        free_pulses, handshake_max);
+    $display(
+        "tb_xdom: first-cycle accesses bunch %0d/%0d, core %0d/%0d; external resets %0d (synchronizer checked %0d); level checks %0d; frames %0d",
+        bx_first_writes, bx_first_reads, core_first_writes, core_first_reads, hard_count,
+        sync_checks, level_checks, frames);
+
+    if (errors == 0) begin
+      $display("PASS: tb_xdom");
+      $finish;
+    end else begin
+      $display("FAIL: tb_xdom with %0d errors", errors);
+      $fatal(1, "tb_xdom failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,282 @@
+// Clock-domain crossings of one top
+
+module gr_xdom #(
+    parameter int STREAM_W = 64,
+    parameter int B2C_DEPTH_LOG2 = 3,
+    parameter int RET_W = 8,
+    parameter int RET_DEPTH_LOG2 = 3,
+    parameter int UPW_W = 34,
+    parameter int UPF_DEPTH_LOG2 = 4,
+    parameter int REQ_W = 32,
+    parameter int RSP_W = 32,
+    parameter int LEVELS_C2B = 1,
+    parameter int LEVELS_B2C = 1
+) (
+    // Clocks and external reset
+    input logic i_clk_bx,
+    input logic i_clk_core,
+    input logic i_rst_n,
+
+    // Domain resets
+    output logic o_bx_rst_n,
+    output logic o_core_rst_n,
+    output logic o_bx_srst_n,
+    output logic o_core_srst_n,
+
+    // Soft-reset handshake, bunch side
+    input  logic i_bx_sreq,
+    input  logic i_core_sreq,
+    input  logic i_up_idle,
+    output logic o_up_hold,
+    output logic o_bx_quiesce,
+    output logic o_bx_free_core_cols,
+    output logic o_bx_xclr,
+    output logic o_core_in_reset,
+    output logic o_sreset_done,
+    output logic o_sreset_which,
+    output logic o_sreset_busy,
+
+    // Soft-reset handshake, core side
+    output logic o_core_abort,
+
+    // Stream, bunch to core
+    input  logic                    i_b2c_w_valid,
+    output logic                    o_b2c_w_ready,
+    input  logic [    STREAM_W-1:0] i_b2c_w_data,
+    output logic [B2C_DEPTH_LOG2:0] o_b2c_w_level,
+    output logic                    o_b2c_r_valid,
+    input  logic                    i_b2c_r_ready,
+    output logic [    STREAM_W-1:0] o_b2c_r_data,
+    output logic [B2C_DEPTH_LOG2:0] o_b2c_r_level,
+
+    // Returned columns, core to bunch
+    input  logic                    i_ret_w_valid,
+    output logic                    o_ret_w_ready,
+    input  logic [       RET_W-1:0] i_ret_w_data,
+    output logic [RET_DEPTH_LOG2:0] o_ret_w_level,
+    output logic                    o_ret_r_valid,
+    input  logic                    i_ret_r_ready,
+    output logic [       RET_W-1:0] o_ret_r_data,
+    output logic [RET_DEPTH_LOG2:0] o_ret_r_level,
+
+    // Uplink words, core to bunch
+    input  logic                    i_upf_w_valid,
+    output logic                    o_upf_w_ready,
+    input  logic [       UPW_W-1:0] i_upf_w_data,
+    output logic [UPF_DEPTH_LOG2:0] o_upf_w_level,
+    output logic                    o_upf_r_valid,
+    input  logic                    i_upf_r_ready,
+    output logic [       UPW_W-1:0] o_upf_r_data,
+    output logic [UPF_DEPTH_LOG2:0] o_upf_r_level,
+
+    // Mailbox, bunch requests and core answers
+    input  logic             i_mb_req_valid,
+    output logic             o_mb_req_ready,
+    input  logic [REQ_W-1:0] i_mb_req_data,
+    output logic             o_mb_rsp_valid,
+    output logic [RSP_W-1:0] o_mb_rsp_data,
+    output logic             o_mb_rsp_not_ready,
+    output logic             o_mb_creq_valid,
+    output logic [REQ_W-1:0] o_mb_creq_data,
+    input  logic             i_mb_crsp_valid,
+    input  logic [RSP_W-1:0] i_mb_crsp_data,
+
+    // Level synchronizers
+    input  logic [LEVELS_C2B-1:0] i_levels_c2b,
+    output logic [LEVELS_C2B-1:0] o_levels_c2b,
+    input  logic [LEVELS_B2C-1:0] i_levels_b2c,
+    output logic [LEVELS_B2C-1:0] o_levels_b2c
+);
+
+  logic bx_rst_n;
+  logic core_rst_n;
+  logic bx_xclr;
+  logic bx_quiesce;
+  logic core_xclr;
+  logic core_in_reset;
+  logic core_mb_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Resets
+
+  gr_cell_rst_sync u_rst_sync (
+      .i_clk_bx    (i_clk_bx),
+      .i_clk_core  (i_clk_core),
+      .i_rst_n     (i_rst_n),
+      .o_bx_rst_n  (bx_rst_n),
+      .o_core_rst_n(core_rst_n)
+  );
+
+  gr_sreset_hs u_sreset_hs (
+      .i_clk_bx           (i_clk_bx),
+      .i_bx_rst_n         (bx_rst_n),
+      .i_bx_sreq          (i_bx_sreq),
+      .i_core_sreq        (i_core_sreq),
+      .i_up_idle          (i_up_idle),
+      .o_up_hold          (o_up_hold),
+      .o_bx_quiesce       (bx_quiesce),
+      .o_bx_free_core_cols(o_bx_free_core_cols),
+      .o_bx_xclr          (bx_xclr),
+      .o_bx_srst_n        (o_bx_srst_n),
+      .o_core_in_reset    (core_in_reset),
+      .o_sreset_done      (o_sreset_done),
+      .o_sreset_which     (o_sreset_which),
+      .o_busy             (o_sreset_busy),
+      .i_clk_core         (i_clk_core),
+      .i_core_rst_n       (core_rst_n),
+      .o_core_abort       (o_core_abort),
+      .o_core_xclr        (core_xclr),
+      .o_core_srst_n      (o_core_srst_n)
+  );
+
+  assign o_bx_rst_n = bx_rst_n;
+  assign o_core_rst_n = core_rst_n;
+  assign o_bx_quiesce = bx_quiesce;
+  assign o_bx_xclr = bx_xclr;
+  assign o_core_in_reset = core_in_reset;
+
+  // ---------------------------------------------------------------------------
+  // FIFOs. The bunch side of each one stops at quiesce, before the core
+  // clears its side, because the core pointers then jump back to zero.
+
+  gr_afifo #(
+      .WIDTH     (STREAM_W),
+      .DEPTH_LOG2(B2C_DEPTH_LOG2)
+  ) u_b2c_fifo (
+      .i_wclk   (i_clk_bx),
+      .i_wrst_n (bx_rst_n),
+      .i_wclr   (bx_xclr),
+      .i_wstop  (bx_quiesce),
+      .i_w_valid(i_b2c_w_valid),
+      .o_w_ready(o_b2c_w_ready),
+      .i_w_data (i_b2c_w_data),
+      .o_w_level(o_b2c_w_level),
+      .i_rclk   (i_clk_core),
+      .i_rrst_n (core_rst_n),
+      .i_rclr   (core_xclr),
+      .i_rstop  (1'b0),
+      .o_r_valid(o_b2c_r_valid),
+      .i_r_ready(i_b2c_r_ready),
+      .o_r_data (o_b2c_r_data),
+      .o_r_level(o_b2c_r_level)
+  );
+
+  gr_afifo #(
+      .WIDTH     (RET_W),
+      .DEPTH_LOG2(RET_DEPTH_LOG2)
+  ) u_ret_fifo (
+      .i_wclk   (i_clk_core),
+      .i_wrst_n (core_rst_n),
+      .i_wclr   (core_xclr),
+      .i_wstop  (1'b0),
+      .i_w_valid(i_ret_w_valid),
+      .o_w_ready(o_ret_w_ready),
+      .i_w_data (i_ret_w_data),
+      .o_w_level(o_ret_w_level),
+      .i_rclk   (i_clk_bx),
+      .i_rrst_n (bx_rst_n),
+      .i_rclr   (bx_xclr),
+      .i_rstop  (bx_quiesce),
+      .o_r_valid(o_ret_r_valid),
+      .i_r_ready(i_ret_r_ready),
+      .o_r_data (o_ret_r_data),
+      .o_r_level(o_ret_r_level)
+  );
+
+  gr_afifo #(
+      .WIDTH     (UPW_W),
+      .DEPTH_LOG2(UPF_DEPTH_LOG2)
+  ) u_upf_fifo (
+      .i_wclk   (i_clk_core),
+      .i_wrst_n (core_rst_n),
+      .i_wclr   (core_xclr),
+      .i_wstop  (1'b0),
+      .i_w_valid(i_upf_w_valid),
+      .o_w_ready(o_upf_w_ready),
+      .i_w_data (i_upf_w_data),
+      .o_w_level(o_upf_w_level),
+      .i_rclk   (i_clk_bx),
+      .i_rrst_n (bx_rst_n),
+      .i_rclr   (bx_xclr),
+      .i_rstop  (bx_quiesce),
+      .o_r_valid(o_upf_r_valid),
+      .i_r_ready(i_upf_r_ready),
+      .o_r_data (o_upf_r_data),
+      .o_r_level(o_upf_r_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Mailbox. The bunch side stays up for the configuration unit; the core
+  // side is cleared with the other crossings.
+
+  assign core_mb_rst_n = core_rst_n && !core_xclr;
+
+  gr_mailbox #(
+      .REQ_W(REQ_W),
+      .RSP_W(RSP_W)
+  ) u_mailbox (
+      .i_bclk         (i_clk_bx),
+      .i_brst_n       (bx_rst_n),
+      .i_req_valid    (i_mb_req_valid),
+      .o_req_ready    (o_mb_req_ready),
+      .i_req_data     (i_mb_req_data),
+      .o_rsp_valid    (o_mb_rsp_valid),
+      .o_rsp_data     (o_mb_rsp_data),
+      .o_rsp_not_ready(o_mb_rsp_not_ready),
+      .i_core_in_reset(core_in_reset),
+      .i_cclk         (i_clk_core),
+      .i_crst_n       (core_mb_rst_n),
+      .o_creq_valid   (o_mb_creq_valid),
+      .o_creq_data    (o_mb_creq_data),
+      .i_crsp_valid   (i_mb_crsp_valid),
+      .i_crsp_data    (i_mb_crsp_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Level synchronizers
+
+  gr_sync_bit #(
+      .WIDTH(LEVELS_C2B)
+  ) u_levels_to_bx (
+      .i_clk  (i_clk_bx),
+      .i_rst_n(bx_rst_n),
+      .i_d    (i_levels_c2b),
+      .o_q    (o_levels_c2b)
+  );
+
+  gr_sync_bit #(
+      .WIDTH(LEVELS_B2C)
+  ) u_levels_to_core (
+      .i_clk  (i_clk_core),
+      .i_rst_n(core_rst_n),
+      .i_d    (i_levels_b2c),
+      .o_q    (o_levels_b2c)
+  );
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  logic bx_xclr_past;
+  logic core_xclr_past;
+
+  always_ff @(posedge i_clk_bx) bx_xclr_past <= bx_xclr;
+  always_ff @(posedge i_clk_core) core_xclr_past <= core_xclr;
+
+  // Both sides of every crossing are in clear together
+  a_bx_clear_inside_core_clear :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n)
+      (bx_xclr && !bx_xclr_past) |-> core_xclr)
+  else $error("gr_xdom: bunch side cleared while the core side was not");
+
+  a_bx_stopped_in_clear :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n) bx_xclr |-> bx_quiesce)
+  else $error("gr_xdom: bunch side cleared while not stopped");
+
+  a_core_release_inside_bx_clear :
+  assert property (@(posedge i_clk_core) disable iff (!core_rst_n)
+      (core_xclr_past && !core_xclr) |-> bx_xclr)
+  else $error("gr_xdom: core side released after the bunch side");
+`endif
+
+endmodule
