@@ -1,0 +1,5 @@
+rtl/pkg/gr_pkg.sv
+rtl/cells/gr_cell_sync.sv
+rtl/core/gr_wilk.sv
+dv/units/wilk/tb_wilk.sv
+dv/units/wilk/tb_wilk_tops.sv
