@@ -87,7 +87,8 @@ Each domain can also be reset alone through the self-clearing bits of
 
 A soft reset is a handshake. The bunch domain stops writing into the
 crossings and raises a request. The core aborts its conversion, drops its
-queued entries and acknowledges. The bunch domain then frees every column
+queued entries and every event in the derandomizer, complete or not, and
+acknowledges. This happens for a soft reset of either domain. The bunch domain then frees every column
 held by the core, both sides of every crossing are cleared together, and the
 target domain's units are held in reset. The request then drops, the core is
 released and acknowledges the release, and the bunch domain is released last.
@@ -398,16 +399,16 @@ overall parity ``P`` of the eight bits, give: no error when ``s = 0`` and
 ``P = 0``; a single error when ``P = 1`` (bit ``s - 1`` is flipped, or bit 7
 when ``s = 0``), which is corrected and counted in ``CNT_FCMD_SEC``; a
 double error when ``s != 0`` and ``P = 0``, in which case the command is
-dropped (taken as IDLE), counted in ``CNT_FCMD_DED``, and the next frame
-header carries ``cmd_error``.
+dropped (taken as IDLE), counted in ``CNT_FCMD_DED``, and the next event
+accepted after the dropped command carries ``cmd_error``.
 
 The command sampled at the rising edge that starts bunch ``k`` belongs to
-bunch ``k``. The whole decoded stream (accept, BC0, resync, ECR, calibration
-for the event counter) is delayed by the capture pipeline depth of two
+bunch ``k``. The whole decoded stream (accept, BC0, resync, ECR) is delayed by the capture pipeline depth of two
 bunches, so the command of bunch ``k`` is acted upon together with the hits
 of bunch ``k``. The BCID stamped on a column is therefore the BCID of its own
 bunch, and latency 1 works. ``o_cal_pulse`` is not delayed: it is high during
-the bunch after the command was sampled.
+bunch ``k + 1`` for a CAL_PULSE of bunch ``k``. ``CTRL.RUN`` is sampled with
+the fast command at the edge that starts a bunch.
 
 Counters kept by ``gr_fcmd``:
 
@@ -461,9 +462,10 @@ The gain bit of bunch ``k`` is the value sampled at the rising edge that ends
 bunch ``k``. Hold it stable from the discriminator's rising edge to that
 edge.
 
-``i_ext_trig`` goes through the same catch path. A bunch with an external
-trigger, when ``TRIG_CTRL.EXT_EN`` is set, is a hit on every channel not
-masked in ``CH_MASK``. ``i_trig_valid`` goes through the two flops without
+``i_ext_trig`` goes through the same catch path, without edge detection. Each
+bunch whose external-trigger sample is 1, when ``TRIG_CTRL.EXT_EN`` is set,
+is a hit on every channel not masked in ``CH_MASK`` or automatically; the
+validation level applies to it as to any hit. ``i_trig_valid`` goes through the two flops without
 the catch cell. When ``TRIG_CTRL.VALID_EN`` is set, the hits of bunch ``k``
 are kept only if its sample for bunch ``k`` is 1.
 
@@ -475,9 +477,10 @@ second rising edge after the bunch starts (the edge that starts bunch
 Rate counters
 ~~~~~~~~~~~~~
 
-Every channel counts its hits (before any mask) over a window of
-``RATE_WINDOW`` bunches. At the end of each window the counts restart from
-zero. If ``TRIG_CTRL.AUTOMASK_EN`` is set and a channel's count exceeds
+Every channel counts its discriminator hits (before any mask, external
+triggers excluded) over a window of ``RATE_WINDOW`` bunches. The windows run
+back to back at all times, and the first bunch of a run starts a new one. At
+the end of each window the counts restart from zero. If ``TRIG_CTRL.AUTOMASK_EN`` is set and a channel's count exceeds
 ``RATE_LIMIT`` within one window, the channel is masked automatically from
 the next bunch. The mask is sticky: it stays until you write a 1 to its bit
 in ``AUTOMASK``, and it is cleared by a bunch soft reset. Each channel masked
@@ -518,8 +521,8 @@ A column is also erased for one bunch, and freed, when ``gr_l1m`` releases it
 unmatched and when the core returns it after conversion. Several columns may
 be erased in the same bunch.
 
-A blind bunch whose hits turn out to include a valid hit is recorded for
-matching and counted in ``CNT_BLIND``. ``o_chip_sat`` is high while fewer
+A blind bunch whose hits turn out to include a valid hit, and which is not
+vetoed, is recorded for matching and counted in ``CNT_BLIND``. ``o_chip_sat`` is high while fewer
 than two columns within the active depth are free.
 
 Conversion pins
@@ -534,10 +537,13 @@ in core cycles:
 #. both low for ``RAMP_SETTLE`` cycles;
 #. ``o_ramp_start`` high until the run ends; the Gray counter starts from 0
    at the rising core edge where ``o_ramp_start`` rises and counts once per
-   core cycle up to ``2^R - 1``.
+   core cycle up to ``2^R - 1``; the ramp stays high two further cycles so
+   that the delayed counter copy reaches full scale.
 
-``o_rd_time`` is 0 during the charge run and 1 during the time run, and
-changes only while ``o_ramp_reset`` is high.
+``o_rd_time`` is 0 during the charge run and 1 during the time run. It
+changes on the edge where ``o_ramp_reset`` rises and stays 1 between columns.
+``o_rd_col`` reads 0 while ``o_rd_col_en`` is low, and both ramp outputs are
+low when no column is converted.
 
 ``i_cmp`` is asynchronous. The comparator of a channel whose stored value is
 ``v`` (in LSB at resolution ``R``, real valued) rises ``(v + d)`` core
@@ -550,19 +556,20 @@ delayed by the synchronizer depth.
 A run ends when every enabled comparator (the channels not masked in the
 event's ``CH_MASK``) has fired, or when the counter reaches ``2^R - 1``. A
 comparator that never fired gets the full-scale code ``2^R - 1`` and the
-``conv_timeout`` flag. A comparator already high when the ramp starts gets
-code 0 and the ``conv_stuck`` flag. Codes leave ``gr_wilk`` scaled to 12-bit
+``conv_timeout`` flag. A comparator already high in the first synchronized sample after the
+ramp starts gets code 0 and the ``conv_stuck`` flag. A channel's flags are the
+OR of its charge and time runs. Codes leave ``gr_wilk`` scaled to 12-bit
 weight (shifted left by ``12 - R``), so the full-scale code at 10 bits is
 ``1023 << 2 = 4092``.
 
 Conversion time
 ~~~~~~~~~~~~~~~
 
-A column takes two runs of ``RAMP_RESET + RAMP_SETTLE + 2^R`` cycles at
-most, plus a drain of one cycle per channel after the time run, plus a fixed
-overhead. The figures below are the specification's worst case with the
-default ramp counts (40 and 40), every comparator at full scale, measured by
-``make test-unit UNIT=wilk``.
+A column takes ``2 (RAMP_RESET + RAMP_SETTLE + 2^R + 2) + C + 3`` core
+cycles at most, with ``C`` the number of enabled channels drained after the
+time run. The figures below are for the default ramp counts (40 and 40), 64
+channels and every comparator at full scale, as measured by the
+``measure_cont`` run of ``make test-unit UNIT=wilk``.
 
 .. list-table::
    :header-rows: 1
@@ -572,25 +579,25 @@ default ramp counts (40 and 40), every comparator at full scale, measured by
      - Time per column
      - Sustainable single-column accept rate
    * - 8
-     - 760
-     - 2.0 µs
-     - 500 kHz
+     - 743
+     - 1.93 µs
+     - 517 kHz
    * - 9
-     - 1,272
-     - 3.3 µs
-     - 300 kHz
+     - 1,255
+     - 3.27 µs
+     - 306 kHz
    * - 10
-     - 2,296
-     - 6.0 µs
-     - 167 kHz
+     - 2,279
+     - 5.93 µs
+     - 169 kHz
    * - 11
-     - 4,344
-     - 11.3 µs
-     - 88 kHz
+     - 4,327
+     - 11.27 µs
+     - 89 kHz
    * - 12
-     - 8,440
-     - 22.0 µs
-     - 45 kHz
+     - 8,423
+     - 21.93 µs
+     - 46 kHz
 
 At 11 and 12 bits a 100 kHz rate of single-column accepts is not
 sustainable; the derandomizer and accept queue fill, ``o_busy`` asserts, and
@@ -643,8 +650,8 @@ its matching columns are released at once. Overflow records are counted on
 the queue's last entry for ordering, and each record's event number, header
 BCID and flags are stored in an 8-entry overflow FIFO. When that FIFO is also
 full, the record is still counted and sent in order; its header carries the
-event number that follows its predecessor, BCID 0 and the ``bcid_unknown``
-flag. Each overflow record increments ``CNT_OVERFLOW``. ``o_busy`` asserts
+event number that follows its predecessor, BCID 0, and only the ``overflow``
+and ``bcid_unknown`` flags. Each overflow record increments ``CNT_OVERFLOW``. ``o_busy`` asserts
 when the accept queue holds ``AQ_HIGH_WATER`` or more entries, which leaves
 room for the accepts the DAQ sends before it reacts.
 
@@ -754,9 +761,13 @@ is finalized, in integer arithmetic, with ``n = 2^K``, ``S = Σq`` and
 * ``res_tag = R - 8`` of the run's samples.
 
 The entry's ``nsig`` is kept. An entry whose bucket did not fill is left
-unchanged and listed in the unfilled mask. With rms from 0.5 to 20 LSB and
-1,024 samples, ``ped / 16`` is within 1/32 LSB of NumPy's mean and
-``rms / 16`` within 1/16 LSB of NumPy's population standard deviation.
+unchanged and listed in the unfilled mask. Every end of a run finalizes the
+full buckets, including an abort, a resolution change and a core soft reset.
+The run's state and status are reset only by ``i_rst_n``. Finalization holds
+the stream between columns for about 4,600 core cycles. With rms from 0.5 to
+20 LSB and 1,024 samples, ``ped / 16`` is within 1/32 LSB of NumPy's mean and
+``rms / 16`` within 1/16 LSB plus ``1/(512 rms)`` of NumPy's population
+standard deviation (the floor of the square root).
 
 Derandomizer and busy
 ~~~~~~~~~~~~~~~~~~~~~
@@ -813,7 +824,9 @@ word inside it:
 
 The word count counts every word from header 0 to the CRC word, so an empty
 event has four words and a single unsuppressed column of 64 channels has 69.
-The bunch offset is the header BCID minus the column's BCID (0 to 3). The hit
+The bunch offset is the number of bunches from the column's bunch to the
+target bunch (0 to ``W``), taken from the timestamps, so a BC0 inside the
+window does not change it. The hit
 count is the number of channel words with the hit bit set. Columns appear in
 capture order.
 
@@ -838,7 +851,8 @@ capture order.
        event
    * - 13
      - ``conv_timeout``
-     - a comparator never fired in one of the event's columns
+     - a comparator never fired in one of the event's columns (any converted
+       channel, including one later suppressed or truncated)
    * - 14
      - ``conv_stuck``
      - a comparator was high at ramp start in one of the event's columns
@@ -880,8 +894,10 @@ When a core reset (soft or the handshake of a bunch soft reset) cuts a frame
 that has started, ``gr_uplink`` sends ``FILL_WORD`` (``0xF1F1F1F1``) until the
 announced word count less two, then an end-of-event word with the truncated
 bit set, hit count 0 and the event number from header 0, then the CRC of
-everything it sent. A frame is never started before both header words are
-available.
+everything it sent. A frame is never started before both header words and
+one further word are available. If the uplink FIFO runs dry inside a frame,
+the frame is padded and closed the same way, and the words that follow, up to
+the next header 0, are discarded.
 
 Train build
 -----------
@@ -967,7 +983,9 @@ on, incrementing after each; the master ends with NACK and STOP. The target
 NACKs other addresses and releases SDA. Reading an unmapped address returns
 0; writing it is ignored. Register address 0xFF increments to 0x00.
 
-Each written byte is stored at its ACK. Multi-byte fields are little endian
+Each written byte is stored at its ACK. A read returns the value as written;
+the clamping rules in the map apply where the value is used. Multi-byte
+fields are little endian
 (lowest byte at the lowest address). Reading the lowest byte of a multi-byte
 counter or status field latches the whole field, so the following bytes of
 the same read are consistent.
@@ -1365,7 +1383,8 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
      - read, write
    * - 1 core counters
      - 0 columns converted, 1 comparator timeouts, 2 stuck comparators, 3
-       events built, 4 events truncated, 5 stale pedestal uses
+       events built, 4 events truncated, 5 stale pedestal uses (timeouts,
+       stuck and stale count channels, before suppression)
      - 32-bit saturating count in bits 31:0
      - read; a write clears
    * - 2 statistics
@@ -1381,7 +1400,11 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
    * -
      - 2 unfilled buckets
      - bit per channel, set for an enabled bucket that did not fill
-     - read
+     - read (a write answers ``ERROR``)
+
+A control write without the start bit sets K and the gain while no run is
+busy. While a run is busy only the abort bit acts. The mask takes effect at
+the next start. A write answer echoes its data, and an error answers data 0.
 
 A table write during a statistics run lands; the run's finalization later
 overwrites the entries it fills. A start while a run is busy is ignored. K
@@ -1398,7 +1421,8 @@ Errors
    * - fast command with one bit error
      - corrected, ``CNT_FCMD_SEC``
    * - fast command with two bit errors
-     - taken as IDLE, ``CNT_FCMD_DED``, ``cmd_error`` in the next frame
+     - taken as IDLE, ``CNT_FCMD_DED``, ``cmd_error`` on the next accepted
+       event
    * - blind bunch with a valid hit
      - hits lost, ``CNT_BLIND``, ``data_lost`` on an event whose window
        covers it
