@@ -1,0 +1,412 @@
+Gustavia-ROC verification
+=========================
+
+The top-level tests drive ``gr_cont_top`` from a stimulus file and compare
+the uplink frames with those predicted by a Python reference model. The
+stimulus file lists what happens on the chip's inputs, bunch by bunch. The
+testbench replays it, models the analog memory and the comparators, and runs
+the I2C master. The model (``dv/model/gr_model.py``) reads the same file and
+writes the frames the chip must send. Both are built from
+``doc/interface.rst`` alone, so the model is an independent check of the
+RTL.
+
+Running the model
+-----------------
+
+The model needs Python 3.11 and NumPy. To generate the stimulus cases and
+check each one against its intent, run from the repository root:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_cases.py --out dv/tests/cases --model-out build/model
+   python3 dv/model/gen_loss.py --bunches 50000 --out dv/tests/cases/loss_short.stim --model-out build/model/loss_short
+   python3 dv/model/gen_loss.py --out build/model/loss_long.stim --model-out build/model/loss_long
+
+The last command writes the 2-million-bunch loss case into ``build/``,
+because its stimulus is about 15 MB. It takes under two minutes.
+
+To run the model on one stimulus file:
+
+.. code-block:: sh
+
+   python3 dv/model/gr_model.py --stim dv/tests/cases/smoke.stim --out build/model/smoke
+
+The model's own tests run with ``python3 -m unittest discover dv/model``.
+They check the Hamming code table, the frame CRC against zlib and a
+bitwise CRC, the conversion codes, the pedestal finalization against NumPy,
+and a hand-worked matching example.
+
+For the pedestal statistics, ``gr_model.py --ped FILE --k 10`` prints
+NumPy's mean and population standard deviation of a file of charge codes
+(one per line, 12-bit weight) and, for exactly ``2^K`` codes, the integer
+``ped``, ``rms`` and ``thr`` that the statistics run must write.
+
+Stimulus file
+-------------
+
+A stimulus file is plain text with one event per line. Lines that start
+with ``#`` are comments. The first two comment lines give the case and the
+generator that wrote the file, because the files in ``dv/tests/cases`` are
+generated and must not be edited by hand. Every other line starts with a
+bunch number and a keyword, followed by fields separated by single spaces::
+
+   <bunch> <keyword> <fields...>
+
+Lines are sorted by bunch. Several lines may share a bunch. Read each line
+with ``$fgets``, skip comments, take the bunch and keyword with
+``$sscanf(line, "%d %s", bunch, key)``, and then scan the fields with the
+format given below. Hexadecimal fields have no ``0x`` prefix. Real fields
+are decimal with at most four fractional digits.
+
+Bunch 0 is the bunch that starts at the first rising edge of ``i_clk_bx``
+after the testbench releases ``i_rst_n``. Hold ``i_rst_n`` low for at least
+eight bunch clocks before that. Offsets in nanoseconds count from the rising
+edge that starts the bunch (25 ns per bunch).
+
+.. list-table:: Stimulus keywords
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Keyword
+     - Fields (``$sscanf``)
+     - Meaning
+   * - ``build``
+     - ``%s``
+     - ``cont``. Bunch 0 only.
+   * - ``mode``
+     - ``%s``
+     - ``exact`` or ``lossy`` (see `Comparing frames`_). Bunch 0 only.
+   * - ``fcmd``
+     - ``%h``
+     - 8-bit code on ``i_fcmd``, stable at the rising edge that starts the
+       bunch. It is the raw code, so it already carries any deliberate bit
+       error. Bunches without a line carry ``00`` (IDLE).
+   * - ``disc``
+     - ``%d %f %f``
+     - channel, start offset, width: a pulse on ``i_disc[channel]``.
+   * - ``ext``
+     - ``%f %f``
+     - start offset, width: a pulse on ``i_ext_trig``.
+   * - ``gain``
+     - ``%h``
+     - 64-bit ``i_gain`` from 1 ns after the edge that starts the bunch,
+       held until the next ``gain`` line.
+   * - ``valid``
+     - ``%d``
+     - ``i_trig_valid`` level, set like ``gain`` and held.
+   * - ``veto``
+     - (none)
+     - ``i_noise_veto`` high across the falling edge inside this bunch. It
+       cancels the previous bunch.
+   * - ``throttle``
+     - ``%d``
+     - ``i_up_throttle`` level from the edge that starts the bunch, held.
+   * - ``amdef``
+     - ``%d %f %f %f %f``
+     - channel, charge, charge delay, time, time delay: the values stored in
+       every capture from this bunch on, unless an ``amem`` line overrides
+       them.
+   * - ``amem``
+     - ``%d %f %f %f %f``
+     - as ``amdef``, for the capture of this bunch only.
+   * - ``wr``
+     - ``%h %d %h %d``
+     - register address, byte count, value, span: an I2C write.
+   * - ``rd``
+     - ``%h %d %d``
+     - register address, byte count, span: an I2C read checked against the
+       model.
+   * - ``end``
+     - ``%d``
+     - drain: the last line. Stop the stimulus here and wait at most this
+       many bunches for the remaining frames.
+
+Pulses start and end at least 1 ns away from a bunch edge, so the bunch in
+which each pulse is seen never depends on the flops' setup window. The
+generators place discriminator pulses 4 ns after the edge and make them
+8 ns wide, and never pulse a channel in two adjacent bunches.
+
+A soft reset is a ``wr`` to ``SOFT_RESET`` (address ``03``, value ``01`` for
+the bunch domain, ``02`` for the core). The initial reset is the only
+``i_rst_n`` pulse.
+
+I2C transactions
+~~~~~~~~~~~~~~~~
+
+A ``wr`` line starts a write transaction in its bunch: START, the chip
+address with W, the register address and the data bytes, lowest byte first
+(byte ``i`` is ``value >> 8i``), then STOP. The STOP must come before
+``bunch + span``. The generators use a span of
+``100 (9 (n + 2) + 4)`` bunches for ``n`` data bytes, which a 400 kHz master
+meets, and leave every event that depends on the write outside the span. The
+model applies the write at the end of the span.
+
+An ``rd`` line sets the address with a write, sends a repeated START and
+reads ``n`` bytes, ending with NACK and STOP within
+``100 (9 (n + 3) + 6)`` bunches. The model's expected value is in
+``reads.txt``.
+
+Analog memory and comparators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench's analog memory holds one set of values per column and
+channel. During each bunch in which ``o_col_sel_en`` is high, it stores into
+column ``o_col_sel`` the ``amem`` values of that bunch, or the current
+``amdef`` values for channels without an ``amem`` line. It also records
+which bunch each column captured, to check the column numbers of the frames
+(see below). An erase and a capture of one column in one bunch leave the
+captured values.
+
+Stored values are real, in LSB at 12-bit weight. During a run on column
+``o_rd_col`` (charge when ``o_rd_time`` is 0, time when it is 1), the
+comparator of a channel with stored value ``x`` and delay ``d`` rises
+``v + d`` core periods after the core edge at which ``o_ramp_start`` rises,
+where ``v = x / 2^(12 - R)``. It falls when ``o_ramp_reset`` next rises. A
+value of 4096 or more never fires (``conv_timeout``). A negative value makes
+the comparator rise one core period after ``o_ramp_reset`` falls, so it is
+already high at ramp start (``conv_stuck``).
+
+The testbench needs ``R`` to scale the ramp. ``columns.txt`` gives, for
+every column the model expects to be converted, its capture bunch and ``R``.
+Look up the capture bunch of ``o_rd_col`` in the capture record when
+``o_rd_col_en`` rises.
+
+The specification guarantees only ``|c - v| <= 1``. The model predicts
+``c = floor(v + d)``, which holds when the code is taken from the counter
+value of the cycle in which the comparator rose. The generators choose
+values for which ``v + d`` is at least 0.2 from an integer at 8, 10 and 12
+bits, stay two LSB below full scale, and keep every charge at least two LSB
+from its suppression threshold, so the set of kept channels does not depend
+on that freedom.
+
+Model outputs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - File
+     - Content
+   * - ``frames.txt``
+     - every expected uplink word from header 0 to the CRC, one per line in
+       8-digit hexadecimal, frame after frame, without idle words
+   * - ``columns.txt``
+     - ``frame capture_bunch R`` for every column word, in frame order
+   * - ``events.txt``
+     - one line per frame: frame index, event number, accept bunch, target
+       bunch, header BCID, capture bunches, word count and flags
+   * - ``reads.txt``
+     - ``bunch address bytes value mask`` per ``rd`` line, in hexadecimal
+       with byte ``i`` of the read in bits ``8i+7:8i``; compare the bits set
+       in the mask
+   * - ``check.txt``
+     - ``key value`` lines: ``frames``, ``words``, ``lossy``,
+       ``predicted_lost``, ``end``, ``drain`` and, for a lossy case,
+       ``max_lost``
+   * - ``summary.txt``
+     - frame, column and flag totals, the expected counters, the timing
+       estimate, and any warning or note about the stimulus
+
+Comparing frames
+~~~~~~~~~~~~~~~~
+
+Frames are compared in order, never by bunch, because when a frame leaves
+depends on conversion time. Split the received words into frames by the
+header marker and the word count. For each frame:
+
+* header 0, header 1 and the end-of-event word must be equal to the model's;
+* in a column word the column number (bits 20:16) is masked, and the column
+  must be the one that captured the bunch given in ``columns.txt``; the
+  other bits must be equal;
+* in a channel word the channel, hit and gain bits must be equal, and the
+  charge and time codes must each be within ``2^(12 - R)`` of the model's
+  (``R`` from header 0);
+* the CRC word must equal zlib's CRC-32 of the words received from header 0
+  through the end-of-event word, not the model's CRC, which may differ in
+  the column numbers and the last bit of a code.
+
+After ``end`` the testbench waits until it has received ``frames`` frames,
+and fails if the drain runs out first or if any further frame arrives.
+
+In a ``lossy`` case (the overflow case and the loss cases) a received frame
+may instead be the overflow record of the expected event: four words, the
+expected event number, the ``overflow`` flag, and either the expected header
+BCID or BCID 0 with ``bcid_unknown``. A frame may also carry ``data_lost``
+that the model did not expect and miss some of the expected columns. Such
+frames are counted as lost. Every other frame must match, and the lost count
+must not exceed ``max_lost``. In the overflow case at least one overflow
+record must arrive. Counter reads are not compared in a lossy case.
+
+Scope and limits
+----------------
+
+The model covers the continuous build: fast-command decoding and counters,
+hits with the catch and edge rules, external trigger, validation, masks and
+automatic masks, the noise veto, column selection with speculation, blind
+bunches, matching with the 9-bit TS and the four-entry head, release, the
+header BCID, the event counter and ECR, the accept queue with overflow
+records and the overflow FIFO, phase boundaries with their CONFIG snapshot,
+``config_change``, soft resets, conversion codes, timeout and stuck flags,
+pedestal subtraction and suppression per gain, ``ped_stale``, truncation,
+frame words, the CRC, and the bunch-domain counters.
+
+It runs twice. The first run assumes unlimited queue space and columns
+returned at once, and gives the expected frames. The second run adds a
+timing estimate of the accept queue, the stream to the core, the conversion
+time and the uplink, and reports which events it would lose. In an exact
+case both runs must agree, so the case does not depend on timing the model
+cannot know.
+
+The model does not cover:
+
+* when frames leave, the idle words between them, the throttle's effect on
+  timing and ``o_busy`` (the timing estimate is a guide only);
+* the number of stream entries between the accept queue and the core, so it
+  cannot say exactly which accepts overflow (the estimate assumes four);
+* column numbers, which depend on when the core returns columns;
+* frames cut by a core reset (``FILL_WORD`` padding) and events lost in
+  flight to a soft reset, so the soft-reset cases are quiet around the
+  write;
+* the statistics run inside the event flow, the core counters and the
+  statistics registers of the indirect window (only pedestal table reads
+  and writes are modelled);
+* the train build, ``o_cal_pulse``, the power enables, ``o_chip_sat`` and
+  the I2C bus itself.
+
+Model assumptions
+~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, the model takes the following one,
+and the cases avoid the situations in which it matters.
+
+* ``cmd_error`` goes to the next event accepted after the dropped command.
+* ``data_lost`` goes to every event whose window covers a blind bunch with a
+  valid hit.
+* A column's hit bits are its valid hits. An external trigger is taken as a
+  level, so a long pulse triggers every bunch it covers.
+* A column released by ``gr_l1m`` is free for the selection at the same edge,
+  like an erased column.
+* An accept that leaves with ``config_change`` takes no column.
+* An overflow record beyond the overflow FIFO carries only the ``overflow``
+  and ``bcid_unknown`` flags.
+* The conversion flags of an event come from every converted channel,
+  including channels dropped by suppression or truncation.
+* A vetoed bunch is neither committed nor recorded as blind.
+* ``i_trig_valid`` is sampled at the edge that ends the bunch, like
+  ``i_gain``. The cases hold it high from the bunch before to the bunch
+  after, so either edge gives the same result.
+* Rate-counter windows start at the last phase boundary.
+* A comparator that would fire on the last count (``v + d >= 2^R - 1``) is
+  treated as a timeout.
+
+Test plan
+---------
+
+Every case runs on ``gr_cont_top`` with a fixed seed. The generator checks
+each case against its intent (frame count, flags, counters) and fails if the
+timing estimate and the ideal run disagree in an exact case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 20 12
+
+   * - Test
+     - What it covers
+     - Stimulus generator
+     - Status
+   * - ``smoke``
+     - a few accepts, window 0, latency 4, an empty event, resolution 12
+     - ``gen_cases.py``
+     - model ready
+   * - ``latency_1``
+     - latency 1, accepts with and without a column
+     - ``gen_cases.py``
+     - model ready
+   * - ``latency_128``
+     - latency 128, with hits between target and accept
+     - ``gen_cases.py``
+     - model ready
+   * - ``latency_255``
+     - latency 255
+     - ``gen_cases.py``
+     - model ready
+   * - ``window_3``
+     - window 3, four columns per event with offsets 3 to 0, and three of four
+     - ``gen_cases.py``
+     - model ready
+   * - ``overlap``
+     - accepts in consecutive bunches with overlapping windows; each column
+       goes to the earliest accept
+     - ``gen_cases.py``
+     - model ready
+   * - ``bcid_wrap``
+     - an event across the 4,096 wrap with ``BC0_OFFSET`` 4000, a target
+       before the wrap, a BC0 and an ACCEPT_BC0 inside the latency
+     - ``gen_cases.py``
+     - model ready
+   * - ``resync_latency``
+     - RESYNC between target and accept, header BCID from the pre-jump value
+     - ``gen_cases.py``
+     - model ready
+   * - ``veto``
+     - veto in the same bunch as a new hit, and a veto alone
+     - ``gen_cases.py``
+     - model ready
+   * - ``blind``
+     - depth 4, blind bunches with hits, ``data_lost``, ``CNT_BLIND``
+     - ``gen_cases.py``
+     - model ready
+   * - ``overflow``
+     - throttle held until the accept queue overflows, overflow records with
+       and without the overflow FIFO (lossy)
+     - ``gen_cases.py``
+     - model ready
+   * - ``fcmd_errors``
+     - single errors in every bit of ACCEPT and in BC0, a reserved command,
+       double errors on IDLE and on ACCEPT, ``cmd_error``
+     - ``gen_cases.py``
+     - model ready
+   * - ``cmp_errors``
+     - comparators that never fire and comparators stuck high, on charge and
+       time, with and without a hit
+     - ``gen_cases.py``
+     - model ready
+   * - ``resolution``
+     - resolution written in traffic and taken at the next RESYNC, 12 then 8
+       then 10 bits
+     - ``gen_cases.py``
+     - model ready
+   * - ``truncation``
+     - limits 100, 70 (a column word kept with no channel) and 2 (clamped
+       to 4)
+     - ``gen_cases.py``
+     - model ready
+   * - ``suppression``
+     - subtraction and suppression on and off per gain, pedestal table
+       writes, ``ped_stale``
+     - ``gen_cases.py``
+     - model ready
+   * - ``trigger``
+     - external trigger, validation level, channel mask in trigger and
+       conversion
+     - ``gen_cases.py``
+     - model ready
+   * - ``sreset_bunch``
+     - bunch soft reset with hits pending, ``soft_reset`` on the next frame
+     - ``gen_cases.py``
+     - model ready
+   * - ``sreset_core``
+     - core soft reset between events, ``soft_reset`` on the next frame
+     - ``gen_cases.py``
+     - model ready
+   * - ``loss_short``
+     - 50,000 bunches of the loss case (lossy)
+     - ``gen_loss.py --bunches 50000``
+     - model ready
+   * - ``loss_long``
+     - 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz
+       Poisson accepts each matching a stored column, 2 million bunches
+       (lossy, generated into ``build/``)
+     - ``gen_loss.py``
+     - model ready

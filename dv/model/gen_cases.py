@@ -1,0 +1,551 @@
+#!/usr/bin/env python3
+# Top-level stimulus cases
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gr_model import FLAG, ped_entry, run_model, write_outputs  # noqa: E402
+from gr_stim import Scenario, code_at, column_bunches  # noqa: E402
+
+CASES = {}
+
+
+def case(seed):
+    def register(function):
+        CASES[function.__name__.removeprefix("case_")] = (function, seed)
+        return function
+
+    return register
+
+
+def spaced_events(scenario, start, count, latency, spacing, channels_per_hit=(1, 3)):
+    """Hits on random channels, each accepted after the latency."""
+    rng = scenario.rng
+    bunch = start
+    for _ in range(count):
+        channels = rng.sample(range(64), rng.randint(*channels_per_hit))
+        scenario.hit(bunch, channels)
+        scenario.accept(bunch + latency)
+        bunch += spacing
+    return bunch
+
+
+# Cases
+
+
+@case(seed=1)
+def case_smoke(scenario):
+    latency = 4
+    start = scenario.prologue([("LATENCY", latency)])
+    bunch = spaced_events(scenario, start, 5, latency, 1200)
+    scenario.accept(bunch, columns=0)
+    scenario.hit(bunch + 300, [10, 11])
+    scenario.accept(bunch + 300 + latency)
+    scenario.epilogue()
+    return {"frames": 7, "flags": {}}
+
+
+def latency_case(scenario, latency):
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10)])
+    bunch = start
+    for index in range(8):
+        scenario.hit(bunch, scenario.rng.sample(range(64), 2))
+        if index % 3 == 1:
+            scenario.hit(bunch + 6, [40])
+        scenario.accept(bunch + latency)
+        bunch += latency + 400
+    scenario.accept(bunch + latency, columns=0)
+    scenario.epilogue()
+    return {"frames": 9, "columns": 8}
+
+
+@case(seed=2)
+def case_latency_1(scenario):
+    return latency_case(scenario, 1)
+
+
+@case(seed=3)
+def case_latency_128(scenario):
+    return latency_case(scenario, 128)
+
+
+@case(seed=4)
+def case_latency_255(scenario):
+    return latency_case(scenario, 255)
+
+
+@case(seed=5)
+def case_window_3(scenario):
+    latency = 10
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 3), ("RESOLUTION", 10)])
+    bunch = start
+    for index in range(5):
+        channels = scenario.rng.sample(range(64), 8)
+        for offset in range(4):
+            scenario.hit(bunch + offset, channels[2 * offset : 2 * offset + 2])
+        scenario.accept(bunch + 3 + latency, columns=4)
+        bunch += 1500
+    # Three of the four bunches hit
+    scenario.hit(bunch, [1])
+    scenario.hit(bunch + 2, [2])
+    scenario.hit(bunch + 3, [3])
+    scenario.accept(bunch + 3 + latency, columns=3)
+    scenario.epilogue()
+    return {"frames": 6, "columns": 23}
+
+
+@case(seed=6)
+def case_overlap(scenario):
+    latency = 8
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 2), ("RESOLUTION", 10)])
+    bunch = start
+    for _ in range(3):
+        for offset in range(5):
+            scenario.hit(bunch + offset, [offset * 3, offset * 3 + 1])
+        # Windows [t, t+2], [t+1, t+3] and [t+2, t+4]: each column goes to the earliest accept
+        scenario.accept(bunch + 2 + latency, columns=3)
+        scenario.accept(bunch + 3 + latency, columns=1)
+        scenario.accept(bunch + 4 + latency, columns=1)
+        bunch += 2000
+    scenario.epilogue()
+    return {"frames": 9, "columns": 15, "ncols": [3, 1, 1] * 3}
+
+
+@case(seed=7)
+def case_bcid_wrap(scenario):
+    latency = 20
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 3), ("RESOLUTION", 10), ("BC0_OFFSET", 4000)])
+    writer = scenario.writer
+
+    # BC0 with offset 4000: the BCID wraps 96 bunches later
+    bc0 = start + 100
+    writer.command(bc0, "BC0")
+    wrap = bc0 + 96
+    for offset, channel in zip(range(-2, 2), (4, 5, 6, 7)):
+        scenario.hit(wrap + offset, [channel])
+    scenario.accept(wrap + 1 + latency, columns=4)
+
+    # Target before the wrap, accept after it
+    scenario.hit(wrap + 4096 - 5, [12, 13])
+    scenario.accept(wrap + 4096 - 5 + latency, columns=1)
+
+    # ACCEPT_BC0 between target and accept of the next event
+    base = wrap + 2 * 4096 + 200
+    scenario.hit(base, [20])
+    writer.command(base + 10, "BC0")
+    scenario.accept(base + latency, columns=1)
+    scenario.hit(base + 400, [21])
+    scenario.accept(base + 400 + latency, columns=1, name="ACCEPT_BC0")
+    scenario.epilogue()
+    return {"frames": 4, "columns": 7}
+
+
+@case(seed=8)
+def case_resync_latency(scenario):
+    latency = 100
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 1), ("RESOLUTION", 10), ("BC0_OFFSET", 0x123)])
+    writer = scenario.writer
+    bunch = start
+    for index in range(4):
+        scenario.hit(bunch, [index, index + 8])
+        scenario.hit(bunch + 1, [index + 16])
+        writer.command(bunch + 30 + 10 * index, "RESYNC")
+        scenario.accept(bunch + 1 + latency, columns=2)
+        bunch += 1500
+    scenario.epilogue()
+    return {"frames": 4, "columns": 8}
+
+
+@case(seed=9)
+def case_veto(scenario):
+    latency = 6
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 1), ("RESOLUTION", 10)])
+    writer = scenario.writer
+    bunch = start
+    for index in range(4):
+        # Veto in bunch b + 1 erases the column of b, not the new hit of b + 1
+        scenario.hit(bunch, [3])
+        scenario.hit(bunch + 1, [5])
+        writer.veto(bunch + 1)
+        scenario.accept(bunch + 1 + latency, columns=1)
+        bunch += 600
+    # A veto alone, after a hit whose next bunch has none
+    scenario.hit(bunch, [8])
+    writer.veto(bunch + 1)
+    scenario.accept(bunch + latency, columns=0)
+    scenario.epilogue()
+    return {"frames": 5, "columns": 4, "counters": {"CNT_VETO": 5}}
+
+
+@case(seed=10)
+def case_blind(scenario):
+    latency = 20
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 3), ("DEPTH", 4), ("RESOLUTION", 10)])
+    bunch = start
+    for repeat in range(2):
+        # Six hit bunches in a row with four columns: the last two are blind
+        for offset in range(6):
+            scenario.hit(bunch + offset, [10 + (offset % 2)])
+        scenario.accept(bunch + 1 + latency, columns=2)
+        scenario.accept(bunch + 5 + latency, columns=2)
+        bunch += 1500
+    scenario.hit(bunch, [30])
+    scenario.accept(bunch + latency, columns=1)
+    scenario.epilogue()
+    return {"frames": 5, "columns": 9, "counters": {"CNT_BLIND": 4}, "flag_count": {"data_lost": 2}}
+
+
+@case(seed=11)
+def case_overflow(scenario):
+    latency = 4
+    scenario.resolution = 8
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 8)], mode="lossy")
+    writer = scenario.writer
+    writer.throttle(start, 1)
+    bunch = start + 10
+    for _ in range(12):
+        scenario.hit(bunch, [scenario.rng.randrange(64)])
+        scenario.accept(bunch + latency)
+        bunch += 150
+    for _ in range(40):
+        scenario.accept(bunch, columns=0)
+        bunch += 3
+    writer.throttle(bunch + 2000, 0)
+    scenario.last_activity = bunch + 2000
+    scenario.epilogue()
+    return {"frames": 52, "lossy": True, "estimate_overflow": True}
+
+
+@case(seed=12)
+def case_fcmd_errors(scenario):
+    latency = 5
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10)])
+    writer = scenario.writer
+    bunch = start
+
+    # Accepts with one bit flipped, each position once
+    for bit in range(8):
+        scenario.hit(bunch, [bit])
+        scenario.accept(bunch + latency, flips=(bit,))
+        bunch += 400
+
+    # A BC0 with one error, a reserved command and a double error on IDLE
+    writer.command(bunch, "BC0", flips=(3,))
+    writer.command(bunch + 50, 9)
+    writer.command(bunch + 100, "IDLE", flips=(0, 5))
+    scenario.hit(bunch + 200, [20])
+    scenario.accept(bunch + 200 + latency)
+    bunch += 600
+
+    # A double error on an accept drops it; the next event carries cmd_error
+    scenario.hit(bunch, [21])
+    scenario.accept(bunch + latency, columns=0, flips=(1, 6))
+    scenario.hit(bunch + 300, [22])
+    scenario.accept(bunch + 300 + latency)
+    scenario.epilogue()
+    return {
+        "frames": 10,
+        "counters": {"CNT_FCMD_SEC": 9, "CNT_FCMD_DED": 2},
+        "flag_count": {"cmd_error": 2},
+    }
+
+
+@case(seed=13)
+def case_cmp_errors(scenario):
+    latency = 5
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10)])
+    writer = scenario.writer
+    bunch = start
+    never = (5000.0, 0.5)
+    stuck = (-1.0, 0.5)
+    plans = [
+        ("timeout", [(7, never, 800)]),
+        ("stuck", [(9, 900, stuck)]),
+        ("both", [(7, never, 700), (9, 1500, stuck)]),
+        ("normal", [(11, 1200, 700)]),
+    ]
+    for _name, channels in plans:
+        for channel, charge, time in channels:
+            writer.pulse(bunch, channel)
+            writer.amem(bunch, channel, charge, time)
+        scenario.last_activity = bunch
+        scenario.accept(bunch + latency)
+        bunch += 800
+    # Stuck on a channel without a hit, in the default values of later captures
+    writer.amdef(bunch - 10, 30, (-1.0, 0.5), 2000)
+    scenario.hit(bunch, [31])
+    scenario.accept(bunch + latency)
+    writer.amdef(bunch + 100, 30, 950, 2000)
+    scenario.epilogue()
+    return {
+        "frames": 5,
+        "counters": {"CNT_CONV_TIMEOUT": 2, "CNT_CONV_STUCK": 3},
+    }
+
+
+@case(seed=14)
+def case_resolution(scenario):
+    latency = 8
+    scenario.resolution = 12
+    start = scenario.prologue([("LATENCY", latency)])
+    writer = scenario.writer
+    bunch = spaced_events(scenario, start, 3, latency, 1200)
+
+    # Written now, used from the next RESYNC on
+    stop = writer.write(bunch, "RESOLUTION", 8)
+    bunch = spaced_events(scenario, stop + 100, 2, latency, 1200)
+    writer.command(bunch, "RESYNC")
+    bunch = spaced_events(scenario, bunch + 100, 3, latency, 400)
+    stop = writer.write(bunch, "RESOLUTION", 10)
+    writer.command(stop + 100, "RESYNC")
+    bunch = spaced_events(scenario, stop + 200, 3, latency, 400)
+    scenario.epilogue(resolution=12)
+    return {"frames": 11, "resolutions": [12] * 5 + [8] * 3 + [10] * 3}
+
+
+@case(seed=15)
+def case_truncation(scenario):
+    latency = 10
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 3), ("RESOLUTION", 10), ("TRUNC_LIMIT", 100)])
+    writer = scenario.writer
+
+    def burst(bunch, count):
+        for offset in range(count):
+            scenario.hit(bunch + offset, [offset * 2 + 1])
+        scenario.accept(bunch + 3 + latency, columns=count)
+
+    # Limit 100: one column fits, two and four do not
+    burst(start, 1)
+    burst(start + 600, 2)
+    burst(start + 1400, 4)
+
+    # Limit 70: the second column word is kept with no channel word
+    stop = writer.write(start + 3000, "TRUNC_LIMIT", 70)
+    writer.command(stop + 100, "RESYNC")
+    burst(stop + 300, 2)
+
+    # Limit 2 is clamped to 4: header, end of event and CRC only
+    stop = writer.write(stop + 1500, "TRUNC_LIMIT", 2)
+    writer.command(stop + 100, "RESYNC")
+    burst(stop + 300, 3)
+    scenario.epilogue()
+    return {"frames": 5, "flag_count": {"truncated": 4}, "counters": {"CNT_TRUNCATED": 4}}
+
+
+@case(seed=16)
+def case_suppression(scenario):
+    latency = 6
+    resolution = 10
+    scenario.resolution = resolution
+    tag = resolution - 8
+
+    # Pedestal entries of channels 0 to 2, low and high gain; channel 2 high gain is stale
+    levels = {(0, 0): 400, (0, 1): 600, (0, 2): 800, (1, 0): 1000, (1, 1): 1200, (1, 2): 1400}
+    table = []
+    for (gain, channel), ped in levels.items():
+        thr = 16 * (ped + 100)
+        entry_tag = 4 if (gain, channel) == (1, 2) else tag
+        table.append((gain, channel, ped_entry(ped=16 * ped, rms=16 * 8, thr=thr, nsig=12, res_tag=entry_tag)))
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)], pedestal=table)
+    writer = scenario.writer
+
+    def phase(bunch, gains):
+        # Per channel one value well below and one well above the threshold
+        for index, gain in enumerate(gains):
+            writer.gain(bunch, gain)
+            charges = []
+            for channel in range(3):
+                channel_gain = (gain >> channel) & 1
+                ped = levels[(channel_gain, channel)]
+                charges.append(ped + 40 if index % 2 == 0 else ped + 400)
+            for channel, charge in enumerate(charges):
+                thr = 16 * (levels[((gain >> channel) & 1, channel)] + 100)
+                if abs(16 * code_at(charge, resolution) - thr) < 16 * 2 * (1 << (12 - resolution)):
+                    raise ValueError(f"charge {charge} of channel {channel} within two LSB of its threshold")
+            scenario.hit(bunch, [0, 1, 2], charges=charges)
+            scenario.accept(bunch + latency)
+            bunch += 400
+        writer.gain(bunch, 0)
+        return bunch
+
+    gains = [0b000, 0b000, 0b111, 0b111, 0b101, 0b010]
+    settings = [0b0101, 0b1010, 0b1111, 0b0011, 0b1100, 0b0000]
+    bunch = start
+    for setting in settings:
+        stop = writer.write(bunch, "PED_CTRL", setting)
+        writer.command(stop + 100, "RESYNC")
+        bunch = phase(stop + 300, gains)
+    scenario.epilogue()
+    return {"frames": 36}
+
+
+@case(seed=19)
+def case_trigger(scenario):
+    latency = 6
+    scenario.resolution = 10
+    mask = (1 << 7) | (1 << 40)
+    start = scenario.prologue(
+        [("LATENCY", latency), ("RESOLUTION", 10), ("TRIG_CTRL", 0b011), ("CH_MASK", mask)]
+    )
+    writer = scenario.writer
+    bunch = start
+
+    # Validation windows span a bunch either side, so either sampling edge sees them
+
+    # External trigger: a hit on every channel not masked
+    writer.ext(bunch)
+    writer.valid(bunch - 1, 1)
+    writer.valid(bunch + 2, 0)
+    scenario.accept(bunch + latency)
+    bunch += 400
+
+    # Validation low drops the hits of its bunch
+    scenario.hit(bunch, [3, 4])
+    scenario.accept(bunch + latency, columns=0)
+    bunch += 400
+
+    # Validation high keeps them; the masked channel neither hits nor is written
+    writer.valid(bunch - 1, 1)
+    scenario.hit(bunch, [5, 7])
+    writer.valid(bunch + 2, 0)
+    scenario.accept(bunch + latency)
+    bunch += 400
+
+    # A hit on a masked channel alone opens no column
+    writer.valid(bunch - 1, 1)
+    scenario.hit(bunch, [40])
+    writer.valid(bunch + 2, 0)
+    scenario.accept(bunch + latency, columns=0)
+    scenario.epilogue()
+    return {"frames": 4, "columns": 2, "hit_counts": [62, 0, 1, 0], "words": [4 + 63, 4, 4 + 63, 4]}
+
+
+def soft_reset_case(scenario, bits):
+    latency = 10
+    scenario.resolution = 10
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10)])
+    writer = scenario.writer
+    bunch = spaced_events(scenario, start, 4, latency, 500)
+
+    # Hits keep coming up to the write; no accept is in flight
+    quiet = bunch + 4 * column_bunches(10) + 500
+    for offset in range(0, 40, 4):
+        scenario.hit(quiet - 40 + offset, [50])
+    stop = writer.write(quiet, "SOFT_RESET", bits)
+    bunch = spaced_events(scenario, stop + 200, 4, latency, 500)
+    scenario.epilogue()
+    return {"frames": 8, "flag_events": {"soft_reset": [4]}}
+
+
+@case(seed=17)
+def case_sreset_bunch(scenario):
+    return soft_reset_case(scenario, 1)
+
+
+@case(seed=18)
+def case_sreset_core(scenario):
+    return soft_reset_case(scenario, 2)
+
+
+# Checks of each case against its intent
+
+
+def check(name, expect, ideal, estimate, comparison):
+    errors = []
+    events = ideal.events
+    if "frames" in expect and len(events) != expect["frames"]:
+        errors.append(f"{len(events)} frames, expected {expect['frames']}")
+    if "columns" in expect:
+        columns = sum(len(event.columns) for event in events)
+        if columns != expect["columns"]:
+            errors.append(f"{columns} columns, expected {expect['columns']}")
+    if "ncols" in expect:
+        ncols = [len(event.columns) for event in events]
+        if ncols != expect["ncols"]:
+            errors.append(f"columns per event {ncols}, expected {expect['ncols']}")
+    for counter, value in expect.get("counters", {}).items():
+        if ideal.counters[counter] != value:
+            errors.append(f"{counter} {ideal.counters[counter]}, expected {value}")
+    for flag, value in expect.get("flag_count", {}).items():
+        seen = sum(1 for event in events if event.flags & FLAG[flag])
+        if seen != value:
+            errors.append(f"{seen} events with {flag}, expected {value}")
+    for flag, indices in expect.get("flag_events", {}).items():
+        seen = [index for index, event in enumerate(events) if event.flags & FLAG[flag]]
+        if seen != indices:
+            errors.append(f"{flag} on events {seen}, expected {indices}")
+    if "hit_counts" in expect:
+        seen = [(event.words[-2] >> 19) & 0x1FF for event in events]
+        if seen != expect["hit_counts"]:
+            errors.append(f"hit counts {seen}, expected {expect['hit_counts']}")
+    if "words" in expect:
+        seen = [len(event.words) for event in events]
+        if seen != expect["words"]:
+            errors.append(f"frame lengths {seen}, expected {expect['words']}")
+    if "resolutions" in expect:
+        seen = [event.cfg["res"] for event in events]
+        if seen != expect["resolutions"]:
+            errors.append(f"resolutions {seen}, expected {expect['resolutions']}")
+    if expect.get("lossy"):
+        if expect.get("estimate_overflow") and not comparison["overflow"]:
+            errors.append("the estimate shows no overflow record")
+    elif comparison["same"] != len(events):
+        errors.append(f"the timing estimate differs from the ideal run ({dict(comparison)}): the case is not robust")
+    if ideal.stim.warnings:
+        errors.append(f"stimulus warnings: {ideal.stim.warnings[:3]}")
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate the top-level stimulus cases")
+    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
+    parser.add_argument("--model-out", default="build/model", help="folder of the model outputs")
+    parser.add_argument("--case", action="append", help="case name (default: every case)")
+    args = parser.parse_args()
+
+    names = args.case or list(CASES)
+    failures = 0
+    for name in names:
+        if name not in CASES:
+            print(f"gen_cases: unknown case {name}")
+            failures += 1
+            continue
+        function, seed = CASES[name]
+        command = f"dv/model/gen_cases.py --case {name} (seed {seed})"
+        scenario = Scenario(name, command, seed)
+        expect = function(scenario)
+        path = os.path.join(args.out, f"{name}.stim")
+        size = scenario.writer.save(path)
+        ideal, estimate, comparison = run_model(path)
+        lossy = ideal.stim.mode == "lossy"
+        write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, lossy)
+        errors = check(name, expect, ideal, estimate, comparison)
+        if size >= 1 << 20:
+            errors.append(f"{path} is {size} bytes, over 1 MB")
+        status = "PASS" if not errors else "FAIL"
+        print(
+            f"  {status}  {name:16s} {len(ideal.events):3d} frames  "
+            f"{sum(len(event.words) for event in ideal.events):5d} words  end {ideal.stim.end}  {size} bytes"
+        )
+        for error in errors:
+            print(f"        {error}")
+        failures += bool(errors)
+    print(f"{'PASS' if not failures else 'FAIL'}: gen_cases ({len(names) - failures}/{len(names)} cases)")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1215 @@
+#!/usr/bin/env python3
+# Gustavia-ROC reference model
+
+import argparse
+import bisect
+import collections
+import math
+import os
+import sys
+import zlib
+
+BUNCH_NS = 25.0
+CORE_PER_BUNCH = 9.6
+CHANNELS = 64
+COLUMNS = 32
+CODE_BITS = 12
+TS_MOD = 512
+BCID_MOD = 4096
+EVNUM_MASK = 0xFFFFFF
+MAX_MATCH = 4
+AQ_EVENTS = 15
+OVF_DEPTH = 8
+DERAND_WORDS = 512
+HANDSHAKE_BUNCHES = 12
+I2C_BIT_BUNCHES = 100
+
+
+# Fast commands
+CMD_IDLE = 0
+CMD_BC0 = 1
+CMD_ACCEPT = 2
+CMD_ACCEPT_BC0 = 3
+CMD_CAL_PULSE = 4
+CMD_RESYNC = 5
+CMD_ECR = 6
+CMD_NAMES = {
+    "IDLE": CMD_IDLE,
+    "BC0": CMD_BC0,
+    "ACCEPT": CMD_ACCEPT,
+    "ACCEPT_BC0": CMD_ACCEPT_BC0,
+    "CAL_PULSE": CMD_CAL_PULSE,
+    "RESYNC": CMD_RESYNC,
+    "ECR": CMD_ECR,
+}
+
+# Header flags, bit index within header 1 bits 19:9
+FLAG_BITS = [
+    "data_lost",
+    "overflow",
+    "truncated",
+    "cmd_error",
+    "conv_timeout",
+    "conv_stuck",
+    "soft_reset",
+    "config_change",
+    "ped_stale",
+    "bcid_unknown",
+]
+FLAG = {name: 1 << index for index, name in enumerate(FLAG_BITS)}
+
+# Registers: name, address, bytes, width in bits, reset, access
+REGISTERS = [
+    ("CHIP_ID", 0x00, 1, 8, 0, "RO"),
+    ("BUILD_INFO", 0x01, 1, 8, 0x01, "RO"),
+    ("CTRL", 0x02, 1, 3, 0, "RW"),
+    ("SOFT_RESET", 0x03, 1, 2, 0, "W1S"),
+    ("LATENCY", 0x04, 1, 8, 128, "RW"),
+    ("WINDOW", 0x05, 1, 2, 0, "RW"),
+    ("DEPTH", 0x06, 1, 6, 32, "RW"),
+    ("TRIG_CTRL", 0x07, 1, 3, 0, "RW"),
+    ("BC0_OFFSET", 0x08, 2, 12, 0, "RW"),
+    ("RATE_WINDOW", 0x0A, 2, 16, 40000, "RW"),
+    ("RATE_LIMIT", 0x0C, 2, 16, 1000, "RW"),
+    ("AQ_HIGH_WATER", 0x0E, 1, 5, 12, "RW"),
+    ("UPLINK_GAP", 0x0F, 1, 8, 1, "RW"),
+    ("CH_MASK", 0x10, 8, 64, 0, "RW"),
+    ("AUTOMASK", 0x18, 8, 64, 0, "W1C"),
+    ("RESOLUTION", 0x20, 1, 4, 12, "RW"),
+    ("RAMP_RESET", 0x21, 1, 8, 40, "RW"),
+    ("RAMP_SETTLE", 0x22, 1, 8, 40, "RW"),
+    ("PED_CTRL", 0x23, 1, 4, 0, "RW"),
+    ("TRUNC_LIMIT", 0x24, 2, 9, 511, "RW"),
+    ("DERAND_HW", 0x26, 2, 9, 384, "RW"),
+    ("FE_SETTLE", 0x28, 2, 16, 10, "RW"),
+    ("ADC_SETTLE", 0x2A, 2, 16, 6, "RW"),
+    ("HOLD_LIMIT", 0x2C, 2, 16, 20000, "RW"),
+    ("IND_ADDR", 0x30, 2, 16, 0, "RW"),
+    ("IND_DATA", 0x32, 8, 64, 0, "RW"),
+    ("IND_CMD", 0x3A, 1, 2, 0, "W1S"),
+    ("IND_STATUS", 0x3B, 1, 3, 0, "RO"),
+    ("BCID", 0x40, 2, 12, 0, "RO"),
+    ("EVENT_COUNT", 0x42, 3, 24, 0, "RO"),
+    ("ORBIT", 0x45, 2, 16, 0, "RO"),
+    ("STATUS", 0x47, 1, 5, 0, "RO"),
+    ("CNT_FCMD_SEC", 0x50, 2, 16, 0, "WC"),
+    ("CNT_FCMD_DED", 0x52, 2, 16, 0, "WC"),
+    ("CNT_BLIND", 0x54, 2, 16, 0, "WC"),
+    ("CNT_OVERFLOW", 0x56, 2, 16, 0, "WC"),
+    ("CNT_VETO", 0x58, 2, 16, 0, "WC"),
+    ("CNT_AUTOMASK", 0x5A, 2, 16, 0, "WC"),
+    ("CNT_CONV_TIMEOUT", 0x5C, 2, 16, 0, "WC"),
+    ("CNT_CONV_STUCK", 0x5E, 2, 16, 0, "WC"),
+    ("CNT_TRUNCATED", 0x60, 2, 16, 0, "WC"),
+    ("CNT_WRONG_PHASE", 0x62, 2, 16, 0, "WC"),
+    ("CNT_SRESET_LOST", 0x64, 2, 16, 0, "WC"),
+    ("CNT_FRAMES", 0x66, 4, 32, 0, "WC"),
+    ("CNT_PED_STALE", 0x6A, 2, 16, 0, "WC"),
+    ("CNT_DROPPED_HITS", 0x6C, 2, 16, 0, "WC"),
+]
+REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
+REG_AT = {}
+for _name, _addr, _nbytes, _width, _reset, _access in REGISTERS:
+    for _offset in range(_nbytes):
+        REG_AT[_addr + _offset] = _name
+COUNTERS = [name for name, *_rest, access in REGISTERS if access == "WC"]
+
+# Bunch-domain registers loaded at a phase boundary
+SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMIT", "AQ_HIGH_WATER", "CH_MASK"]
+
+PED_RESET = (7 << 61) | (12 << 48)
+
+
+# Fast command code
+
+
+def fcmd_encode(data):
+    code = [0] * 8
+    code[2] = data & 1
+    code[4] = (data >> 1) & 1
+    code[5] = (data >> 2) & 1
+    code[6] = (data >> 3) & 1
+    code[0] = code[2] ^ code[4] ^ code[6]
+    code[1] = code[2] ^ code[5] ^ code[6]
+    code[3] = code[4] ^ code[5] ^ code[6]
+    code[7] = sum(code[:7]) & 1
+    return sum(bit << index for index, bit in enumerate(code))
+
+
+def fcmd_decode(code):
+    """Return (data, status) with status "ok", "sec" or "ded"; a dropped command decodes as IDLE."""
+    bits = [(code >> index) & 1 for index in range(8)]
+    s1 = bits[0] ^ bits[2] ^ bits[4] ^ bits[6]
+    s2 = bits[1] ^ bits[2] ^ bits[5] ^ bits[6]
+    s4 = bits[3] ^ bits[4] ^ bits[5] ^ bits[6]
+    syndrome = s1 | (s2 << 1) | (s4 << 2)
+    parity = sum(bits) & 1
+    status = "ok"
+    if parity:
+        status = "sec"
+        bits[syndrome - 1 if syndrome else 7] ^= 1
+    elif syndrome:
+        return CMD_IDLE, "ded"
+    data = bits[2] | (bits[4] << 1) | (bits[5] << 2) | (bits[6] << 3)
+    return data, status
+
+
+# Frame CRC
+
+
+def frame_crc(words):
+    return zlib.crc32(b"".join(word.to_bytes(4, "big") for word in words)) & 0xFFFFFFFF
+
+
+# Conversion
+
+
+def convert(stored, delay, resolution):
+    """Code at 12-bit weight and its flag ("", "timeout" or "stuck") for a stored value at 12-bit weight."""
+    shift = CODE_BITS - resolution
+    full = (1 << resolution) - 1
+    if stored < 0:
+        return 0, "stuck"
+    fire = stored / (1 << shift) + delay
+    if fire >= full:
+        return full << shift, "timeout"
+    return int(math.floor(fire)) << shift, ""
+
+
+def column_cycles(codes, resolution, ramp_reset, ramp_settle, channels):
+    """Estimated core cycles of one column: two runs, drain and a fixed overhead."""
+    total = 0
+    for run in codes:
+        longest = max(run) if run else 0
+        total += ramp_reset + ramp_settle + min(1 << resolution, longest + 4)
+    return total + channels + 16
+
+
+# Pedestal statistics
+
+
+def pedestal_finalize(samples, k, nsig=12):
+    """Integer finalization of one bucket of 2^K charge codes (12-bit weight)."""
+    n = 1 << k
+    if len(samples) != n:
+        raise ValueError(f"bucket needs {n} samples, got {len(samples)}")
+    total = sum(samples)
+    squares = sum(sample * sample for sample in samples)
+    ped = (16 * total + (1 << (k - 1))) >> k
+    var = ((n * squares - total * total) * 256) >> (2 * k)
+    rms = math.isqrt(var)
+    thr = min(65535, ped + ((nsig * rms) >> 2))
+    return {"ped": ped, "var": var, "rms": rms, "thr": thr}
+
+
+def pedestal_reference(samples):
+    """NumPy mean and population standard deviation of a sample set, in LSB."""
+    import numpy
+
+    values = numpy.asarray(samples, dtype=numpy.float64)
+    return float(values.mean()), float(values.std(ddof=0))
+
+
+def ped_entry(ped=0, rms=0, thr=0, nsig=12, res_tag=7):
+    return (res_tag << 61) | (nsig << 48) | (ped << 32) | (rms << 16) | thr
+
+
+# Stimulus
+
+
+class StimulusError(Exception):
+    pass
+
+
+def i2c_write_span(nbytes):
+    return I2C_BIT_BUNCHES * (9 * (nbytes + 2) + 4)
+
+
+def i2c_read_span(nbytes):
+    return I2C_BIT_BUNCHES * (9 * (nbytes + 3) + 6)
+
+
+class Stimulus:
+    def __init__(self):
+        self.build = "cont"
+        self.mode = "exact"
+        self.fcmd = {}
+        self.samples = collections.defaultdict(int)
+        self.ext = set()
+        self.gain = {}
+        self.valid = {}
+        self.veto = set()
+        self.throttle = {}
+        self.amdef = collections.defaultdict(list)
+        self.amem = collections.defaultdict(dict)
+        self.writes = []
+        self.reads = []
+        self.end = None
+        self.drain = 0
+        self.warnings = []
+
+    def add_pulse(self, bunch, offset, width, channel, line_number):
+        start = bunch * BUNCH_NS + offset
+        stop = start + width
+        if width < 1.0:
+            self.warnings.append(f"line {line_number}: pulse shorter than 1 ns")
+        for edge in (start, stop):
+            phase = edge % BUNCH_NS
+            if phase < 1.0 or phase > BUNCH_NS - 1.0:
+                self.warnings.append(f"line {line_number}: pulse edge within 1 ns of a bunch edge")
+        first = int(math.floor(start / BUNCH_NS))
+        last = int(math.floor(stop / BUNCH_NS))
+        for covered in range(first, last + 1):
+            if channel is None:
+                self.ext.add(covered)
+            else:
+                self.samples[covered] |= 1 << channel
+
+    @classmethod
+    def read(cls, path):
+        stim = cls()
+        last_bunch = 0
+        with open(path) as handle:
+            for line_number, line in enumerate(handle, 1):
+                text = line.strip()
+                if not text or text.startswith("#"):
+                    continue
+                fields = text.split()
+                try:
+                    bunch = int(fields[0])
+                    key = fields[1]
+                    args = fields[2:]
+                except (IndexError, ValueError):
+                    raise StimulusError(f"{path}:{line_number}: cannot parse '{text}'")
+                if bunch < last_bunch:
+                    raise StimulusError(f"{path}:{line_number}: bunch {bunch} out of order")
+                last_bunch = bunch
+                try:
+                    stim.parse(bunch, key, args, line_number)
+                except (IndexError, ValueError) as error:
+                    raise StimulusError(f"{path}:{line_number}: bad fields for '{key}' ({error})")
+        if stim.end is None:
+            raise StimulusError(f"{path}: no end line")
+        return stim
+
+    def parse(self, bunch, key, args, line_number):
+        if key == "build":
+            self.build = args[0]
+            if self.build != "cont":
+                raise StimulusError(f"line {line_number}: only the continuous build is modelled")
+        elif key == "mode":
+            if args[0] not in ("exact", "lossy"):
+                raise ValueError("mode is exact or lossy")
+            self.mode = args[0]
+        elif key == "fcmd":
+            self.fcmd[bunch] = int(args[0], 16) & 0xFF
+        elif key == "disc":
+            channel = int(args[0])
+            if not 0 <= channel < CHANNELS:
+                raise ValueError("channel out of range")
+            self.add_pulse(bunch, float(args[1]), float(args[2]), channel, line_number)
+        elif key == "ext":
+            self.add_pulse(bunch, float(args[0]), float(args[1]), None, line_number)
+        elif key == "gain":
+            self.gain[bunch] = int(args[0], 16)
+        elif key == "valid":
+            self.valid[bunch] = int(args[0]) & 1
+        elif key == "veto":
+            self.veto.add(bunch)
+        elif key == "throttle":
+            self.throttle[bunch] = int(args[0]) & 1
+        elif key in ("amdef", "amem"):
+            channel = int(args[0])
+            values = (float(args[1]), float(args[2]), float(args[3]), float(args[4]))
+            for delay in (values[1], values[3]):
+                if not 0.0 <= delay < 1.0:
+                    raise ValueError("delay outside [0, 1)")
+            if key == "amdef":
+                self.amdef[channel].append((bunch, values))
+            else:
+                self.amem[bunch][channel] = values
+        elif key == "wr":
+            address = int(args[0], 16)
+            nbytes = int(args[1])
+            value = int(args[2], 16)
+            span = int(args[3])
+            self.writes.append((bunch, bunch + span, address, nbytes, value))
+        elif key == "rd":
+            address = int(args[0], 16)
+            nbytes = int(args[1])
+            span = int(args[2])
+            self.reads.append((bunch, bunch + span, address, nbytes))
+        elif key == "end":
+            self.end = bunch
+            self.drain = int(args[0])
+        else:
+            raise StimulusError(f"line {line_number}: unknown keyword '{key}'")
+
+    def stored(self, bunch, channel):
+        values = self.amem.get(bunch)
+        if values and channel in values:
+            return values[channel]
+        history = self.amdef.get(channel)
+        if not history:
+            return (0.0, 0.5, 0.0, 0.5)
+        index = bisect.bisect_right([entry[0] for entry in history], bunch) - 1
+        return history[max(index, 0)][1]
+
+
+# Model objects
+
+
+class Column:
+    __slots__ = ("bunch", "col", "bcid", "hit", "gain")
+
+    def __init__(self, bunch, col, bcid, hit, gain):
+        self.bunch = bunch
+        self.col = col
+        self.bcid = bcid
+        self.hit = hit
+        self.gain = gain
+
+
+class Event:
+    __slots__ = ("evnum", "accept", "target", "bcid", "flags", "columns", "cfg", "words", "kind", "column_words")
+
+    def __init__(self, evnum, accept, target, bcid, flags, columns, cfg, kind="event"):
+        self.evnum = evnum
+        self.accept = accept
+        self.target = target
+        self.bcid = bcid
+        self.flags = flags
+        self.columns = columns
+        self.cfg = cfg
+        self.words = None
+        self.kind = kind
+        self.column_words = []
+
+
+class Timing:
+    """Estimate of the accept queue, the stream, the core and the uplink in bunch steps."""
+
+    def __init__(self, stream_depth):
+        self.stream_depth = stream_depth
+        self.queue = collections.deque()
+        self.queue_events = 0
+        self.ovf_fifo = 0
+        self.crossing = collections.deque()
+        self.job = None
+        self.derand = 0
+        self.ready = collections.deque()
+        self.sending = 0
+        self.gap = 0
+        self.returns = collections.defaultdict(list)
+
+    def idle(self):
+        return not (self.queue or self.crossing or self.job or self.ready or self.sending)
+
+    def push(self, kind, event):
+        if kind == "config":
+            if self.queue and self.queue[-1][0] == "config":
+                return
+            self.queue.append(["config", 1, None])
+            return
+        entries = 1 + len(event.columns)
+        self.queue.append([kind, entries, event])
+        if kind == "event":
+            self.queue_events += 1
+        else:
+            self.ovf_fifo += 1
+
+    def core_columns(self):
+        held = [entry[2].col for entry in self.crossing if entry[0] == "column"]
+        if self.job is not None and self.job[0] == "column":
+            held.append(self.job[2].col)
+        return held
+
+    def clear_bunch_side(self):
+        events = [item[2] for item in self.queue if item[0] != "config"]
+        self.queue.clear()
+        self.queue_events = 0
+        self.ovf_fifo = 0
+        return events
+
+    def clear_core_side(self):
+        events = []
+        for entry in self.crossing:
+            if entry[1] is not None and entry[1] not in events:
+                events.append(entry[1])
+        if self.job is not None and self.job[4] is not None and self.job[4] not in events:
+            events.append(self.job[4])
+        events.extend(event for event in self.ready if event not in events)
+        self.crossing.clear()
+        self.job = None
+        self.ready.clear()
+        self.derand = self.sending
+        return events
+
+    def step(self, bunch, throttle, gap_setting, model):
+        # Send one uplink word
+        if self.sending:
+            self.sending -= 1
+            self.derand -= 1
+            if not self.sending:
+                self.gap = gap_setting
+        elif self.gap:
+            self.gap -= 1
+        elif self.ready and not throttle:
+            event = self.ready.popleft()
+            self.sending = len(event.words) - 1
+            self.derand -= 1
+
+        # Finish the core job
+        if self.job is not None and bunch >= self.job[1]:
+            kind, _done, column, words, event, last = self.job
+            self.derand += words
+            if kind == "column":
+                self.returns[bunch + 2].append(column.col)
+            if last:
+                self.ready.append(event)
+            self.job = None
+
+        # Start the next core job
+        if self.job is None and self.crossing:
+            kind, event, column, last = self.crossing[0]
+            if kind == "column":
+                if DERAND_WORDS - self.derand >= 1 + CHANNELS + 4:
+                    self.crossing.popleft()
+                    index = event.columns.index(column)
+                    cycles = model.column_time(event, column)
+                    done = bunch + max(1, int(math.ceil(cycles / CORE_PER_BUNCH)))
+                    self.job = ["column", done, column, event.column_words[index], event, last]
+            elif kind == "event":
+                self.crossing.popleft()
+                self.job = ["event", bunch + 1, None, 4, event, last]
+            else:
+                self.crossing.popleft()
+                self.job = ["config", bunch + 1, None, 0, None, False]
+
+        # Write one stream entry
+        if self.queue and len(self.crossing) < self.stream_depth:
+            head = self.queue[0]
+            kind, remaining, event = head
+            if kind == "config":
+                self.crossing.append(("config", None, None, False))
+            else:
+                sent = 1 + len(event.columns) - remaining
+                if sent == 0:
+                    self.crossing.append(("event", event, None, not event.columns))
+                else:
+                    column = event.columns[sent - 1]
+                    self.crossing.append(("column", event, column, sent == len(event.columns)))
+            head[1] -= 1
+            if head[1] == 0:
+                self.queue.popleft()
+                if kind == "event":
+                    self.queue_events -= 1
+                elif kind == "overflow":
+                    self.ovf_fifo -= 1
+
+
+# Model
+
+
+class Model:
+    def __init__(self, stim, ideal=True, stream_depth=4):
+        self.stim = stim
+        self.ideal = ideal
+        self.timing = None if ideal else Timing(stream_depth)
+        self.regs = bytearray(256)
+        for name, addr, nbytes, _width, reset, _access in REGISTERS:
+            self.set_reg(name, reset)
+        self.counters = {name: 0 for name in COUNTERS}
+        self.ped = [PED_RESET] * (2 * CHANNELS)
+        self.shadow = {}
+        self.load_shadows()
+        self.core_cfg = self.snapshot_core()
+        self.running = False
+        self.selecting = False
+        self.bcid = 0
+        self.bcid_known = False
+        self.bcid_history = {}
+        self.jumps = []
+        self.orbit = 0
+        self.evcnt = 0
+        self.free = (1 << COLUMNS) - 1
+        self.selected = {}
+        self.pending = collections.deque()
+        self.blind = collections.deque()
+        self.automask = 0
+        self.rate_counts = [0] * CHANNELS
+        self.rate_start = 0
+        self.cmd_error = False
+        self.soft_reset_flag = False
+        self.lost_since_reset = 0
+        self.handshake_until = -1
+        self.boundary_lw = None
+        self.deferred_until = None
+        self.events = []
+        self.notes = []
+        self.read_results = []
+        self.gain_level = 0
+        self.valid_level = 0
+        self.throttle_level = 0
+        self.gain_at = {}
+        self.valid_at = {}
+
+    # Registers
+
+    def get_reg(self, name):
+        addr, nbytes, width, _reset, _access = REG[name]
+        value = int.from_bytes(self.regs[addr : addr + nbytes], "little")
+        return value & ((1 << width) - 1)
+
+    def set_reg(self, name, value):
+        addr, nbytes, width, _reset, _access = REG[name]
+        value &= (1 << width) - 1
+        self.regs[addr : addr + nbytes] = value.to_bytes(nbytes, "little")
+
+    def load_shadows(self):
+        self.shadow = {name: self.get_reg(name) for name in SHADOWED}
+        self.shadow["LATENCY"] = max(1, self.shadow["LATENCY"])
+        self.shadow["DEPTH"] = min(COLUMNS, max(4, self.shadow["DEPTH"]))
+        self.shadow["RATE_WINDOW"] = max(1, self.shadow["RATE_WINDOW"])
+
+    def snapshot_core(self):
+        return {
+            "ch_mask": self.get_reg("CH_MASK"),
+            "res": min(12, max(8, self.get_reg("RESOLUTION"))),
+            "ramp_reset": max(1, self.get_reg("RAMP_RESET")),
+            "ramp_settle": self.get_reg("RAMP_SETTLE"),
+            "ped_sub": self.get_reg("PED_CTRL") & 3,
+            "ped_sup": (self.get_reg("PED_CTRL") >> 2) & 3,
+            "trunc": min(511, max(4, self.get_reg("TRUNC_LIMIT"))),
+            "derand_hw": self.get_reg("DERAND_HW"),
+        }
+
+    def count(self, name, amount=1):
+        width = REG[name][2]
+        self.counters[name] = min((1 << width) - 1, self.counters[name] + amount)
+
+    def write_bytes(self, address, nbytes, value):
+        actions = {"SOFT_RESET": 0, "IND_CMD": 0}
+        for index in range(nbytes):
+            byte = (value >> (8 * index)) & 0xFF
+            addr = (address + index) & 0xFF
+            name = REG_AT.get(addr)
+            if name is None:
+                continue
+            reg_addr, _nbytes, width, _reset, access = REG[name]
+            shift = 8 * (addr - reg_addr)
+            if access == "RW":
+                mask = ((1 << width) - 1) >> shift & 0xFF
+                self.regs[addr] = byte & mask
+            elif access == "W1S":
+                actions[name] |= byte
+            elif access == "W1C" and name == "AUTOMASK":
+                self.automask &= ~(byte << shift)
+            elif access == "WC":
+                self.counters[name] = 0
+        return actions
+
+    def read_value(self, name):
+        if name in self.counters:
+            return self.counters[name]
+        if name == "AUTOMASK":
+            return self.automask
+        if name == "EVENT_COUNT":
+            return self.evcnt
+        if name == "ORBIT":
+            return self.orbit
+        if name in ("SOFT_RESET", "IND_CMD"):
+            return 0
+        if name in ("BCID", "STATUS", "IND_STATUS"):
+            return None
+        return self.get_reg(name)
+
+    def read_bytes(self, address, nbytes):
+        value = 0
+        mask = 0
+        for index in range(nbytes):
+            addr = (address + index) & 0xFF
+            name = REG_AT.get(addr)
+            byte, known = 0, True
+            if name is not None:
+                field = self.read_value(name)
+                if field is None:
+                    known = False
+                else:
+                    byte = (field >> (8 * (addr - REG[name][0]))) & 0xFF
+            value |= byte << (8 * index)
+            if known:
+                mask |= 0xFF << (8 * index)
+        return value, mask
+
+    # Stored values
+
+    def column_time(self, event, column):
+        cfg = event.cfg
+        charge, times = [], []
+        for channel in range(CHANNELS):
+            if (cfg["ch_mask"] >> channel) & 1:
+                continue
+            q, dq, t, dt = self.stim.stored(column.bunch, channel)
+            charge.append(convert(q, dq, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
+            times.append(convert(t, dt, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
+        channels = CHANNELS - bin(cfg["ch_mask"]).count("1")
+        return column_cycles([charge, times], cfg["res"], cfg["ramp_reset"], cfg["ramp_settle"], channels)
+
+    # Phase boundaries and resets
+
+    def boundary(self, bunch):
+        stops = [stop for start, stop, *_rest in self.stim.writes if start <= bunch < stop]
+        if stops:
+            self.deferred_until = max(stops + [self.deferred_until or 0])
+            self.notes.append(f"bunch {bunch}: phase boundary inside an I2C write, applied at {self.deferred_until}")
+            return
+        self.apply_boundary(bunch)
+
+    def apply_boundary(self, bunch):
+        old = (self.shadow["LATENCY"], self.shadow["WINDOW"])
+        self.load_shadows()
+        new = (self.shadow["LATENCY"], self.shadow["WINDOW"])
+        if new != old:
+            while self.pending:
+                self.free_column(self.pending.popleft().col)
+            self.blind.clear()
+            self.boundary_lw = (bunch, new[0] + new[1])
+        self.core_cfg = self.snapshot_core()
+        if self.timing is not None:
+            self.timing.push("config", None)
+
+    def soft_reset(self, bunch, bits):
+        all_columns = (1 << COLUMNS) - 1
+        if bits & 1:
+            self.handshake_until = bunch + HANDSHAKE_BUNCHES
+            self.pending.clear()
+            self.blind.clear()
+            self.selected.clear()
+            self.automask = 0
+            self.rate_counts = [0] * CHANNELS
+            if self.timing is not None:
+                for event in self.timing.clear_bunch_side():
+                    self.drop_event(event, bunch, "bunch soft reset")
+                self.free = all_columns & ~sum(1 << col for col in self.timing.core_columns())
+            else:
+                self.free = all_columns
+            self.soft_reset_flag = True
+        if bits & 2:
+            if self.timing is not None:
+                for col in self.timing.core_columns():
+                    self.free_column(col)
+                for event in self.timing.clear_core_side():
+                    self.drop_event(event, bunch, "core soft reset")
+            self.soft_reset_flag = True
+        if self.timing is not None:
+            self.timing.push("config", None)
+
+    def drop_event(self, event, bunch, reason):
+        if event in self.events:
+            self.events.remove(event)
+        self.lost_since_reset += 1
+        self.notes.append(f"bunch {bunch}: event {event.evnum} lost to the {reason}")
+
+    def free_column(self, col):
+        self.free |= 1 << col
+
+    # I2C
+
+    def apply_write(self, bunch, address, nbytes, value):
+        was_running = self.get_reg("CTRL") & 1
+        actions = self.write_bytes(address, nbytes, value)
+        running = self.get_reg("CTRL") & 1
+        if running and not was_running:
+            self.running = True
+            self.selecting = True
+            self.rate_counts = [0] * CHANNELS
+            self.rate_start = bunch
+            self.boundary(bunch)
+        elif was_running and not running:
+            self.running = False
+            self.selecting = False
+        if actions["SOFT_RESET"] & 3:
+            self.soft_reset(bunch, actions["SOFT_RESET"])
+        if actions["IND_CMD"] & 3:
+            self.indirect(bunch, actions["IND_CMD"])
+
+    def indirect(self, bunch, command):
+        addr = self.get_reg("IND_ADDR")
+        target, index = addr >> 12, addr & 0xFFF
+        if target != 0 or index >= 2 * CHANNELS:
+            self.notes.append(f"bunch {bunch}: indirect access to target {target} index {index} not modelled")
+            return
+        if command & 2:
+            self.ped[index] = self.get_reg("IND_DATA")
+        elif command & 1:
+            self.set_reg("IND_DATA", self.ped[index])
+
+    # Bunch processing
+
+    def hits_of(self, bunch):
+        sample = self.stim.samples.get(bunch, 0)
+        previous = self.stim.samples.get(bunch - 1, 0)
+        raw = sample & ~previous
+        trig = self.shadow["TRIG_CTRL"]
+        mask = self.shadow["CH_MASK"]
+        valid = raw
+        if trig & 1 and bunch in self.stim.ext:
+            valid |= ~mask & ((1 << CHANNELS) - 1)
+        if trig & 2 and not self.valid_at.get(bunch, 0):
+            valid = 0
+        valid &= ~mask & ~self.automask
+        return raw, valid
+
+    def rate_update(self, bunch, raw):
+        window = self.shadow["RATE_WINDOW"]
+        if bunch - self.rate_start >= window:
+            self.rate_start += ((bunch - self.rate_start) // window) * window
+            self.rate_counts = [0] * CHANNELS
+        if not raw:
+            return
+        limit = self.shadow["RATE_LIMIT"]
+        for channel in range(CHANNELS):
+            if (raw >> channel) & 1:
+                self.rate_counts[channel] += 1
+                if (
+                    self.shadow["TRIG_CTRL"] & 4
+                    and self.rate_counts[channel] > limit
+                    and not (self.automask >> channel) & 1
+                ):
+                    self.automask |= 1 << channel
+                    self.count("CNT_AUTOMASK")
+
+    def process(self, bunch):
+        stim = self.stim
+
+        # Finish the I2C transactions that stop here
+        for start, stop, address, nbytes, value in self.writes_at.get(bunch, []):
+            self.apply_write(bunch, address, nbytes, value)
+        if self.deferred_until is not None and bunch >= self.deferred_until:
+            self.deferred_until = None
+            self.apply_boundary(bunch)
+        for start, stop, address, nbytes in self.reads_at.get(bunch, []):
+            value, mask = self.read_bytes(address, nbytes)
+            self.read_results.append((start, address, nbytes, value, mask))
+
+        # Decode the fast command
+        code = stim.fcmd.get(bunch, 0)
+        command, status = fcmd_decode(code)
+        if status == "sec":
+            self.count("CNT_FCMD_SEC")
+        elif status == "ded":
+            self.count("CNT_FCMD_DED")
+            self.cmd_error = True
+        jump = command in (CMD_BC0, CMD_ACCEPT_BC0, CMD_RESYNC)
+        if jump:
+            self.jumps.append((bunch, (self.bcid + 1) % BCID_MOD))
+            while self.jumps and self.jumps[0][0] < bunch - 600:
+                self.jumps.pop(0)
+            self.bcid = self.get_reg("BC0_OFFSET")
+            self.bcid_known = True
+        elif bunch > 0:
+            self.bcid = (self.bcid + 1) % BCID_MOD
+        self.bcid_history[bunch] = self.bcid if self.bcid_known else None
+        self.bcid_history.pop(bunch - 600, None)
+        if command in (CMD_BC0, CMD_ACCEPT_BC0):
+            self.orbit = (self.orbit + 1) & 0xFFFF
+        if command == CMD_RESYNC:
+            self.boundary(bunch)
+
+        # Hits and the column decision
+        raw, valid = self.hits_of(bunch)
+        self.rate_update(bunch, raw)
+        if bunch + 1 in stim.veto:
+            self.count("CNT_VETO")
+        vetoed = bunch + 1 in stim.veto
+        col = self.selected.pop(bunch, None)
+        in_handshake = bunch <= self.handshake_until
+        if col is not None:
+            if valid and not vetoed:
+                gain = self.gain_at.get(bunch, 0)
+                self.pending.append(Column(bunch, col, self.bcid_history[bunch], valid, gain))
+            else:
+                self.free_column(col)
+        elif valid and not vetoed and self.running and not in_handshake:
+            self.blind.append(bunch)
+            self.count("CNT_BLIND")
+
+        # Accept
+        if command in (CMD_ACCEPT, CMD_ACCEPT_BC0) and self.running:
+            self.accept(bunch)
+        if command == CMD_ECR:
+            self.evcnt = 0
+
+        # Release what no later accept can match
+        span = self.shadow["LATENCY"] + self.shadow["WINDOW"]
+        while self.pending and self.pending[0].bunch + span <= bunch:
+            self.free_column(self.pending.popleft().col)
+        while self.blind and self.blind[0] + span <= bunch:
+            self.blind.popleft()
+
+    def accept(self, bunch):
+        evnum = self.evcnt
+        self.evcnt = (self.evcnt + 1) & EVNUM_MASK
+        if bunch <= self.handshake_until:
+            self.lost_since_reset += 1
+            self.notes.append(f"bunch {bunch}: event {evnum} accepted during a soft-reset handshake, lost")
+            return
+        latency = self.shadow["LATENCY"]
+        window = self.shadow["WINDOW"]
+        target = bunch - latency
+        first = target - window
+        flags = 0
+        if self.cmd_error:
+            flags |= FLAG["cmd_error"]
+            self.cmd_error = False
+        if self.soft_reset_flag:
+            flags |= FLAG["soft_reset"]
+            self.soft_reset_flag = False
+            if self.lost_since_reset:
+                self.count("CNT_SRESET_LOST", self.lost_since_reset)
+                self.lost_since_reset = 0
+
+        # Header BCID of the target bunch
+        bcid = self.bcid_history.get(target)
+        if bcid is None:
+            raise StimulusError(f"bunch {bunch}: accept before the BCID is set by a BC0 or RESYNC")
+        crossed = [jump for jump in self.jumps if target < jump[0] <= bunch]
+        if len(crossed) > 1:
+            self.notes.append(f"bunch {bunch}: more than one BC0 or RESYNC inside the latency")
+        if any(first < jump[0] <= target for jump in self.jumps):
+            self.notes.append(f"bunch {bunch}: BC0 or RESYNC inside the window, bunch offsets not defined")
+
+        # Match the head of the pending list
+        columns = []
+        change = self.boundary_lw
+        if change is not None and bunch < change[0] + change[1] and first < change[0]:
+            flags |= FLAG["config_change"]
+        else:
+            taken = []
+            for index, column in enumerate(self.pending):
+                if index >= MAX_MATCH:
+                    break
+                if (target - column.bunch) % TS_MOD <= window:
+                    taken.append(column)
+            for column in taken:
+                self.pending.remove(column)
+            columns = taken
+        if any(first <= blind <= target for blind in self.blind):
+            flags |= FLAG["data_lost"]
+
+        cfg = self.core_cfg
+        event = Event(evnum, bunch, target, bcid, flags, columns, cfg)
+        if self.timing is not None and self.timing.queue_events >= AQ_EVENTS:
+            for column in columns:
+                self.free_column(column.col)
+            event.columns = []
+            event.kind = "overflow"
+            event.flags |= FLAG["overflow"]
+            if self.timing.ovf_fifo >= OVF_DEPTH:
+                event.flags = FLAG["overflow"] | FLAG["bcid_unknown"]
+                event.bcid = 0
+            self.count("CNT_OVERFLOW")
+        elif self.ideal:
+            for column in columns:
+                self.free_column(column.col)
+        self.build_frame(event)
+        self.events.append(event)
+        if self.timing is not None:
+            self.timing.push(event.kind, event)
+
+    # Event building
+
+    def build_frame(self, event):
+        cfg = event.cfg
+        res = cfg["res"]
+        body = []
+        flags = event.flags
+        for column in event.columns:
+            channel_words = []
+            for channel in range(CHANNELS):
+                if (cfg["ch_mask"] >> channel) & 1:
+                    continue
+                q, dq, t, dt = self.stim.stored(column.bunch, channel)
+                charge, charge_flag = convert(q, dq, res)
+                time_code, time_flag = convert(t, dt, res)
+                for flag in (charge_flag, time_flag):
+                    if flag:
+                        flags |= FLAG["conv_" + flag]
+                gain = (column.gain >> channel) & 1
+                hit = (column.hit >> channel) & 1
+                subtract = (cfg["ped_sub"] >> gain) & 1
+                suppress = (cfg["ped_sup"] >> gain) & 1
+                written = charge
+                if subtract or suppress:
+                    entry = self.ped[gain * CHANNELS + channel]
+                    tag = entry >> 61
+                    if tag not in (7, res - 8):
+                        flags |= FLAG["ped_stale"]
+                    ped = (entry >> 32) & 0xFFFF
+                    thr = entry & 0xFFFF
+                    if subtract:
+                        written = (max(0, 16 * charge - ped) + 8) >> 4
+                    if suppress and 16 * charge <= thr:
+                        continue
+                channel_words.append((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code)
+            offset = (event.bcid - column.bcid) % 4
+            body.append(["column", column, offset])
+            for word in channel_words:
+                body.append(["channel", word])
+        limit = cfg["trunc"] - 4
+        if len(body) > limit:
+            body = body[:limit]
+            flags |= FLAG["truncated"]
+        words = [0, 0]
+        hits = 0
+        column_index = None
+        column_words = [0] * len(event.columns)
+        position = -1
+        for item in body:
+            if item[0] == "column":
+                column_index = len(words)
+                position += 1
+                column, offset = item[1], item[2]
+                words.append((0xC << 28) | (column.col << 16) | (offset << 8))
+            else:
+                words.append(item[1])
+                words[column_index] += 1
+                hits += (item[1] >> 25) & 1
+            column_words[position] += 1
+        count = len(words) + 2
+        error = 1 if flags & (FLAG["conv_timeout"] | FLAG["conv_stuck"]) else 0
+        words[0] = (0xA << 28) | ((res - 8) << 24) | event.evnum
+        words[1] = (event.bcid << 20) | (flags << 9) | count
+        words.append(
+            (0xE << 28)
+            | (hits << 19)
+            | ((1 if flags & FLAG["truncated"] else 0) << 18)
+            | (error << 17)
+            | ((1 if flags & FLAG["data_lost"] else 0) << 16)
+            | (event.evnum & 0xFFFF)
+        )
+        words.append(frame_crc(words))
+        event.flags = flags
+        event.words = words
+        event.column_words = column_words
+        self.count("CNT_FRAMES")
+        if flags & FLAG["truncated"]:
+            self.count("CNT_TRUNCATED")
+        if flags & FLAG["conv_timeout"]:
+            self.count("CNT_CONV_TIMEOUT")
+        if flags & FLAG["conv_stuck"]:
+            self.count("CNT_CONV_STUCK")
+        if flags & FLAG["ped_stale"]:
+            self.count("CNT_PED_STALE")
+
+    # Main loop
+
+    def run(self):
+        stim = self.stim
+        self.writes_at = collections.defaultdict(list)
+        for start, stop, address, nbytes, value in stim.writes:
+            self.writes_at[stop].append((start, stop, address, nbytes, value))
+        self.reads_at = collections.defaultdict(list)
+        for start, stop, address, nbytes in stim.reads:
+            self.reads_at[stop].append((start, stop, address, nbytes))
+
+        last = stim.end + stim.drain
+        bunch = 0
+        while bunch <= last:
+            if bunch in stim.gain:
+                self.gain_level = stim.gain[bunch]
+            if bunch in stim.valid:
+                self.valid_level = stim.valid[bunch]
+            if bunch in stim.throttle:
+                self.throttle_level = stim.throttle[bunch]
+            self.gain_at[bunch] = self.gain_level
+            self.valid_at[bunch] = self.valid_level
+            self.gain_at.pop(bunch - 8, None)
+            self.valid_at.pop(bunch - 8, None)
+
+            # Decide and match bunch - 2
+            if bunch >= 2:
+                self.process(bunch - 2)
+
+            # Columns returned by the core
+            if self.timing is not None:
+                for col in self.timing.returns.pop(bunch, []):
+                    self.free_column(col)
+                self.timing.step(bunch, self.throttle_level, max(1, self.get_reg("UPLINK_GAP")), self)
+
+            # Select the capture column of this bunch
+            if self.selecting and bunch > self.handshake_until:
+                depth_mask = (1 << self.shadow["DEPTH"]) - 1
+                available = self.free & depth_mask
+                if available:
+                    col = (available & -available).bit_length() - 1
+                    self.free &= ~(1 << col)
+                    self.selected[bunch] = col
+            bunch += 1
+            if bunch > stim.end + 300 and (self.timing is None or self.timing.idle()):
+                break
+        if self.timing is not None and not self.timing.idle():
+            self.notes.append("estimate: the uplink had not emptied at the end of the drain")
+        self.last_bunch = bunch
+
+
+def masked_words(words):
+    """Frame words without the column numbers and the CRC, which depend on conversion timing."""
+    masked = list(words[:2])
+    index = 2
+    while index < len(words) - 2:
+        word = words[index]
+        masked.append(word & ~(0x1F << 16))
+        kept = word & 0x7F
+        masked.extend(words[index + 1 : index + 1 + kept])
+        index += 1 + kept
+    masked.append(words[-2])
+    return masked
+
+
+def compare_runs(ideal, estimate):
+    """Classify each ideal event against the estimate: kept, overflow, data_lost or other."""
+    by_number = {}
+    for event in estimate.events:
+        by_number.setdefault((event.evnum, event.accept), event)
+    result = collections.Counter()
+    for event in ideal.events:
+        other = by_number.get((event.evnum, event.accept))
+        if other is None:
+            result["missing"] += 1
+        elif masked_words(other.words) == masked_words(event.words):
+            result["same"] += 1
+        elif other.flags & FLAG["overflow"]:
+            result["overflow"] += 1
+        elif other.flags & FLAG["data_lost"] and not event.flags & FLAG["data_lost"]:
+            result["data_lost"] += 1
+        else:
+            result["other"] += 1
+    return result
+
+
+def flag_names(flags):
+    return ",".join(name for name in FLAG_BITS if flags & FLAG[name]) or "-"
+
+
+def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limits=None):
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, "frames.txt"), "w") as handle:
+        for event in ideal.events:
+            for word in event.words:
+                handle.write(f"{word:08x}\n")
+    with open(os.path.join(directory, "columns.txt"), "w") as handle:
+        for index, event in enumerate(ideal.events):
+            for column in event.columns:
+                handle.write(f"{index} {column.bunch} {event.cfg['res']}\n")
+    with open(os.path.join(directory, "events.txt"), "w") as handle:
+        handle.write("# frame evnum accept target bcid columns words flags\n")
+        for index, event in enumerate(ideal.events):
+            bunches = ",".join(str(column.bunch) for column in event.columns) or "-"
+            handle.write(
+                f"{index} {event.evnum} {event.accept} {event.target} {event.bcid} "
+                f"{bunches} {len(event.words)} {flag_names(event.flags)}\n"
+            )
+    with open(os.path.join(directory, "reads.txt"), "w") as handle:
+        for start, address, nbytes, value, mask in ideal.read_results:
+            if lossy:
+                mask = 0
+            handle.write(f"{start} {address:02x} {nbytes} {value:0{2 * nbytes}x} {mask:0{2 * nbytes}x}\n")
+    lost = comparison["overflow"] + comparison["data_lost"] + comparison["other"] + comparison["missing"]
+    total = len(ideal.events)
+    with open(os.path.join(directory, "check.txt"), "w") as handle:
+        handle.write(f"frames {total}\n")
+        handle.write(f"words {sum(len(event.words) for event in ideal.events)}\n")
+        handle.write(f"lossy {1 if lossy else 0}\n")
+        handle.write(f"predicted_lost {lost}\n")
+        handle.write(f"end {ideal.stim.end}\n")
+        handle.write(f"drain {ideal.stim.drain}\n")
+        for key, value in (limits or {}).items():
+            handle.write(f"{key} {value}\n")
+    flag_totals = collections.Counter()
+    for event in ideal.events:
+        for name in FLAG_BITS:
+            if event.flags & FLAG[name]:
+                flag_totals[name] += 1
+    with open(os.path.join(directory, "summary.txt"), "w") as handle:
+        handle.write(f"stimulus {stim_path}\n")
+        handle.write(f"frames {total}\n")
+        handle.write(f"columns {sum(len(event.columns) for event in ideal.events)}\n")
+        handle.write(f"words {sum(len(event.words) for event in ideal.events)}\n")
+        for name in FLAG_BITS:
+            handle.write(f"flag {name} {flag_totals[name]}\n")
+        for name in COUNTERS:
+            handle.write(f"counter {name} {ideal.counters[name]}\n")
+        handle.write(f"event_count {ideal.evcnt}\n")
+        handle.write(f"orbit {ideal.orbit}\n")
+        handle.write(f"lossy {1 if lossy else 0}\n")
+        for key in ("same", "overflow", "data_lost", "other", "missing"):
+            handle.write(f"estimate {key} {comparison[key]}\n")
+        handle.write(f"estimate overflow_records {estimate.counters['CNT_OVERFLOW']}\n")
+        handle.write(f"estimate blind {estimate.counters['CNT_BLIND']}\n")
+        for warning in ideal.stim.warnings:
+            handle.write(f"warning {warning}\n")
+        for note in ideal.notes:
+            handle.write(f"note {note}\n")
+        for note in estimate.notes:
+            handle.write(f"note estimate: {note}\n")
+
+
+def run_model(stim_path, stream_depth=4):
+    stim = Stimulus.read(stim_path)
+    ideal = Model(stim, ideal=True)
+    ideal.run()
+    estimate = Model(stim, ideal=False, stream_depth=stream_depth)
+    estimate.run()
+    return ideal, estimate, compare_runs(ideal, estimate)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Gustavia-ROC reference model")
+    parser.add_argument("--stim", help="stimulus file")
+    parser.add_argument("--out", help="output folder")
+    parser.add_argument("--lossy", action="store_true", help="mark the run as tolerant of lost events")
+    parser.add_argument("--stream-depth", type=int, default=4, help="stream entries assumed between queue and core")
+    parser.add_argument("--max-lost", type=int, help="lost frames allowed in a lossy run, written to check.txt")
+    parser.add_argument("--ped", help="pedestal reference for a file of charge codes, one per line")
+    parser.add_argument("--k", type=int, default=10, help="log2 of the sample count for --ped")
+    args = parser.parse_args(argv)
+
+    if args.ped:
+        with open(args.ped) as handle:
+            samples = [int(line.split()[0], 0) for line in handle if line.strip() and not line.startswith("#")]
+        mean, std = pedestal_reference(samples)
+        print(f"numpy mean {mean:.6f} std {std:.6f} samples {len(samples)}")
+        if len(samples) == 1 << args.k:
+            entry = pedestal_finalize(samples, args.k)
+            print(
+                f"finalized ped {entry['ped']} ({entry['ped'] / 16:.4f}) rms {entry['rms']} "
+                f"({entry['rms'] / 16:.4f}) thr {entry['thr']}"
+            )
+        return 0
+
+    if not args.stim or not args.out:
+        parser.error("give --stim and --out (or --ped)")
+    print(f"model: reading {args.stim}")
+    try:
+        ideal, estimate, comparison = run_model(args.stim, args.stream_depth)
+    except StimulusError as error:
+        print(f"model: FAIL {error}")
+        return 1
+    lossy = args.lossy or ideal.stim.mode == "lossy"
+    limits = {"max_lost": args.max_lost} if args.max_lost is not None else None
+    write_outputs(args.out, args.stim, ideal, estimate, comparison, lossy, limits)
+    print(
+        f"model: {len(ideal.events)} frames, {sum(len(e.words) for e in ideal.events)} words, "
+        f"estimate same {comparison['same']} overflow {comparison['overflow']} "
+        f"data_lost {comparison['data_lost']} other {comparison['other']}"
+    )
+    for warning in ideal.stim.warnings:
+        print(f"model: warning {warning}")
+    print(f"model: wrote {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

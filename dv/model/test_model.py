@@ -1,0 +1,200 @@
+# Reference model self-checks
+
+import os
+import random
+import sys
+import tempfile
+import unittest
+import zlib
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gr_model  # noqa: E402
+from gr_model import FLAG, Model, Stimulus, convert, fcmd_decode, fcmd_encode, frame_crc  # noqa: E402
+from gr_stim import Scenario  # noqa: E402
+
+
+def bitwise_crc(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def column_words(words):
+    found = []
+    index = 2
+    while index < len(words) - 2:
+        found.append(words[index])
+        index += 1 + (words[index] & 0x7F)
+    return found
+
+
+def run_scenario(scenario):
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.stim")
+        scenario.writer.save(path)
+        model = Model(Stimulus.read(path))
+        model.run()
+    return model
+
+
+class HammingTest(unittest.TestCase):
+    def test_command_codes(self):
+        print("test: fast command code table")
+        table = {0: 0x00, 1: 0x87, 2: 0x99, 3: 0x1E, 4: 0xAA, 5: 0x2D, 6: 0x33}
+        for data, code in table.items():
+            self.assertEqual(fcmd_encode(data), code, f"data {data}")
+
+    def test_even_parity_and_clean_decode(self):
+        print("test: every code word decodes without error")
+        for data in range(16):
+            code = fcmd_encode(data)
+            self.assertEqual(bin(code).count("1") % 2, 0)
+            self.assertEqual(fcmd_decode(code), (data, "ok"))
+
+    def test_single_errors_corrected(self):
+        print("test: every single error is corrected")
+        for data in range(16):
+            for bit in range(8):
+                self.assertEqual(fcmd_decode(fcmd_encode(data) ^ (1 << bit)), (data, "sec"), f"{data} bit {bit}")
+
+    def test_double_errors_dropped(self):
+        print("test: every double error is dropped as IDLE")
+        for data in range(16):
+            for first in range(8):
+                for second in range(first + 1, 8):
+                    code = fcmd_encode(data) ^ (1 << first) ^ (1 << second)
+                    self.assertEqual(fcmd_decode(code), (gr_model.CMD_IDLE, "ded"))
+
+
+class CrcTest(unittest.TestCase):
+    def test_check_value(self):
+        print("test: CRC-32 check value")
+        self.assertEqual(bitwise_crc(b"123456789"), 0xCBF43926)
+        self.assertEqual(zlib.crc32(b"123456789"), 0xCBF43926)
+
+    def test_frame_crc_matches_zlib(self):
+        print("test: CRC of a known frame, most significant byte first")
+        words = [0xA4000005, 0x12300005 | (1 << 9), 0xE0000005]
+        data = b"".join(word.to_bytes(4, "big") for word in words)
+        self.assertEqual(frame_crc(words), zlib.crc32(data))
+        self.assertEqual(frame_crc(words), bitwise_crc(data))
+        self.assertEqual(data[:4], bytes([0xA4, 0x00, 0x00, 0x05]))
+
+
+class ConversionTest(unittest.TestCase):
+    def test_codes(self):
+        print("test: conversion codes at 12-bit weight")
+        self.assertEqual(convert(1000.3, 0.2, 12), (1000, ""))
+        self.assertEqual(convert(1000.3, 0.8, 12), (1001, ""))
+        self.assertEqual(convert(1001.0, 0.5, 10), (1000, ""))
+        self.assertEqual(convert(5000.0, 0.5, 10), (1023 << 2, "timeout"))
+        self.assertEqual(convert(-1.0, 0.5, 8), (0, "stuck"))
+
+    def test_pedestal_reference(self):
+        print("test: pedestal finalization against NumPy")
+        rng = random.Random(3)
+        for rms in (0.5, 1.0, 3.7, 20.0):
+            samples = [max(0, int(round(rng.gauss(800, rms)))) for _ in range(1024)]
+            mean, std = gr_model.pedestal_reference(samples)
+            entry = gr_model.pedestal_finalize(samples, 10)
+            self.assertLessEqual(abs(entry["ped"] / 16 - mean), 1 / 32)
+            self.assertLessEqual(abs(entry["rms"] / 16 - std), 1 / 16)
+
+
+class MatchingTest(unittest.TestCase):
+    """Latency 4, window 1: hits at t0, t0+1, t0+3 and accepts at t0+5, t0+6, t0+8, t0+10."""
+
+    def setUp(self):
+        scenario = Scenario("matching example", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4), ("WINDOW", 1)])
+        self.t0 = start + 50
+        t0 = self.t0
+        scenario.hit(t0, [1])
+        scenario.hit(t0 + 1, [2])
+        scenario.hit(t0 + 3, [3])
+        scenario.writer.pulse(t0 + 20, 4, offset=20.0, width=10.0)
+        scenario.writer.pulse(t0 + 22, 5)
+        scenario.writer.pulse(t0 + 23, 5)
+        for accept in (5, 6, 8, 10, 25, 27):
+            scenario.accept(t0 + accept)
+        scenario.writer.end(t0 + 100, 10)
+        self.model = run_scenario(scenario)
+
+    def test_earliest_accept_and_release(self):
+        print("test: hand-worked matching example")
+        t0 = self.t0
+        events = self.model.events
+        self.assertEqual(len(events), 6)
+        self.assertEqual([column.bunch for column in events[0].columns], [t0, t0 + 1])
+        self.assertEqual(events[1].columns, [])
+        self.assertEqual([column.bunch for column in events[2].columns], [t0 + 3])
+        self.assertEqual(events[3].columns, [])
+        self.assertEqual([event.evnum for event in events], list(range(6)))
+
+    def test_header_and_offsets(self):
+        print("test: header BCID and bunch offsets")
+        event = self.model.events[0]
+        bcid = (self.t0 + 1 - 40) % 4096
+        self.assertEqual(event.bcid, bcid)
+        header1 = event.words[1]
+        self.assertEqual(header1 >> 20, bcid)
+        self.assertEqual(header1 & 0x1FF, 4 + 2 * 65)
+        offsets = [(word >> 8) & 3 for word in column_words(event.words)]
+        self.assertEqual(offsets, [1, 0])
+        self.assertEqual(event.words[-1], frame_crc(event.words[:-1]))
+
+    def test_hit_edges(self):
+        print("test: one hit per pulse train, in its first bunch")
+        t0 = self.t0
+        events = self.model.events
+        # A pulse from 20 ns to 30 ns spans two bunches and hits the first
+        self.assertEqual([column.bunch for column in events[4].columns], [t0 + 20])
+        # Pulses in consecutive bunches on one channel give one hit
+        self.assertEqual([column.bunch for column in events[5].columns], [t0 + 22])
+        self.assertEqual(events[5].columns[0].hit, 1 << 5)
+
+
+class BcidTest(unittest.TestCase):
+    def test_resync_inside_latency(self):
+        print("test: header BCID across a RESYNC inside the latency")
+        scenario = Scenario("resync", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 50), ("BC0_OFFSET", 7)])
+        t0 = start + 100
+        scenario.hit(t0, [9])
+        scenario.writer.command(t0 + 20, "RESYNC")
+        scenario.accept(t0 + 50)
+        scenario.hit(t0 + 200, [9])
+        scenario.accept(t0 + 250)
+        scenario.writer.end(t0 + 400, 10)
+        model = run_scenario(scenario)
+        self.assertEqual(model.events[0].bcid, (t0 - 40) % 4096)
+        self.assertEqual(model.events[1].bcid, 7 + 180)
+
+
+class FrameTest(unittest.TestCase):
+    def test_truncation_keeps_empty_column_word(self):
+        print("test: truncation at 70 words keeps the second column word with no channel")
+        scenario = Scenario("truncation", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 10), ("WINDOW", 1), ("TRUNC_LIMIT", 70)])
+        t0 = start + 100
+        scenario.hit(t0, [1])
+        scenario.hit(t0 + 1, [2])
+        scenario.accept(t0 + 11)
+        scenario.writer.end(t0 + 100, 10)
+        model = run_scenario(scenario)
+        words = model.events[0].words
+        self.assertEqual(len(words), 70)
+        self.assertEqual(words[1] & 0x1FF, 70)
+        self.assertTrue(words[1] & (FLAG["truncated"] << 9))
+        self.assertEqual(words[2] & 0x7F, 64)
+        self.assertEqual(words[67] >> 28, 0xC)
+        self.assertEqual(words[67] & 0x7F, 0)
+        self.assertTrue(words[68] & (1 << 18))
+
+
+if __name__ == "__main__":
+    unittest.main()
