@@ -1,0 +1,842 @@
+// Column manager and accept matching testbench
+
+`timescale 1ns / 1ps
+
+module tb_l1m_env
+  import gr_pkg::*;
+  import colmgr_model_pkg::*;
+  import l1m_model_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_CONT,
+    parameter int CHANNELS = CONT_CHANNELS,
+    parameter int COLUMNS = CONT_COLUMNS
+);
+
+  localparam real HALF = 12.5;
+  localparam int WATCHDOG_NS = 100_000_000;
+  localparam int JUMP_SPAN = 256;
+  localparam int JUMP_GAP = 260;
+
+  // Knobs, set per run
+  string test_name;
+  int cycles;
+  int accept_pct;
+  int hit_pct;
+  int veto_pct;
+  int ready_pct;
+  int stall_pm;
+  int stall_lo;
+  int stall_hi;
+  int return_lo;
+  int return_hi;
+  int resync_pct;
+  int bc0_pct;
+  int ecr_pct;
+  int cmd_error_pct;
+  int run_toggle_pct;
+  int load_delay_max;
+  int sreset_gap;
+  int latency_choices[$];
+  int window_choices[$];
+  int depth_choices[$];
+  int high_water_choices[$];
+  int offset_choices[$];
+
+  // Clock, reset and the handshake levels
+  bit clk;
+  bit rst_n;
+  bit quiesce;
+  bit free_core_cols;
+  bit sreset_done;
+
+  // Decision-cycle inputs, as the command decoder presents them
+  ts_t ts;
+  bcid_t bcid;
+  fcmd_dec_t dec;
+  evnum_t evnum;
+  bit running;
+  bit boundary;
+  bit jump_valid;
+  ts_t jump_ts;
+  bcid_t jump_prev_bcid;
+  bit cmd_error;
+
+  // Hits
+  chmask_t hit;
+  chmask_t gain;
+  bit hit_any;
+  bit noise_veto;
+
+  // Shadows and the snapshot
+  logic [7:0] latency;
+  logic [1:0] window;
+  ncol_t depth;
+  logic [4:0] aq_high_water;
+  bit cfg_load;
+  core_cfg_t core_cfg;
+
+  // Crossings
+  bit s_ready;
+  logic s_valid;
+  stream_t s_data;
+  bit ret_valid;
+  logic ret_ready;
+  ret_t ret_data;
+
+  // Between the two units
+  colmask_t release_mask;
+  logic sent_valid;
+  col_t sent_col;
+  logic commit_valid;
+  col_t commit_col;
+  logic blind_hit;
+  col_t rd_col;
+  bcid_t rd_bcid;
+  wrap_t rd_wrap;
+  chmask_t rd_hit;
+  chmask_t rd_gain;
+
+  // Other outputs
+  logic col_sel_en;
+  col_t col_sel;
+  colmask_t col_erase;
+  logic chip_sat;
+  logic cnt_blind;
+  logic cnt_veto;
+  logic event_end;
+  ncol_t free_count;
+  logic aq_busy;
+  logic cnt_overflow;
+  logic [4:0] aq_level;
+
+  gr_colmgr #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_colmgr (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hit           (hit),
+      .i_gain          (gain),
+      .i_hit_any       (hit_any),
+      .i_noise_veto    (noise_veto),
+      .i_ts            (ts),
+      .i_bcid          (bcid),
+      .i_wrap          ('0),
+      .i_running       (running),
+      .i_depth         (depth),
+      .i_release       (release_mask),
+      .i_sent_valid    (sent_valid),
+      .i_sent_col      (sent_col),
+      .i_ret_valid     (ret_valid),
+      .o_ret_ready     (ret_ready),
+      .i_ret_data      (ret_data),
+      .i_quiesce       (quiesce),
+      .i_free_core_cols(free_core_cols),
+      .i_rd_col        (rd_col),
+      .o_rd_bcid       (rd_bcid),
+      .o_rd_wrap       (rd_wrap),
+      .o_rd_hit        (rd_hit),
+      .o_rd_gain       (rd_gain),
+      .o_col_sel_en    (col_sel_en),
+      .o_col_sel       (col_sel),
+      .o_col_erase     (col_erase),
+      .o_chip_sat      (chip_sat),
+      .o_commit_valid  (commit_valid),
+      .o_commit_col    (commit_col),
+      .o_blind_hit     (blind_hit),
+      .o_cnt_blind     (cnt_blind),
+      .o_cnt_veto      (cnt_veto),
+      .o_event_end     (event_end),
+      .o_free_count    (free_count)
+  );
+
+  gr_l1m #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_l1m (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_ts            (ts),
+      .i_bcid          (bcid),
+      .i_dec           (dec),
+      .i_evnum         (evnum),
+      .i_running       (running),
+      .i_boundary      (boundary),
+      .i_jump_valid    (jump_valid),
+      .i_jump_ts       (jump_ts),
+      .i_jump_prev_bcid(jump_prev_bcid),
+      .i_cmd_error     (cmd_error),
+      .i_commit_valid  (commit_valid),
+      .i_commit_col    (commit_col),
+      .i_blind_hit     (blind_hit),
+      .o_rd_col        (rd_col),
+      .i_rd_bcid       (rd_bcid),
+      .i_rd_wrap       (rd_wrap),
+      .i_rd_hit        (rd_hit),
+      .i_rd_gain       (rd_gain),
+      .i_latency       (latency),
+      .i_window        (window),
+      .i_aq_high_water (aq_high_water),
+      .i_cfg_load      (cfg_load),
+      .i_core_cfg      (core_cfg),
+      .i_quiesce       (quiesce),
+      .i_sreset_done   (sreset_done),
+      .o_s_valid       (s_valid),
+      .i_s_ready       (s_ready),
+      .o_s_data        (s_data),
+      .o_release       (release_mask),
+      .o_sent_valid    (sent_valid),
+      .o_sent_col      (sent_col),
+      .o_aq_busy       (aq_busy),
+      .o_cnt_overflow  (cnt_overflow),
+      .o_aq_level      (aq_level)
+  );
+
+  colmgr_model cm;
+  l1m_model model;
+  bit veto_sample;
+  bit checking;
+  int errors;
+  int cycle;
+
+  // Levels taken over at the next drive
+  bit rst_n_set;
+  bit quiesce_set;
+  bit free_core_set;
+  bit done_set;
+  bit first_set;
+
+  // Command decoder state
+  evnum_t event_counter;
+  int last_jump_cycle;
+  bit last_jump_resync;
+  bit running_prev;
+  int load_at;
+  bcid_t bc0_offset;
+  int stall_left;
+
+  // Core: columns in conversion and the return FIFO
+  typedef struct {
+    int col;
+    int due;
+  } conversion_t;
+  conversion_t converting[$];
+  ret_t returns[$];
+
+  // Coverage
+  int n_events;
+  int n_empty;
+  int n_columns;
+  int n_multi;
+  int n_overlap;
+  int n_data_lost;
+  int n_overflow;
+  int n_unknown;
+  int n_change;
+  int n_change_flag;
+  int n_kept;
+  int n_sr_skip;
+  int n_deferred;
+  int n_replace;
+  int n_resend;
+  int n_drop;
+  int n_soft_flag;
+  int n_stall;
+  int n_bcid_wrap;
+  int n_jump_inside;
+  int n_resync_inside;
+  int n_ts_wrap;
+  int n_blind;
+  int n_veto_new_hit;
+  int n_first_accept;
+  int n_sreset_core;
+  int n_sreset_bunch;
+  int n_hard_reset;
+  int n_depth_change;
+  int n_cmd_error;
+  int n_busy;
+  int last_accept_ts;
+  bit last_accept_valid;
+
+  always #(HALF) clk = ~clk;
+
+  always @(negedge clk) veto_sample <= rst_n ? noise_veto : 1'b0;
+
+  // Change the veto after its sample, so that only the falling-edge value counts
+  always @(negedge clk) begin
+    #1;
+    noise_veto = $urandom_range(1);
+  end
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic int pick(int choices[$]);
+    return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  function automatic chmask_t random_channels();
+    chmask_t mask = '0;
+    int count = $urandom_range(3, 1);
+    for (int i = 0; i < count; i++) mask[$urandom_range(CHANNELS-1)] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic core_cfg_t random_cfg();
+    core_cfg_t cfg;
+    cfg = {$urandom, $urandom, $urandom, $urandom};
+    return cfg;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("  ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Present the command decoder outputs of the next bunch
+  task automatic drive_commands();
+    bit jump;
+    bcid_t previous = bcid;
+
+    dec = '0;
+    cmd_error = 0;
+    if (first_set && running) dec.accept = 1;
+    else if (chance(accept_pct)) dec.accept = 1;
+    jump = 0;
+    if (cycle - last_jump_cycle > JUMP_GAP) begin
+      if (!dec.accept && chance(resync_pct)) dec.resync = 1;
+      else if (chance(bc0_pct)) dec.bc0 = 1;
+      jump = dec.resync || dec.bc0;
+    end
+    if (dec == '0 && chance(ecr_pct)) dec.ecr = 1;
+    if (dec == '0 && chance(cmd_error_pct)) cmd_error = 1;
+
+    ts   = ts + 1'b1;
+    bcid = jump ? bc0_offset : bcid + 1'b1;
+    if (jump) begin
+      last_jump_cycle = cycle;
+      last_jump_resync = dec.resync;
+      jump_valid = 1;
+      jump_ts = ts;
+      jump_prev_bcid = previous + 1'b1;
+      bc0_offset = bcid_t'(pick(offset_choices));
+    end else if (ts_t'(ts - jump_ts) == ts_t'(JUMP_SPAN)) begin
+      jump_valid = 0;
+    end
+
+    if (chance(run_toggle_pct)) running = !running;
+    if ($isunknown({ts, bcid, event_counter, jump_ts, jump_prev_bcid}))
+      fail("decoder state unknown");
+
+    // Number the accept, then step the counter
+    evnum = event_counter;
+    if (dec.ecr) event_counter = '0;
+    else if (dec.accept && running) event_counter = event_counter + 1'b1;
+    boundary = dec.resync || (running && !running_prev);
+    running_prev = running;
+  endtask
+
+  // Load the shadows at a boundary, sometimes a few bunches late
+  task automatic drive_load();
+    cfg_load = 0;
+    if (boundary && load_at < 0)
+      load_at = cycle + 1 + (chance(50) ? 0 : $urandom_range(load_delay_max));
+    if (load_at >= 0 && cycle >= load_at) begin
+      load_at  = -1;
+      cfg_load = 1;
+      latency  = 8'(pick(latency_choices));
+      window   = 2'(pick(window_choices));
+      if (depth != ncol_t'(pick(depth_choices))) n_depth_change++;
+      depth = ncol_t'(pick(depth_choices));
+      aq_high_water = 5'(pick(high_water_choices));
+      core_cfg = random_cfg();
+    end
+  endtask
+
+  // Drive the stream backpressure and the core returns
+  task automatic drive_core();
+    if (stall_left > 0) stall_left--;
+    else if ($urandom_range(999) < stall_pm) stall_left = $urandom_range(stall_hi, stall_lo);
+    s_ready = (stall_left == 0) && chance(ready_pct);
+
+    for (int i = 0; i < converting.size(); i++) begin
+      if (converting[i].due <= cycle) begin
+        returns.push_back('{kind: RET_COLUMN, col: col_t'(converting[i].col)});
+        converting.delete(i);
+        break;
+      end
+    end
+    ret_valid = returns.size() != 0;
+    ret_data  = ret_valid ? returns[0] : '{kind: RET_COLUMN, col: '0};
+  endtask
+
+  // Drive everything for the next bunch
+  task automatic drive();
+    rst_n = rst_n_set;
+    quiesce = quiesce_set;
+    free_core_cols = free_core_set;
+    sreset_done = done_set;
+    drive_commands();
+    drive_load();
+    if (first_set || chance(hit_pct)) hit = random_channels();
+    else hit = '0;
+    gain = {$urandom, $urandom};
+    hit_any = hit != '0;
+    noise_veto = chance(veto_pct);
+    drive_core();
+  endtask
+
+  // Compare both units with the models and advance them over the edge
+  task automatic check_and_step();
+    l1m_in_t in;
+    colmgr_in_t cin;
+
+    model.bcid_of_ts[ts] = bcid;
+    if (!rst_n) begin
+      cm.reset();
+      model.reset(latency, window);
+      return;
+    end
+
+    // Registered outputs
+    if (col_sel_en !== cm.sel_en)
+      fail($sformatf("o_col_sel_en %b, expected %b", col_sel_en, cm.sel_en));
+    if (cm.sel_en && col_sel !== col_t'(cm.sel))
+      fail($sformatf("o_col_sel %0d, expected %0d", col_sel, cm.sel));
+    if (col_erase !== cm.erase) fail($sformatf("o_col_erase %h, expected %h", col_erase, cm.erase));
+    if (chip_sat !== cm.chip_sat) fail("o_chip_sat differs");
+    if (cnt_blind !== cm.cnt_blind) fail("o_cnt_blind differs");
+    if (cnt_veto !== cm.cnt_veto) fail("o_cnt_veto differs");
+    if (aq_level !== 5'(model.level()))
+      fail($sformatf("o_aq_level %0d, expected %0d", aq_level, model.level()));
+    if (aq_busy !== (model.level() >= aq_high_water)) fail("o_aq_busy differs");
+    if (cnt_overflow !== model.cnt_overflow) fail("o_cnt_overflow differs");
+
+    // Decision of the waiting column
+    cm.decide(hit_any, veto_sample);
+    if (commit_valid !== cm.commit_valid)
+      fail($sformatf("o_commit_valid %b, expected %b", commit_valid, cm.commit_valid));
+    if (cm.commit_valid && commit_col !== col_t'(cm.commit_col)) fail("o_commit_col differs");
+    if (blind_hit !== cm.blind_hit)
+      fail($sformatf("o_blind_hit %b, expected %b", blind_hit, cm.blind_hit));
+
+    // Matching and the stream
+    in.ts = ts;
+    in.bcid = bcid;
+    in.dec = dec;
+    in.evnum = evnum;
+    in.running = running;
+    in.cmd_error = cmd_error;
+    in.commit_valid = cm.commit_valid;
+    in.commit_col = cm.commit_col;
+    in.blind_hit = cm.blind_hit;
+    in.latency = latency;
+    in.window = window;
+    in.aq_high_water = aq_high_water;
+    in.boundary = boundary;
+    in.cfg_load = cfg_load;
+    in.core_cfg = core_cfg;
+    in.quiesce = quiesce;
+    in.sreset_done = sreset_done;
+    in.s_ready = s_ready;
+    model.cycle(in, cm);
+    if (release_mask !== model.release_mask)
+      fail($sformatf("o_release %h, expected %h", release_mask, model.release_mask));
+    if (s_valid !== model.s_valid)
+      fail($sformatf("o_s_valid %b, expected %b", s_valid, model.s_valid));
+    else if (s_valid && s_data !== model.s_data)
+      fail($sformatf("o_s_data %h, expected %h", s_data, model.s_data));
+    if (sent_valid !== model.sent_valid) fail("o_sent_valid differs");
+    else if (sent_valid && sent_col !== col_t'(model.sent_col)) fail("o_sent_col differs");
+    cover_cycle();
+
+    // Column manager over the edge
+    cin.hit = hit;
+    cin.gain = gain;
+    cin.hit_any = hit_any;
+    cin.veto = veto_sample;
+    cin.bcid = bcid;
+    cin.wrap = '0;
+    cin.running = running;
+    cin.depth = depth;
+    cin.release_mask = model.release_mask;
+    cin.sent_valid = model.sent_valid;
+    cin.sent_col = model.sent_col;
+    cin.ret_valid = ret_valid && ret_ready;
+    cin.ret_data = ret_data;
+    cin.quiesce = quiesce;
+    cin.free_core_cols = free_core_cols;
+    cm.step(cin);
+  endtask
+
+  // Take what the core received, and the return FIFO's pop
+  task automatic core_edge();
+    if (ret_valid && ret_ready) void'(returns.pop_front());
+    if (rst_n && s_valid && s_ready && s_data.tag == ENT_COLUMN) begin
+      ent_column_t column = s_data.payload;
+      converting.push_back('{col: int'(column.col),
+                           due: cycle + $urandom_range(return_hi, return_lo)});
+    end
+  endtask
+
+  // Count the cases the run reaches
+  task automatic cover_cycle();
+    if (cm.blind_hit) n_blind++;
+    if (cm.waiting() >= 0 && veto_sample && hit_any) n_veto_new_hit++;
+    if (model.ev_overflow) n_overflow++;
+    if (model.ev_unknown) n_unknown++;
+    if (model.ev_change) n_change++;
+    if (model.ev_kept) n_kept++;
+    if (model.ev_sr_skip) n_sr_skip++;
+    if (model.ev_deferred) n_deferred++;
+    if (model.ev_replace) n_replace++;
+    if (model.ev_resend) n_resend++;
+    if (model.ev_drop) n_drop++;
+    if (model.ev_data_lost) n_data_lost++;
+    if (cmd_error) n_cmd_error++;
+    if (aq_busy) n_busy++;
+    if (s_valid && !s_ready) n_stall++;
+    if (model.ev_taken) begin
+      int lat = (latency == 0) ? 1 : int'(latency);
+      int target = (int'(ts) - lat) & (TS_COUNT - 1);
+      if (first_set) n_first_accept++;
+      if (model.ev_taken_cols > 1) n_multi++;
+      if (last_accept_valid && ((int'(ts) - last_accept_ts) & (TS_COUNT - 1)) <= int'(window))
+        n_overlap++;
+      if (jump_valid && ts_t'(ts - jump_ts) < ts_t'(lat)) begin
+        n_jump_inside++;
+        if (last_jump_resync) n_resync_inside++;
+      end else if (model.bcid_of_ts[target] > bcid) begin
+        n_bcid_wrap++;
+      end
+      if (target + int'(window) >= TS_COUNT || target < int'(window)) n_ts_wrap++;
+      last_accept_ts = ts;
+      last_accept_valid = 1;
+    end
+    if (s_valid && s_ready && s_data.tag == ENT_EVENT) begin
+      ent_event_t e = s_data.payload;
+      n_events++;
+      if (e.ncol == '0) n_empty++;
+      if (e.flags.config_change) n_change_flag++;
+      if (e.flags.soft_reset) n_soft_flag++;
+    end
+    if (s_valid && s_ready && s_data.tag == ENT_COLUMN) n_columns++;
+  endtask
+
+  // One bunch: drive after the edge, check before the next
+  task automatic bunch();
+    @(posedge clk);
+    #1;
+    drive();
+    #(2 * HALF - 2);
+    cycle++;
+    if (checking) check_and_step();
+    else model.bcid_of_ts[ts] = bcid;
+    core_edge();
+    if (!rst_n) checking = 1;
+  endtask
+
+  // Drop the core's work when the crossings are cleared
+  task automatic clear_core();
+    converting.delete();
+    returns.delete();
+  endtask
+
+  // Run a soft-reset handshake as the crossing unit does
+  task automatic soft_reset(bit bunch_target);
+    if (bunch_target) n_sreset_bunch++;
+    else n_sreset_core++;
+    quiesce_set = 1;
+    repeat ($urandom_range(6, 2)) bunch();
+    free_core_set = 1;
+    if (bunch_target) rst_n_set = 0;
+    bunch();
+    clear_core();
+    free_core_set = 0;
+    repeat ($urandom_range(5, 2)) bunch();
+    clear_core();
+    quiesce_set = 0;
+    rst_n_set = 1;
+    done_set = 1;
+    first_set = 1;
+    bunch();
+    done_set  = 0;
+    first_set = 0;
+  endtask
+
+  task automatic hard_reset();
+    n_hard_reset++;
+    rst_n_set = 0;
+    repeat ($urandom_range(6, 4)) bunch();
+    clear_core();
+    rst_n_set = 1;
+    first_set = 1;
+    bunch();
+    first_set = 0;
+  endtask
+
+  // Set the knobs of a run
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "lat128";
+    cycles = 30000;
+    accept_pct = 3;
+    hit_pct = 15;
+    veto_pct = 3;
+    ready_pct = 80;
+    stall_pm = 0;
+    stall_lo = 50;
+    stall_hi = 200;
+    return_lo = 5;
+    return_hi = 60;
+    resync_pct = 0;
+    bc0_pct = 0;
+    ecr_pct = 0;
+    cmd_error_pct = 0;
+    run_toggle_pct = 0;
+    load_delay_max = 0;
+    sreset_gap = 0;
+    latency_choices = '{128};
+    window_choices = '{0, 1, 2, 3};
+    depth_choices = '{COLUMNS};
+    high_water_choices = '{12};
+    offset_choices = '{0};
+    case (test_name)
+      "lat1": begin
+        latency_choices = '{1};
+        window_choices = '{0, 3};
+        resync_pct = 1;
+        accept_pct = 10;
+        hit_pct = 30;
+      end
+      "lat128": begin
+        resync_pct = 1;
+        bc0_pct = 1;
+        cmd_error_pct = 1;
+      end
+      "lat255": begin
+        latency_choices = '{255};
+        window_choices = '{3};
+        resync_pct = 1;
+        bc0_pct = 1;
+        offset_choices = '{4000, 4090, 4095, 0, 100};
+        accept_pct = 5;
+      end
+      "overlap": begin
+        latency_choices = '{1, 7, 64, 200};
+        window_choices = '{3};
+        accept_pct = 35;
+        hit_pct = 40;
+        resync_pct = 1;
+        ecr_pct = 1;
+      end
+      "overflow": begin
+        accept_pct = 15;
+        ready_pct = 90;
+        stall_pm = 2;
+        stall_lo = 200;
+        stall_hi = 600;
+        return_hi = 200;
+        cmd_error_pct = 2;
+        resync_pct = 1;
+        high_water_choices = '{0, 8, 12, 15, 16};
+      end
+      "blind": begin
+        depth_choices = '{4, 5};
+        latency_choices = '{60, 128};
+        hit_pct = 50;
+        accept_pct = 5;
+        resync_pct = 1;
+      end
+      "veto": begin
+        veto_pct = 40;
+        hit_pct = 70;
+        accept_pct = 10;
+        latency_choices = '{3, 20};
+        resync_pct = 1;
+      end
+      "depth": begin
+        depth_choices = '{0, 4, 9, COLUMNS - 1, COLUMNS, 63};
+        hit_pct = 40;
+        resync_pct = 2;
+        load_delay_max = 3;
+      end
+      "config": begin
+        latency_choices = '{1, 2, 50, 128, 255};
+        depth_choices = '{4, COLUMNS};
+        hit_pct = 40;
+        resync_pct = 3;
+        run_toggle_pct = 1;
+        load_delay_max = 5;
+        accept_pct = 8;
+        ready_pct = 50;
+        stall_pm = 5;
+        stall_lo = 20;
+        stall_hi = 300;
+      end
+      "sreset": begin
+        sreset_gap = 400;
+        accept_pct = 10;
+        hit_pct = 30;
+        latency_choices = '{4, 40, 128};
+        resync_pct = 1;
+        ready_pct = 60;
+        return_hi = 100;
+      end
+      "sreset_overflow": begin
+        sreset_gap = 500;
+        accept_pct = 20;
+        stall_pm = 4;
+        stall_lo = 150;
+        stall_hi = 500;
+        cmd_error_pct = 2;
+        return_hi = 150;
+      end
+      "mix": begin
+        cycles = 60000;
+        latency_choices = '{0, 1, 5, 128, 254, 255};
+        depth_choices = '{4, 8, COLUMNS};
+        accept_pct = 10;
+        hit_pct = 25;
+        veto_pct = 10;
+        resync_pct = 1;
+        bc0_pct = 1;
+        ecr_pct = 1;
+        cmd_error_pct = 1;
+        run_toggle_pct = 1;
+        load_delay_max = 4;
+        stall_pm = 2;
+        ready_pct = 70;
+        sreset_gap = 3000;
+        offset_choices = '{0, 4095, 3000};
+        high_water_choices = '{4, 12};
+      end
+      default: begin
+        $display("FAIL: unknown test %s", test_name);
+        $fatal(1, "tb_l1m: unknown test");
+      end
+    endcase
+    void'($value$plusargs("cycles=%d", cycles));
+  endtask
+
+  task automatic require(string what, int count);
+    $display("  cover %s: %0d", what, count);
+    if (count == 0) fail($sformatf("%s never reached", what));
+  endtask
+
+  initial begin
+    configure();
+    $display("tb_l1m: test %s, build %s, %0d channels, %0d columns", test_name,
+             BUILD == BUILD_TRAIN ? "train" : "cont", CHANNELS, COLUMNS);
+    cm = new(COLUMNS, CHANNELS, BUILD == BUILD_TRAIN);
+    model = new(COLUMNS);
+    latency = 8'(pick(latency_choices));
+    window = 2'(pick(window_choices));
+    depth = ncol_t'(pick(depth_choices));
+    aq_high_water = 5'(pick(high_water_choices));
+    core_cfg = random_cfg();
+    bcid = bcid_t'($urandom_range(4095));
+    bc0_offset = bcid_t'(pick(offset_choices));
+    last_jump_cycle = -1000;
+    event_counter = '0;
+    jump_ts = '0;
+    jump_prev_bcid = '0;
+    ts = '0;
+    load_at = -1;
+
+    // Fill the BCID history before the run starts
+    rst_n_set = 0;
+    running = 0;
+    repeat (600) bunch();
+    running   = 1;
+    rst_n_set = 1;
+    first_set = 1;
+    bunch();
+    first_set = 0;
+
+    while (cycle < cycles) begin
+      if (sreset_gap != 0 && cycle % sreset_gap == sreset_gap / 2) soft_reset($urandom_range(1));
+      else if (sreset_gap != 0 && cycle % (sreset_gap * 5) == 7) hard_reset();
+      else bunch();
+      if (cycle % 10000 == 0)
+        $display(
+            "  cycle %0d: %0d events, %0d columns, %0d errors", cycle, n_events, n_columns, errors
+        );
+    end
+
+    require("events", n_events);
+    require("empty records", n_empty);
+    require("columns sent", n_columns);
+    require("first accept after reset", n_first_accept);
+    require("stream backpressure", n_stall);
+    case (test_name)
+      "lat1":  require("several columns", n_multi);
+      "lat128": begin
+        require("several columns", n_multi);
+        require("jump inside the latency", n_jump_inside);
+        require("dropped commands", n_cmd_error);
+      end
+      "lat255": begin
+        require("window across the BCID wrap", n_bcid_wrap);
+        require("jump inside the latency", n_jump_inside);
+        require("RESYNC inside the latency", n_resync_inside);
+        require("window across the TS wrap", n_ts_wrap);
+      end
+      "overlap": begin
+        require("overlapping windows", n_overlap);
+        require("several columns", n_multi);
+      end
+      "overflow": begin
+        require("overflow records", n_overflow);
+        require("records beyond the FIFO", n_unknown);
+        require("busy", n_busy);
+      end
+      "blind": begin
+        require("blind bunches", n_blind);
+        require("data lost", n_data_lost);
+      end
+      "veto":  require("veto with a new hit", n_veto_new_hit);
+      "depth": require("depth changes", n_depth_change);
+      "config": begin
+        require("latency or window changes", n_change);
+        require("config_change flags", n_change_flag);
+        require("CONFIG replaced", n_replace);
+        require("column kept at a boundary", n_kept);
+        require("deferred loads with a change", n_deferred);
+      end
+      "sreset": begin
+        require("bunch soft resets", n_sreset_bunch);
+        require("core soft resets", n_sreset_core);
+        require("hard resets", n_hard_reset);
+        require("soft_reset flags", n_soft_flag);
+        require("CONFIG resent", n_resend);
+        require("events cut", n_drop);
+      end
+      "sreset_overflow": begin
+        require("records beyond the FIFO", n_unknown);
+        require("soft_reset flags", n_soft_flag);
+        require("soft_reset held past a record", n_sr_skip);
+        require("events cut", n_drop);
+      end
+      default: ;
+    endcase
+    if (cm.protocol_errors != 0) fail("column protocol broken");
+
+    if (errors == 0) begin
+      $display("PASS: tb_l1m %s (%0d cycles, %0d events)", test_name, cycle, n_events);
+      $finish;
+    end else begin
+      $display("FAIL: tb_l1m %s (%0d errors)", test_name, errors);
+      $fatal(1, "tb_l1m: %0d errors", errors);
+    end
+  end
+
+  initial begin
+    #(WATCHDOG_NS);
+    $display("FAIL: tb_l1m watchdog after %0d cycles", cycle);
+    $fatal(1, "tb_l1m: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,232 @@
+// Accept queue and overflow records
+
+module gr_l1m_queue
+  import gr_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_cfg_push,
+    input  core_cfg_t                           i_cfg,
+    input  logic                                i_accept,
+    input  evnum_t                              i_evnum,
+    input  bcid_t                               i_bcid,
+    input  flags_t                              i_flags,
+    input  logic      [$clog2(MAX_MATCH+1)-1:0] i_ncol,
+    input  col_t                                i_cols        [MAX_MATCH],
+    input  offset_t                             i_offsets     [MAX_MATCH],
+    input  logic                                i_pop,
+    input  logic                                i_ovf_pop,
+    input  logic                                i_unknown_pop,
+    output logic                                o_overflow,
+    output logic      [ $clog2(AQ_DEPTH+1)-1:0] o_count,
+    output logic                                o_head_valid,
+    output logic                                o_head_is_cfg,
+    output evnum_t                              o_head_evnum,
+    output bcid_t                               o_head_bcid,
+    output flags_t                              o_head_flags,
+    output logic      [$clog2(MAX_MATCH+1)-1:0] o_head_ncol,
+    output col_t                                o_head_cols   [MAX_MATCH],
+    output offset_t                             o_head_offsets[MAX_MATCH],
+    output core_cfg_t                           o_head_cfg,
+    output evnum_t                              o_head_ovf,
+    output logic                                o_ovf_valid,
+    output evnum_t                              o_ovf_evnum,
+    output bcid_t                               o_ovf_bcid,
+    output flags_t                              o_ovf_flags
+);
+
+  localparam int PTR_W = $clog2(AQ_DEPTH);
+  localparam int COUNT_W = $clog2(AQ_DEPTH + 1);
+  localparam int OVF_PTR_W = $clog2(OVF_DEPTH);
+  localparam int OVF_COUNT_W = $clog2(OVF_DEPTH + 1);
+  localparam int TAKE_W = $clog2(MAX_MATCH + 1);
+  localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
+  localparam int INFO_W = (CORE_CFG_W > EVENT_INFO_W) ? CORE_CFG_W : EVENT_INFO_W;
+
+  // Events may fill the queue up to this level, leaving one slot for a CONFIG entry
+  localparam int EVENT_LIMIT = AQ_DEPTH - 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [OVF_PTR_W-1:0] ovf_ptr_t;
+  typedef logic [OVF_COUNT_W-1:0] ovf_count_t;
+  typedef logic [TAKE_W-1:0] take_t;
+  typedef logic [INFO_W-1:0] info_t;
+
+  // Queue entries in flops. The info word holds the CONFIG snapshot of a
+  // CONFIG entry, or the event number, header BCID and flags of an event.
+  logic is_cfg_r[AQ_DEPTH];
+  info_t info_r[AQ_DEPTH];
+  take_t ncol_r[AQ_DEPTH];
+  col_t cols_r[AQ_DEPTH][MAX_MATCH];
+  offset_t offsets_r[AQ_DEPTH][MAX_MATCH];
+  evnum_t ovf_r[AQ_DEPTH];
+  ptr_t head_r;
+  ptr_t tail_r;
+  count_t count_r;
+
+  // Overflow FIFO and the records beyond it
+  evnum_t rec_evnum_r[OVF_DEPTH];
+  bcid_t rec_bcid_r[OVF_DEPTH];
+  flags_t rec_flags_r[OVF_DEPTH];
+  ovf_ptr_t rec_head_r;
+  ovf_ptr_t rec_tail_r;
+  ovf_count_t rec_count_r;
+  evnum_t unknown_r;
+
+  // Push decisions
+  ptr_t last;
+  logic tail_is_cfg;
+  logic replace;
+  logic cfg_new;
+  count_t count_with_cfg;
+  logic overflow;
+  logic event_new;
+  ptr_t event_slot;
+  logic store;
+  flags_t event_flags;
+
+  // Find the last entry and decide where a CONFIG entry goes.
+  // A CONFIG entry with no accept since it replaces the previous one. In a
+  // full queue the last entry is always a CONFIG entry, which is replaced
+  // even if overflow records are counted on it.
+  assign last = head_r + ptr_t'(count_r - 1'b1);
+  assign tail_is_cfg = (count_r != '0) && is_cfg_r[last];
+  assign replace = i_cfg_push && tail_is_cfg && !(i_pop && count_r == count_t'(1))
+      && (ovf_r[last] == '0 || count_r == count_t'(AQ_DEPTH));
+  assign cfg_new = i_cfg_push && !replace;
+  assign count_with_cfg = count_r + count_t'(cfg_new);
+
+  // Queue the accept or count it as an overflow record
+  assign overflow = i_accept && (count_with_cfg >= count_t'(EVENT_LIMIT));
+  assign event_new = i_accept && !overflow;
+  assign event_slot = tail_r + ptr_t'(cfg_new);
+
+  always_comb begin
+    event_flags = i_flags;
+    event_flags.overflow = overflow;
+  end
+
+  // Store the record in the overflow FIFO only behind stored records, so
+  // that the FIFO head always belongs to the next record sent
+  assign store = overflow && (rec_count_r < ovf_count_t'(OVF_DEPTH)) && (unknown_r == '0);
+
+  // Update the queue pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      head_r  <= head_r + ptr_t'(i_pop);
+      tail_r  <= tail_r + ptr_t'(cfg_new) + ptr_t'(event_new);
+      count_r <= count_r + count_t'(cfg_new) + count_t'(event_new) - count_t'(i_pop);
+    end
+  end
+
+  // Write the entries and count overflow records on the last one
+  always_ff @(posedge i_clk) begin
+    if (cfg_new) begin
+      is_cfg_r[tail_r] <= 1'b1;
+      info_r[tail_r]   <= info_t'(i_cfg);
+      ovf_r[tail_r]    <= evnum_t'(overflow);
+    end
+    if (replace) begin
+      info_r[last] <= info_t'(i_cfg);
+    end
+    if (overflow && !cfg_new) begin
+      ovf_r[last] <= ovf_r[last] + 1'b1;
+    end
+    if (event_new) begin
+      is_cfg_r[event_slot] <= 1'b0;
+      info_r[event_slot]   <= info_t'({i_evnum, i_bcid, event_flags});
+      ncol_r[event_slot]   <= i_ncol;
+      cols_r[event_slot]   <= i_cols;
+      offsets_r[event_slot] <= i_offsets;
+      ovf_r[event_slot]    <= '0;
+    end
+  end
+
+  // Keep the overflow FIFO and the count of records beyond it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_head_r  <= '0;
+      rec_tail_r  <= '0;
+      rec_count_r <= '0;
+      unknown_r   <= '0;
+    end else begin
+      rec_head_r  <= rec_head_r + ovf_ptr_t'(i_ovf_pop);
+      rec_tail_r  <= rec_tail_r + ovf_ptr_t'(store);
+      rec_count_r <= rec_count_r + ovf_count_t'(store) - ovf_count_t'(i_ovf_pop);
+      unknown_r   <= unknown_r + evnum_t'(overflow && !store) - evnum_t'(i_unknown_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store) begin
+      rec_evnum_r[rec_tail_r] <= i_evnum;
+      rec_bcid_r[rec_tail_r]  <= i_bcid;
+      rec_flags_r[rec_tail_r] <= event_flags;
+    end
+  end
+
+  // Present the head entry and the oldest stored record
+  assign o_overflow = overflow;
+  assign o_count = count_r;
+  assign o_head_valid = count_r != '0;
+  assign o_head_is_cfg = is_cfg_r[head_r];
+  assign {o_head_evnum, o_head_bcid, o_head_flags} = info_r[head_r][EVENT_INFO_W-1:0];
+  assign o_head_cfg = core_cfg_t'(info_r[head_r][CORE_CFG_W-1:0]);
+  assign o_head_ncol = ncol_r[head_r];
+  assign o_head_cols = cols_r[head_r];
+  assign o_head_offsets = offsets_r[head_r];
+  assign o_head_ovf = ovf_r[head_r];
+  assign o_ovf_valid = rec_count_r != '0;
+  assign o_ovf_evnum = rec_evnum_r[rec_head_r];
+  assign o_ovf_bcid = rec_bcid_r[rec_head_r];
+  assign o_ovf_flags = rec_flags_r[rec_head_r];
+
+`ifndef SYNTHESIS
+
+  a_cfg_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_new |-> count_r < count_t'(AQ_DEPTH))
+  else $error("gr_l1m_queue: no slot for a CONFIG entry");
+
+  a_full_ends_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == count_t'(AQ_DEPTH)) |-> tail_is_cfg)
+  else $error("gr_l1m_queue: full queue without a CONFIG entry last");
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_new |-> count_with_cfg < count_t'(EVENT_LIMIT))
+  else $error("gr_l1m_queue: event queued into the reserved slot");
+
+  a_overflow_has_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow |-> (count_with_cfg != '0) && !(i_pop && count_r == count_t'(1) && !cfg_new))
+  else $error("gr_l1m_queue: overflow record without a last entry");
+
+  a_overflow_not_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (overflow && !cfg_new) |-> last != head_r)
+  else $error("gr_l1m_queue: overflow record counted on the head entry");
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0)
+  else $error("gr_l1m_queue: pop of an empty queue");
+
+  a_record_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_ovf_pop && i_unknown_pop) && (!i_ovf_pop || rec_count_r != '0)
+          && (!i_unknown_pop || (rec_count_r == '0 && unknown_r != '0)))
+  else $error("gr_l1m_queue: overflow record taken out of order");
+
+  a_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (overflow && !cfg_new) |-> ovf_r[last] != '1)
+  else $error("gr_l1m_queue: overflow count wraps");
+
+  initial begin
+    if ((1 << PTR_W) != AQ_DEPTH || (1 << OVF_PTR_W) != OVF_DEPTH)
+      $fatal(1, "gr_l1m_queue: queue depths must be powers of two");
+  end
+
+`endif
+
+endmodule
