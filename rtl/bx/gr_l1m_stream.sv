@@ -255,7 +255,11 @@ module gr_l1m_stream
 
   // Remember the settings last sent, for the resend
   always_ff @(posedge i_clk) begin
-    if (write && entry.tag == ENT_CONFIG) sent_cfg_r <= config_entry.cfg;
+    if (!i_rst_n) begin
+      sent_cfg_r <= CORE_CFG_RESET;
+    end else if (write && entry.tag == ENT_CONFIG) begin
+      sent_cfg_r <= config_entry.cfg;
+    end
   end
 
   assign o_sent_valid = write && (entry.tag == ENT_COLUMN);
