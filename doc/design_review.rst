@@ -27,7 +27,7 @@ First review
        fully suppressed column vanishes.
      - A column word with the bunch offset and kept count precedes each
        column's channel words.
-     - open
+     - ``evb/*`` (column words and kept counts in every run)
    * - DR-02
      - high
      - Pedestal run with every channel in high gain: low-gain buckets never
@@ -35,13 +35,13 @@ First review
      - The run takes a gain and a channel mask, each bucket stops at 2^K, the
        run ends when every enabled bucket is full or on abort, unfilled
        buckets are listed.
-     - open
+     - ``ped/control_cont``, ``ped/control_train``
    * - DR-03
      - high
      - Results drain only during the next column's ramp reset, so the last
        event of a quiet period never leaves.
      - The drain starts when the time run ends.
-     - open
+     - ``wilk/random_cont``, ``wilk/measure_cont``
    * - DR-04
      - high
      - Throttle held for 1 ms: overflow records and a resync's CONFIG entry
@@ -55,28 +55,28 @@ First review
        as channel words by a receiver that frames by count.
      - A cut frame is padded to its announced count and closed with the
        truncation flag and a correct CRC.
-     - open
+     - ``uplink/core_cut``, ``uplink/starve``, ``uplink/mixed_a``
    * - DR-06
      - high
      - A bunch soft reset during the conversion of a column: the column is
        reopened while still being converted, and freed twice.
      - Soft reset is a handshake; the core aborts first, and no column is
        opened until it completes.
-     - open
+     - ``xdom/fast_1`` to ``xdom/quiet_10`` (unit level)
    * - DR-07
      - high
      - A core soft reset moves the return FIFO's write pointer backwards;
        the bunch side sees phantom entries.
      - Both sides of every crossing are cleared together inside the
        handshake.
-     - open
+     - ``xdom/fast_1`` to ``xdom/quiet_10`` (unit level)
    * - DR-08
      - high
      - Pedestals measured at 12 bits, then a resync selects 10 bits: every
        channel is suppressed.
      - Codes are scaled to 12-bit weight after conversion; a resolution
        change aborts a statistics run.
-     - open
+     - ``wilk/random_cont`` (resolution change between columns), ``ped/control_cont``
    * - DR-09
      - high
      - Train build with four speculative columns: a fifth of later hits is
@@ -90,7 +90,7 @@ First review
        so codes are overwritten or the uplink FIFO runs dry in a frame.
      - Two Gray converters, the next ramp starts after the drain, the reader
        has a guaranteed port slot and a 16-word FIFO.
-     - open
+     - ``evb/bunch_rate_cont``
    * - DR-11
      - medium
      - A 1 ms train at 5 MHz is 5,000 bunches, so two columns read the same
@@ -109,13 +109,13 @@ First review
        channel.
      - Squarer in its own stage, half-rate drain during statistics runs,
        sample counts in flops.
-     - open
+     - ``ped/precision_cont``
    * - DR-14
      - medium
      - A suppressed channel in the train map keeps the previous train's
        value.
      - A suppressed channel is written as zero with its hit bit clear.
-     - open
+     - ``ped/stream_train``
    * - DR-15
      - medium
      - An empty train writes no last column, so saturation never falls.
@@ -126,7 +126,7 @@ First review
      - An accept followed by a resync one bunch later is matched with the
        new settings, and an ECR renumbers it.
      - The whole decoded command stream is delayed by the capture pipeline.
-     - open
+     - ``fcmd/all``
    * - DR-17
      - medium
      - A soft-reset bit resets the I2C target during the ACK of its own
@@ -140,7 +140,7 @@ First review
        ramp overhead per run.
      - Reset and settle at most 120 cycles per run; ADC settling default at
        most 500 cycles.
-     - open
+     - ``wilk/measure_cont``, ``wilk/measure_train`` (82 cycles per run)
    * - DR-19
      - medium
      - I2C at 400 kHz on a 5 MHz bunch clock misses the data valid time.
@@ -158,7 +158,7 @@ First review
      - The rms comes out 0.25 LSB off with a variance of four fractional
        bits.
      - Variance with eight fractional bits, rounded mean.
-     - open
+     - ``ped/precision_cont``
 
 Second review
 -------------
@@ -181,7 +181,7 @@ A second review of the plan and requirements found the cases below.
      - A catch cell per channel holds the pulse until the next rising edge;
        the minimum pulse width and the double-pulse resolution are
        specified.
-     - open
+     - ``cells/cells_1``, ``trig/cont_all``, ``trig/train_all``
    * - DR-23
      - high
      - A train chip soft-reset while another chip reads out ignores the token
@@ -202,7 +202,7 @@ A second review of the plan and requirements found the cases below.
        every channel passes the threshold.
      - Each table entry records its resolution; a mismatch sets
        ``ped_stale`` and is counted.
-     - open
+     - ``ped/stream_cont``
    * - DR-26
      - medium
      - Synthesis merges the three copies of a triplicated register, and every

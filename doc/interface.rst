@@ -100,8 +100,10 @@ handshake. The handshake takes at most 12 bunch clocks plus the time to
 finish the frame in progress. ``STATUS.SRESET`` is high during it.
 
 The first stream entry after every soft reset and after ``i_rst_n`` is a
-CONFIG entry holding the core settings last applied at a phase boundary (not
-the register values, which may not have been applied yet). The core therefore
+CONFIG entry. After ``i_rst_n`` it holds the applied snapshot; after a soft
+reset it repeats the last CONFIG entry sent to the core before the reset,
+which is the one that applies to the events still queued (never the register
+values, which may not have been applied yet). The core therefore
 never converts an event with settings other than those in force when the
 event was accepted.
 
@@ -400,7 +402,9 @@ overall parity ``P`` of the eight bits, give: no error when ``s = 0`` and
 when ``s = 0``), which is corrected and counted in ``CNT_FCMD_SEC``; a
 double error when ``s != 0`` and ``P = 0``, in which case the command is
 dropped (taken as IDLE), counted in ``CNT_FCMD_DED``, and the next event
-accepted after the dropped command carries ``cmd_error``.
+accepted after the dropped command carries ``cmd_error`` (unless that event
+is an overflow record beyond the overflow FIFO, which carries only its own
+two flags).
 
 The command sampled at the rising edge that starts bunch ``k`` belongs to
 bunch ``k``. The whole decoded stream (accept, BC0, resync, ECR) is delayed by the capture pipeline depth of two
@@ -435,7 +439,10 @@ Counters kept by ``gr_fcmd``:
 
 In the continuous build a run starts when ``CTRL.RUN`` is set (after the
 STOP of the write) and stops when it is cleared. Columns are opened and
-accepts are numbered and matched only while running. Run start and every
+accepts are numbered and matched only while running. The run level travels
+with the delayed command stream, so the first column of a run is opened two
+bunches after the first bunch of the run, and those two bunches are not
+blind. Run start and every
 RESYNC are phase boundaries (see `Shadow registers and phase boundaries`_).
 The power enables are high while running or while ``CTRL.PWR_FORCE`` is set.
 
@@ -643,8 +650,9 @@ by one COLUMN entry per matched column in capture order.
 Accept queue full
 ~~~~~~~~~~~~~~~~~
 
-One queue slot is kept for a CONFIG entry, so 15 slots hold events. An
-accept that finds them full becomes an overflow record: it gets its event
+One queue slot is kept for a CONFIG entry. An accept that finds 15 or more
+entries queued (events and CONFIG entries together) becomes an overflow
+record: it gets its event
 number, leaves in order as an empty event with the ``overflow`` flag, and
 its matching columns are released at once. Overflow records are counted on
 the queue's last entry for ordering, and each record's event number, header
@@ -662,12 +670,21 @@ At a phase boundary (run start, RESYNC, and in the train build the rise of
 ``i_start_acq``) the bunch-domain shadows load from the register file, and
 the core settings are snapshot into a CONFIG entry placed in the accept queue
 in order with the events. When the previous boundary's CONFIG entry has not
-yet left the queue and no accept came since, the new entry replaces it.
+yet left the queue and no accept came since, the new entry replaces it. When
+the queue is full its last entry is a CONFIG entry, and a new boundary
+replaces it even if overflow records are counted on it; those records then
+carry the newer resolution. The shadows and the snapshot load in the bunch
+after the boundary, and that load belongs to the boundary bunch: the boundary
+bunch's column and blind record are kept, and the ``config_change`` window
+counts from it. An accept in the boundary bunch itself is matched with the
+settings before the boundary.
 
 If the latency or the window changes at a boundary, every column pending at
-that moment is released, and any accept of the next ``L_new + W_new`` bunches
-whose window reaches back before the boundary leaves as an empty record with
-the ``config_change`` flag.
+that moment is released, the blind bunches recorded before it are forgotten,
+and any accept of the next ``L_new + W_new`` bunches whose window reaches
+back before the boundary leaves as an empty record with the
+``config_change`` flag. Such a record takes no column; columns in its window
+stay pending for a later accept or expire.
 
 Conversion and event building
 -----------------------------
@@ -858,7 +875,7 @@ capture order.
      - a comparator was high at ramp start in one of the event's columns
    * - 15
      - ``soft_reset``
-     - first event after a soft reset
+     - first event sent to the core after a soft reset
    * - 16
      - ``config_change``
      - the window reached back before a latency or window change

@@ -526,6 +526,7 @@ class Model:
         self.core_cfg = self.snapshot_core()
         self.running = False
         self.selecting = False
+        self.select_from = 0
         self.bcid = 0
         self.bcid_known = False
         self.bcid_history = {}
@@ -723,6 +724,7 @@ class Model:
         if running and not was_running:
             self.running = True
             self.selecting = True
+            self.select_from = bunch + 2
             self.rate_counts = [0] * CHANNELS
             self.rate_start = bunch
             self.boundary(bunch)
@@ -953,7 +955,7 @@ class Model:
                     if suppress and 16 * charge <= thr:
                         continue
                 channel_words.append((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code)
-            offset = (event.bcid - column.bcid) % 4
+            offset = (event.target - column.bunch) % TS_MOD
             body.append(["column", column, offset])
             for word in channel_words:
                 body.append(["channel", word])
@@ -1039,7 +1041,7 @@ class Model:
                 self.timing.step(bunch, self.throttle_level, max(1, self.get_reg("UPLINK_GAP")), self)
 
             # Select the capture column of this bunch
-            if self.selecting and bunch > self.handshake_until:
+            if self.selecting and bunch > self.handshake_until and bunch >= self.select_from:
                 depth_mask = (1 << self.shadow["DEPTH"]) - 1
                 available = self.free & depth_mask
                 if available:
