@@ -22,14 +22,14 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 SHARES = {
     "gr_xdom": (3, 2),
     "gr_fcmd": (2, 1),
-    "gr_trig": (2, 1),
+    "gr_trig": (2, 0),
     "gr_colmgr": (4, 2),
     "gr_l1m": (4, 2),
     "gr_wilk": (3, 2),
     "gr_ped": (3, 1),
     "gr_evb": (3, 2),
     "gr_uplink": (2, 1),
-    "gr_cfg": (3, 1),
+    "gr_cfg": (3, 2),
     "gr_dchain": (1, 0),
 }
 
