@@ -1507,3 +1507,32 @@ Requests that meet
    * - ECR and accept
      - cannot meet (one command per bunch); the accept after an ECR is
        event 0
+
+Column ownership
+----------------
+
+Every column is in exactly one state: free, open, waiting for its decision,
+pending in ``gr_l1m``, queued in an accept entry, in the core, or returning.
+The protocol that moves it between them is model-checked (``make model``, see
+``doc/column_protocol.rst``). The model fixed the following rules, which the
+RTL follows:
+
+* On one bunch edge the waiting column is decided first, then the accept is
+  matched, then expired columns are released, and a free column is opened
+  last. A column freed on that edge can be opened on the same edge.
+* An accept that finds the queue full adds one to the overflow count of the
+  last entry; the stream writer sends one empty EVENT entry per overflow
+  after that entry's columns.
+* A soft reset that lands after the EVENT entry of the head queue entry has
+  been sent, but before all its COLUMN entries, drops that entry: its
+  remaining columns are released and its event is lost. Its overflow records
+  stay queued.
+* When the bunch side raises the soft-reset request it stops reading the
+  return FIFO as well as writing the stream FIFO. Columns still in the return
+  FIFO are freed by the clear with the other columns held by the core.
+* The core clears its own crossing pointers one core cycle before it raises
+  the acknowledge; the bunch side clears its pointers one bunch cycle before
+  it drops the request. Each side therefore sees the other's cleared pointers
+  no later than the handshake level that follows them, and reads no stale
+  entry after it resumes.
+

@@ -1,5 +1,56 @@
 # Gustavia-ROC
 
+Gustavia-ROC is the digital back end of a SiPM readout chip for a scintillator
+calorimeter, written in SystemVerilog. It captures discriminator hits into an
+analog column memory used as a latency buffer, matches accepts against the
+stored columns, converts the matched columns with a Wilkinson ADC, subtracts
+pedestals and suppresses empty channels, and sends framed events on a 32-bit
+uplink. A second build with 36 channels and 16 columns keeps a whole bunch
+train and reads it out over a daisy-chained single line.
+
+```
+            bunch clock (40 MHz)                           core clock (384 MHz)
+  i_fcmd --> gr_fcmd --+                          |
+  i_disc --> gr_trig --+--> gr_colmgr <-----------+---- return FIFO <-------------+
+                              |  ^                |                               |
+          o_col_sel/erase <---+  |                |                               |
+                              v  |                |                               |
+                            gr_l1m --------- stream FIFO --> gr_wilk --> gr_ped --> gr_evb
+  I2C <--> gr_cfg ------------------------- mailbox -------------------^            |
+  o_up_data <-- gr_uplink <--------------- uplink FIFO <------------------------------+
+                                          gr_xdom
+```
+
+## Features
+
+- Continuous build `gr_cont_top`: 64 channels, 32 columns, 40 MHz bunch
+  clock, 384 MHz core clock.
+- 8-bit extended Hamming fast commands with single-error correction and
+  double-error detection: BC0, accept, calibration pulse, resync, event-counter
+  reset.
+- Every discriminator pulse of 1 ns or more is caught; two speculative columns,
+  a noise veto that erases exactly its bunch's column.
+- Latency 1 to 255 bunches and window 0 to 3 bunches, matched on a 9-bit
+  timestamp, so BCID wraps and BC0 jumps do not affect matching.
+- 16-entry accept queue with empty records, overflow records kept in order, and
+  settings carried with the events through CONFIG entries.
+- 8 to 12-bit Gray-counter Wilkinson conversion, comparator timeout and
+  stuck flags, codes scaled to 12-bit weight.
+- Pedestal subtraction and N-sigma suppression per channel and gain, with an
+  on-chip statistics run (exact integer variance, integer square root).
+- Framed uplink: two header words, column words, channel words, end-of-event
+  word and zlib CRC-32; throttle, idle gap, busy at a high-water mark.
+- I2C configuration with a triplicated, majority-voted register file,
+  shadows loaded at phase boundaries, status counters and an indirect window
+  to the core.
+- A soft reset of either clock domain alone, through a handshake that clears
+  both sides of every crossing together.
+
+The interface is specified in `doc/interface.rst`, the architecture in
+`doc/architecture.rst`, the crossings in `doc/crossings.rst`, the
+verification plan in `doc/verification.rst` and the design review in
+`doc/design_review.rst`. The C register header is `sw/gr_regs.h`.
+
 ## Running the tests
 
 Run every check that CI runs from the repository root:
@@ -17,17 +68,35 @@ To run one unit, give its folder under `dv/units/`:
 
 ```
 make test-unit UNIT=fcmd
-make test-unit UNIT=fcmd RUNS=reset_random,backpressure
+make test-unit UNIT=fcmd RUNS=all,random_2
 ```
 
 Each line of the unit's `tests.txt` is one run (`<run-name> <tb-top> <seed>
 [+plusargs...]`), built from the unit's `files.f`. A run passes when the
 simulator exits with 0 and its log holds a PASS line and no FAIL line. Logs are
 written to `build/test/<unit>/<run-name>.log`. Give `BUILD=build/<name>` to
-keep your outputs apart from other runs in the same tree. A unit folder may also hold an
-executable `prepare`, which is run first with `build/test/<unit>` as its
-argument, to generate files that the testbench includes.
+keep your outputs apart from other runs in the same tree. A unit folder may
+also hold an executable `prepare`, which is run first with `build/test/<unit>`
+as its argument, to generate files that the testbench includes.
 
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
 a unit whose Verilator build or run is known to fail.
+
+## Measured results
+
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Conversion time per column, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | --- | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
+| Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
+
+## Known issues
+
+- The train build (`gr_train_top`, `gr_dchain`, the train sequencer in
+  `gr_fcmd` and the train map in `gr_evb`) is not built yet. Its interface is
+  specified in `doc/interface.rst`.
+- Coverage, formal proofs, place and route and the equivalence check of a
+  routed netlist are not run yet (`make coverage`, `make formal` and
+  `make pnr` exit with an error).
