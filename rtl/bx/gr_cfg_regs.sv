@@ -1,0 +1,370 @@
+// Configuration register file and shadows
+
+module gr_cfg_regs
+  import gr_pkg::*;
+#(
+    parameter  int CHANNELS   = CONT_CHANNELS,
+    parameter  int COLUMNS    = CONT_COLUMNS,
+    localparam int IND_ADDR_W = 16,
+    localparam int IND_DATA_W = 64
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_wr_valid,
+    input  logic        [           7:0] i_wr_addr,
+    input  logic        [           7:0] i_wr_data,
+    input  logic        [           7:0] i_rd_addr,
+    output logic        [           7:0] o_rd_data,
+    input  logic                         i_ind_data_load,
+    input  logic        [IND_DATA_W-1:0] i_ind_data,
+    input  logic                         i_open,
+    input  logic                         i_boundary,
+    output bx_cfg_t                      o_bx_cfg,
+    output core_cfg_t                    o_core_cfg,
+    output logic                         o_cfg_load,
+    output direct_cfg_t                  o_direct,
+    output logic        [IND_ADDR_W-1:0] o_ind_addr,
+    output logic        [IND_DATA_W-1:0] o_ind_data
+);
+
+  localparam int VALUE_W = 64;
+  localparam int MAX_BYTES = VALUE_W / 8;
+  localparam int CTRL_W = 3;
+  localparam int DEPTH_MIN = 4;
+  localparam int TRUNC_MIN = 4;
+
+  // Fields held in the register file
+  localparam int F_CTRL = 0;
+  localparam int F_LATENCY = 1;
+  localparam int F_WINDOW = 2;
+  localparam int F_DEPTH = 3;
+  localparam int F_TRIG_CTRL = 4;
+  localparam int F_BC0_OFFSET = 5;
+  localparam int F_RATE_WINDOW = 6;
+  localparam int F_RATE_LIMIT = 7;
+  localparam int F_AQ_HIGH_WATER = 8;
+  localparam int F_UPLINK_GAP = 9;
+  localparam int F_CH_MASK = 10;
+  localparam int F_RESOLUTION = 11;
+  localparam int F_RAMP_RESET = 12;
+  localparam int F_RAMP_SETTLE = 13;
+  localparam int F_PED_CTRL = 14;
+  localparam int F_TRUNC_LIMIT = 15;
+  localparam int F_DERAND_HW = 16;
+  localparam int F_FE_SETTLE = 17;
+  localparam int F_ADC_SETTLE = 18;
+  localparam int F_HOLD_LIMIT = 19;
+  localparam int F_IND_ADDR = 20;
+  localparam int F_IND_DATA = 21;
+  localparam int FIELDS = 22;
+
+  localparam logic [7:0] FIELD_ADDR[FIELDS] = '{
+      GR_REG_CTRL,
+      GR_REG_LATENCY,
+      GR_REG_WINDOW,
+      GR_REG_DEPTH,
+      GR_REG_TRIG_CTRL,
+      GR_REG_BC0_OFFSET,
+      GR_REG_RATE_WINDOW,
+      GR_REG_RATE_LIMIT,
+      GR_REG_AQ_HIGH_WATER,
+      GR_REG_UPLINK_GAP,
+      GR_REG_CH_MASK,
+      GR_REG_RESOLUTION,
+      GR_REG_RAMP_RESET,
+      GR_REG_RAMP_SETTLE,
+      GR_REG_PED_CTRL,
+      GR_REG_TRUNC_LIMIT,
+      GR_REG_DERAND_HW,
+      GR_REG_FE_SETTLE,
+      GR_REG_ADC_SETTLE,
+      GR_REG_HOLD_LIMIT,
+      GR_REG_IND_ADDR,
+      GR_REG_IND_DATA
+  };
+
+  localparam int FIELD_WIDTH[FIELDS] = '{
+      CTRL_W,
+      8,
+      2,
+      NCOL_W,
+      3,
+      BCID_W,
+      16,
+      16,
+      5,
+      8,
+      CH_MAX,
+      4,
+      8,
+      8,
+      4,
+      WCNT_W,
+      WCNT_W,
+      16,
+      16,
+      16,
+      IND_ADDR_W,
+      IND_DATA_W
+  };
+
+  localparam logic [VALUE_W-1:0] FIELD_RESET[FIELDS] = '{
+      64'd0,
+      64'd128,
+      64'd0,
+      64'(COLUMNS),
+      64'd0,
+      64'd0,
+      64'd40000,
+      64'd1000,
+      64'd12,
+      64'd1,
+      64'd0,
+      64'(RES_MAX),
+      64'd40,
+      64'd40,
+      64'd0,
+      64'd511,
+      64'd384,
+      64'd10,
+      64'd6,
+      64'd20000,
+      64'd0,
+      64'd0
+  };
+
+  localparam chmask_t CHANNEL_MASK = chmask_t'((65'd1 << CHANNELS) - 1);
+
+  localparam bx_cfg_t BX_CFG_RESET = '{
+      latency: 8'(FIELD_RESET[F_LATENCY]),
+      window: 2'(FIELD_RESET[F_WINDOW]),
+      depth: ncol_t'(COLUMNS),
+      ext_trig_en: 1'b0,
+      valid_en: 1'b0,
+      automask_en: 1'b0,
+      rate_window: 16'(FIELD_RESET[F_RATE_WINDOW]),
+      rate_limit: 16'(FIELD_RESET[F_RATE_LIMIT]),
+      aq_high_water: 5'(FIELD_RESET[F_AQ_HIGH_WATER]),
+      ch_mask: '0
+  };
+
+  typedef logic [VALUE_W-1:0] value_t;
+
+  value_t field_q[FIELDS];
+  bx_cfg_t bx_next;
+  core_cfg_t core_next;
+  bx_cfg_t bx_shadow;
+  core_cfg_t core_shadow;
+  logic [CTRL_W-1:0] ctrl_applied;
+  logic load;
+  logic boundary_pending_r;
+  logic cfg_load_r;
+  logic [3:0] resolution;
+
+  // Register file, one triplicated register per field
+  for (genvar field = 0; field < FIELDS; field++) begin : g_field
+    localparam int WIDTH = FIELD_WIDTH[field];
+    localparam int BYTES = (WIDTH + 7) / 8;
+
+    logic [WIDTH-1:0] voted;
+    value_t merged;
+    logic written;
+
+    // Merge the written byte, or a read response into IND_DATA
+    always_comb begin
+      value_t value;
+      value   = value_t'(voted);
+      written = 1'b0;
+      for (int index = 0; index < MAX_BYTES; index++) begin
+        if (index < BYTES && i_wr_valid && i_wr_addr == 8'(FIELD_ADDR[field] + index)) begin
+          value[8*index+:8] = i_wr_data;
+          written = 1'b1;
+        end
+      end
+      if (field == F_IND_DATA && i_ind_data_load) begin
+        value   = value_t'(i_ind_data);
+        written = 1'b1;
+      end
+      merged = value;
+    end
+
+    if (WIDTH < VALUE_W) begin : g_unused
+      logic unused_high;
+      assign unused_high = ^merged[VALUE_W-1:WIDTH];
+    end
+
+    gr_cfg_tmr #(
+        .WIDTH      (WIDTH),
+        .RESET_VALUE(FIELD_RESET[field][WIDTH-1:0])
+    ) u_field (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_load (written),
+        .i_d    (merged[WIDTH-1:0]),
+        .o_q    (voted)
+    );
+
+    assign field_q[field] = value_t'(voted);
+  end
+
+  // Read one byte; bits above a field's width read 0
+  always_comb begin
+    o_rd_data = '0;
+    for (int field = 0; field < FIELDS; field++) begin
+      for (int index = 0; index < MAX_BYTES; index++) begin
+        if (index < (FIELD_WIDTH[field] + 7) / 8 && i_rd_addr == 8'(FIELD_ADDR[field] + index)) begin
+          o_rd_data = field_q[field][8*index+:8];
+        end
+      end
+    end
+  end
+
+  // Clamp the bunch-domain settings on their way into the shadows
+  always_comb begin
+    bx_next = '0;
+    bx_next.latency = 8'(field_q[F_LATENCY]);
+    if (bx_next.latency == '0) bx_next.latency = 8'd1;
+    bx_next.window = 2'(field_q[F_WINDOW]);
+    bx_next.depth  = ncol_t'(field_q[F_DEPTH]);
+    if (bx_next.depth < ncol_t'(DEPTH_MIN)) bx_next.depth = ncol_t'(DEPTH_MIN);
+    if (bx_next.depth > ncol_t'(COLUMNS)) bx_next.depth = ncol_t'(COLUMNS);
+    bx_next.ext_trig_en = field_q[F_TRIG_CTRL][TRIG_EXT_EN];
+    bx_next.valid_en = field_q[F_TRIG_CTRL][TRIG_VALID_EN];
+    bx_next.automask_en = field_q[F_TRIG_CTRL][TRIG_AUTOMASK_EN];
+    bx_next.rate_window = 16'(field_q[F_RATE_WINDOW]);
+    if (bx_next.rate_window == '0) bx_next.rate_window = 16'd1;
+    bx_next.rate_limit = 16'(field_q[F_RATE_LIMIT]);
+    bx_next.aq_high_water = 5'(field_q[F_AQ_HIGH_WATER]);
+    bx_next.ch_mask = chmask_t'(field_q[F_CH_MASK]) & CHANNEL_MASK;
+  end
+
+  // Clamp the core settings on their way into the snapshot
+  assign resolution = 4'(field_q[F_RESOLUTION]);
+
+  always_comb begin
+    core_next = '0;
+    core_next.ch_mask = chmask_t'(field_q[F_CH_MASK]) & CHANNEL_MASK;
+    if (resolution < 4'(RES_MIN)) begin
+      core_next.res_code = '0;
+    end else if (resolution > 4'(RES_MAX)) begin
+      core_next.res_code = res_t'(RES_MAX - RES_MIN);
+    end else begin
+      core_next.res_code = res_t'(resolution - 4'(RES_MIN));
+    end
+    core_next.ramp_reset = 8'(field_q[F_RAMP_RESET]);
+    if (core_next.ramp_reset == '0) core_next.ramp_reset = 8'd1;
+    core_next.ramp_settle = 8'(field_q[F_RAMP_SETTLE]);
+    core_next.ped_sub_en  = {field_q[F_PED_CTRL][PED_SUB_HIGH], field_q[F_PED_CTRL][PED_SUB_LOW]};
+    core_next.ped_sup_en  = {field_q[F_PED_CTRL][PED_SUP_HIGH], field_q[F_PED_CTRL][PED_SUP_LOW]};
+    core_next.trunc_limit = wcnt_t'(field_q[F_TRUNC_LIMIT]);
+    if (core_next.trunc_limit < wcnt_t'(TRUNC_MIN)) core_next.trunc_limit = wcnt_t'(TRUNC_MIN);
+    core_next.derand_high_water = wcnt_t'(field_q[F_DERAND_HW]);
+  end
+
+  // Hold a boundary that falls inside a write transaction until its STOP
+  assign load = (i_boundary || boundary_pending_r) && !i_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      boundary_pending_r <= 1'b0;
+      cfg_load_r         <= 1'b0;
+    end else begin
+      boundary_pending_r <= (i_boundary || boundary_pending_r) && i_open;
+      cfg_load_r         <= load;
+    end
+  end
+
+  // Shadows and snapshot
+  gr_cfg_tmr #(
+      .WIDTH      ($bits(bx_cfg_t)),
+      .RESET_VALUE(BX_CFG_RESET)
+  ) u_bx_shadow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (load),
+      .i_d    (bx_next),
+      .o_q    (bx_shadow)
+  );
+
+  gr_cfg_tmr #(
+      .WIDTH      ($bits(core_cfg_t)),
+      .RESET_VALUE(CORE_CFG_RESET)
+  ) u_core_shadow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (load),
+      .i_d    (core_next),
+      .o_q    (core_shadow)
+  );
+
+  // Apply CTRL only outside a write transaction, so it acts after the STOP
+  gr_cfg_tmr #(
+      .WIDTH      (CTRL_W),
+      .RESET_VALUE(CTRL_W'(FIELD_RESET[F_CTRL]))
+  ) u_ctrl_applied (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (!i_open),
+      .i_d    (CTRL_W'(field_q[F_CTRL])),
+      .o_q    (ctrl_applied)
+  );
+
+  // Direct settings
+  always_comb begin
+    o_direct = '0;
+    o_direct.run = ctrl_applied[CTRL_RUN];
+    o_direct.cal_en = ctrl_applied[CTRL_CAL_EN];
+    o_direct.pwr_force = ctrl_applied[CTRL_PWR_FORCE];
+    o_direct.bc0_offset = bcid_t'(field_q[F_BC0_OFFSET]);
+    o_direct.uplink_gap = 8'(field_q[F_UPLINK_GAP]);
+    if (o_direct.uplink_gap == '0) o_direct.uplink_gap = 8'd1;
+    o_direct.fe_settle  = 16'(field_q[F_FE_SETTLE]);
+    o_direct.adc_settle = 16'(field_q[F_ADC_SETTLE]);
+    o_direct.hold_limit = 16'(field_q[F_HOLD_LIMIT]);
+  end
+
+  assign o_bx_cfg   = bx_shadow;
+  assign o_core_cfg = core_shadow;
+  assign o_cfg_load = cfg_load_r;
+  assign o_ind_addr = IND_ADDR_W'(field_q[F_IND_ADDR]);
+  assign o_ind_data = IND_DATA_W'(field_q[F_IND_DATA]);
+
+`ifndef SYNTHESIS
+
+  a_load_outside_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_load |-> $past(!i_open));
+
+  a_pending_only_inside_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary_pending_r |-> $past(i_open));
+
+  a_shadow_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !o_cfg_load |-> $stable(
+      o_bx_cfg
+  ) && $stable(
+      o_core_cfg
+  ));
+
+  a_boundary_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_boundary |=> o_cfg_load || boundary_pending_r);
+
+  a_bx_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bx_cfg.latency != '0 && o_bx_cfg.rate_window != '0
+      && o_bx_cfg.depth >= ncol_t'(DEPTH_MIN) && o_bx_cfg.depth <= ncol_t'(COLUMNS)
+      && (o_bx_cfg.ch_mask & ~CHANNEL_MASK) == '0);
+
+  a_core_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_core_cfg.res_code <= res_t'(RES_MAX - RES_MIN) && o_core_cfg.ramp_reset != '0
+      && o_core_cfg.trunc_limit >= wcnt_t'(TRUNC_MIN)
+      && (o_core_cfg.ch_mask & ~CHANNEL_MASK) == '0);
+
+  a_direct_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct.uplink_gap != '0);
+
+`endif
+
+endmodule

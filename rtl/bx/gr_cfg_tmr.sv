@@ -1,0 +1,48 @@
+// Triplicated register with vote and write-back
+
+module gr_cfg_tmr #(
+    parameter int WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_load,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
+);
+
+  localparam int COPIES = 3;
+
+  logic [WIDTH-1:0] copy_q[COPIES];
+  logic [WIDTH-1:0] vote;
+  logic [WIDTH-1:0] write_back;
+
+  // Vote bit by bit
+  assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
+
+  // Write the new or the voted value into every copy
+  assign write_back = i_load ? i_d : vote;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    gr_cell_tmr #(
+        .WIDTH      (WIDTH),
+        .RESET_VALUE(RESET_VALUE)
+    ) u_copy (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (write_back),
+        .o_q    (copy_q[copy])
+    );
+  end
+
+  assign o_q = vote;
+
+`ifndef SYNTHESIS
+
+  // A single upset in one copy never reaches the voted value
+  a_vote_holds :
+  assert property (@(posedge i_clk) $past(i_rst_n) |-> o_q == $past(write_back));
+
+`endif
+
+endmodule
