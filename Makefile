@@ -86,7 +86,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  synth pnr coverage formal versions clean
+  synth tmr-check pnr coverage formal versions clean loss
 
 help:
 	@echo "make ci                      lint, test, elab and the mutants of MUTANT_UNITS"
@@ -97,7 +97,9 @@ help:
 	@echo "make elab                    structural checks of LINT_TOPS by synthesis"
 	@echo "make model                   Murphi models"
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
+	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
+	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
 	@echo "make versions                versions of the tools"
 
 # Run every step even after a failure, so one CI run reports them all
@@ -239,6 +241,18 @@ mutants-draw:
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
 	@$(PYTHON) scripts/mutants.py draw --unit $(UNIT)
 
+# Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
+# 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost
+LOSS_DIR := $(BUILD)/loss
+loss:
+	@mkdir -p $(LOSS_DIR)/model
+	$(PYTHON) dv/model/gen_loss.py --out $(LOSS_DIR)/model/loss_long.stim \
+	  --model-out $(LOSS_DIR)/model/loss_long --max-lost-fraction 0.001
+	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(LOSS_DIR)/sim 20 +case=loss_long \
+	  +stim=$(LOSS_DIR)/model/loss_long.stim +model_dir=$(LOSS_DIR)/model +loss_target=0.001 \
+	  | tee $(LOSS_DIR)/loss.log
+	@grep -q "PASS" $(LOSS_DIR)/loss.log && ! grep -q "FAIL" $(LOSS_DIR)/loss.log
+
 # Synthesis
 
 synth:
@@ -246,6 +260,10 @@ synth:
 	@$(call require_file,$(SYNTH_SDC))
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set (platform files)" >&2; exit 2; }
 	@$(SYNTH) $(SYNTH_TOP) $(SYNTH_FILELIST) $(SYNTH_SDC) $(BUILD)/synth $(ASAP7_SLOW_LIBS) $(MACRO_LIBS)
+
+# Triplicated registers, read from the netlist of make synth
+tmr-check:
+	@$(PYTHON) scripts/tmr_check.py $(BUILD)/synth/$(SYNTH_TOP).v
 
 # Steps not written yet
 

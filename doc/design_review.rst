@@ -48,7 +48,7 @@ First review
        have no ordered storage, so numbers skip or events overtake.
      - Overflow records are counted on the last queue entry; CONFIG entries
        have a reserved queue slot and replace an unsent one.
-     - open
+     - ``l1m/overflow``, ``l1m/sreset_overflow``, ``make model``
    * - DR-05
      - high
      - A core soft reset mid-frame: the early end-of-event and CRC are read
@@ -62,14 +62,14 @@ First review
        reopened while still being converted, and freed twice.
      - Soft reset is a handshake; the core aborts first, and no column is
        opened until it completes.
-     - ``xdom/fast_1`` to ``xdom/quiet_10`` (unit level)
+     - ``xdom/*``, ``colmgr/sreset``, ``l1m/sreset``, ``make model``
    * - DR-07
      - high
      - A core soft reset moves the return FIFO's write pointer backwards;
        the bunch side sees phantom entries.
      - Both sides of every crossing are cleared together inside the
        handshake.
-     - ``xdom/fast_1`` to ``xdom/quiet_10`` (unit level)
+     - ``xdom/*``, ``make model`` (``gr_xdom_clear.m``)
    * - DR-08
      - high
      - Pedestals measured at 12 bits, then a resync selects 10 bits: every
@@ -83,7 +83,7 @@ First review
        lost before saturation is signalled.
      - Decision at the second bunch edge and immediate reuse, so two columns
        are speculative.
-     - open
+     - ``colmgr/basic``, ``colmgr/train_basic``
    * - DR-10
      - high
      - An unsuppressed column needs about 145 cycles through one converter,
@@ -195,7 +195,7 @@ A second review of the plan and requirements found the cases below.
        next resync, because settings reach it only in CONFIG entries.
      - The applied settings snapshot is kept in the bunch domain and sent as
        the first CONFIG entry after every reset.
-     - open
+     - ``l1m/sreset``
    * - DR-25
      - medium
      - Pedestals measured at 8 bits lose their fraction; used at 12 bits
@@ -215,4 +215,4 @@ A second review of the plan and requirements found the cases below.
      - Overflow records kept only as a count cannot give their BCIDs.
      - An 8-entry FIFO keeps each overflow record's number, BCID and flags;
        beyond it the record carries ``bcid_unknown``.
-     - open
+     - ``l1m/overflow``

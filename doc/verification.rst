@@ -318,95 +318,123 @@ timing estimate and the ideal run disagree in an exact case.
    * - ``smoke``
      - a few accepts, window 0, latency 4, an empty event, resolution 12
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``latency_1``
      - latency 1, accepts with and without a column
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``latency_128``
      - latency 128, with hits between target and accept
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``latency_255``
      - latency 255
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``window_3``
      - window 3, four columns per event with offsets 3 to 0, and three of four
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``overlap``
      - accepts in consecutive bunches with overlapping windows; each column
        goes to the earliest accept
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``bcid_wrap``
      - an event across the 4,096 wrap with ``BC0_OFFSET`` 4000, a target
        before the wrap, a BC0 and an ACCEPT_BC0 inside the latency
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``resync_latency``
      - RESYNC between target and accept, header BCID from the pre-jump value
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``veto``
      - veto in the same bunch as a new hit, and a veto alone
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``blind``
      - depth 4, blind bunches with hits, ``data_lost``, ``CNT_BLIND``
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``overflow``
      - throttle held until the accept queue overflows, overflow records with
        and without the overflow FIFO (lossy)
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``fcmd_errors``
      - single errors in every bit of ACCEPT and in BC0, a reserved command,
        double errors on IDLE and on ACCEPT, ``cmd_error``
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``cmp_errors``
      - comparators that never fire and comparators stuck high, on charge and
        time, with and without a hit
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``resolution``
      - resolution written in traffic and taken at the next RESYNC, 12 then 8
        then 10 bits
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``truncation``
      - limits 100, 70 (a column word kept with no channel) and 2 (clamped
        to 4)
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``suppression``
      - subtraction and suppression on and off per gain, pedestal table
        writes, ``ped_stale``
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``trigger``
      - external trigger, validation level, channel mask in trigger and
        conversion
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``sreset_bunch``
      - bunch soft reset with hits pending, ``soft_reset`` on the next frame
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``sreset_core``
      - core soft reset between events, ``soft_reset`` on the next frame
      - ``gen_cases.py``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``loss_short``
      - 50,000 bunches of the loss case (lossy)
      - ``gen_loss.py --bunches 50000``
-     - model ready
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``loss_long``
      - 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz
        Poisson accepts each matching a stored column, 2 million bunches
        (lossy, generated into ``build/``)
      - ``gen_loss.py``
-     - model ready
+     - ``make loss`` (outside CI)
+
+The testbench also runs these cases with extra plusargs: ``throttle``
+(random throttle on the overlap case), ``reset_traffic`` (``i_rst_n`` pulled
+while a frame is on the line, registers read right after), ``random_start``
+(the design started from random register state) and register reads right
+after each soft reset in ``sreset_bunch`` and ``sreset_core``.
+
+Planned for the train build, which is not built yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - What it covers
+   * - ``train_full``
+     - a full memory at 12 bits, conversion within 139,000 core cycles, chain
+       readout within 4 ms, four chips on one line, only one driving
+   * - ``train_saturation``
+     - saturation mid-train, blind bunches and dropped hits counted
+   * - ``train_token_reset``
+     - a bunch soft reset of chip 2 while chip 1 reads out, and one while
+       chip 2 holds the token: chip 2 sends an empty flagged record or closes
+       its record, passes the token, and chips 3 and 4 still send
+   * - ``train_hold_limit``
+     - a hold limit shorter than the record: truncated record within the
+       limit, token passed
+

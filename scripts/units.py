@@ -193,7 +193,8 @@ def command_run(args):
 
     def one(test):
         log = work / f"{test['name']}.log"
-        command = run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]] + test["plusargs"]
+        command = (run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]] + test["plusargs"]
+                   + [f"+unit_work={work}"])
         code, seconds = run_command(command, log, args.timeout)
         if code is None:
             return test["name"], ("TIMEOUT", f"no end after {args.timeout} s"), seconds
@@ -296,7 +297,8 @@ def command_verilate(args):
 
     # Run it with the same seed and plusargs
     log = work / f"{test['name']}.log"
-    runner = [str(work / "obj" / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    runner = ([str(work / "obj" / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+              + [f"+unit_work={BUILD_DIR / unit}"])
     code, _ = run_command(runner, log, args.timeout)
     if code is None:
         return finish("TIMEOUT", f"no end after {args.timeout} s")

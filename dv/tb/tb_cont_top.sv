@@ -1,0 +1,623 @@
+// Continuous-build top-level testbench
+
+module tb_cont_top;
+  import tb_cont_pkg::*;
+
+  localparam int RESET_BUNCHES = 16;
+  localparam int TAIL_BUNCHES = 300;
+  localparam int PROGRESS_BUNCHES = 10000;
+
+  // Clocks and reset
+  logic clk_bx = 1'b0;
+  logic clk_core = 1'b0;
+  logic rst_n = 1'b0;
+  logic checks_on = 1'b0;
+  real core_period = 2.604;
+  int bunch = -1_000_000;
+
+  // Chip pins
+  logic [7:0] chip_id = 8'h35;
+  logic scl;
+  logic sda;
+  logic sda_oe;
+  logic [7:0] fcmd;
+  logic [CHANNELS-1:0] disc;
+  logic [CHANNELS-1:0] gain;
+  logic ext_trig;
+  logic trig_valid;
+  logic noise_veto;
+  logic col_sel_en;
+  logic [$clog2(COLUMNS)-1:0] col_sel;
+  logic [COLUMNS-1:0] col_erase;
+  logic chip_sat;
+  logic cal_pulse;
+  logic pwr_analog;
+  logic pwr_adc;
+  logic pwr_link;
+  logic rd_col_en;
+  logic [$clog2(COLUMNS)-1:0] rd_col;
+  logic rd_time;
+  logic ramp_reset;
+  logic ramp_start;
+  logic [CHANNELS-1:0] cmp;
+  logic [31:0] up_data;
+  logic up_throttle;
+  logic busy;
+
+  // Between the memory and the comparators
+  real cell_value[CHANNELS];
+  real cell_delay[CHANNELS];
+  int read_bunch;
+
+  // Error counts of the models
+  int errors = 0;
+  int amem_errors;
+  int cmp_errors;
+  int i2c_errors;
+  int rx_errors;
+  int frames;
+  int accepts;
+  int resyncs;
+  int ecrs;
+  int corrected;
+  int dropped;
+
+  // Register settings the testbench has written
+  logic run_level = 1'b0;
+  logic cal_enable = 1'b0;
+  int run_bunches = 0;
+  int run_stop_grace = 0;
+  int depth_register = COLUMNS;
+  int depth_active = COLUMNS;
+  int depth_limit = COLUMNS;
+
+  // Run options
+  string case_name = "";
+  string stimulus_path = "";
+  string model_path = "";
+  int reset_at = -1;
+  int throttle_percent = 0;
+  bit probe_sreset = 1'b0;
+  bit expect_overflow = 1'b0;
+  real loss_target = -1.0;
+  int watchdog_bunches = 0;
+  longint bunches_run = 0;
+
+  // Stimulus file
+  int stimulus_file = 0;
+  int line_number = 0;
+  string line = "";
+  int line_bunch = -1;
+  string line_key = "";
+  bit have_line = 1'b0;
+  bit end_seen = 1'b0;
+  int end_bunch = 0;
+  int drain = 0;
+  bit lossy_stimulus = 1'b0;
+
+  always #(BUNCH_PERIOD / 2) clk_bx = ~clk_bx;
+
+  initial begin
+    int phase;
+    int ppm;
+    if ($value$plusargs("core_ppm=%d", ppm)) core_period = core_period * (1.0 + ppm * 1.0e-6);
+    phase = $urandom_range(2603);
+    #(phase * 1ps);
+    forever #(core_period / 2) clk_core = ~clk_core;
+  end
+
+  // Hold the design's assertions off until its reset has reached every flop
+  initial begin
+    if ($test$plusargs("assert_after_reset")) begin
+      $assertoff(0, u_dut);
+      repeat (4) @(posedge clk_bx);
+      $asserton(0, u_dut);
+      $display("tb_cont_top: design assertions on after %0d bunch edges in reset", 4);
+    end
+  end
+
+  // Device under test
+
+  gr_cont_top u_dut (
+      .i_clk_bx     (clk_bx),
+      .i_clk_core   (clk_core),
+      .i_rst_n      (rst_n),
+      .i_chip_id    (chip_id),
+      .i_scl        (scl),
+      .i_sda        (sda),
+      .o_sda_oe     (sda_oe),
+      .i_fcmd       (fcmd),
+      .i_disc       (disc),
+      .i_gain       (gain),
+      .i_ext_trig   (ext_trig),
+      .i_trig_valid (trig_valid),
+      .i_noise_veto (noise_veto),
+      .o_col_sel_en (col_sel_en),
+      .o_col_sel    (col_sel),
+      .o_col_erase  (col_erase),
+      .o_chip_sat   (chip_sat),
+      .o_cal_pulse  (cal_pulse),
+      .o_pwr_analog (pwr_analog),
+      .o_pwr_adc    (pwr_adc),
+      .o_pwr_link   (pwr_link),
+      .o_rd_col_en  (rd_col_en),
+      .o_rd_col     (rd_col),
+      .o_rd_time    (rd_time),
+      .o_ramp_reset (ramp_reset),
+      .o_ramp_start (ramp_start),
+      .i_cmp        (cmp),
+      .o_up_data    (up_data),
+      .i_up_throttle(up_throttle),
+      .o_busy       (busy)
+  );
+
+  // Bus-functional models
+
+  tb_fcmd u_fcmd (
+      .o_fcmd     (fcmd),
+      .o_accepts  (accepts),
+      .o_resyncs  (resyncs),
+      .o_ecrs     (ecrs),
+      .o_corrected(corrected),
+      .o_dropped  (dropped)
+  );
+
+  tb_disc u_disc (
+      .o_disc      (disc),
+      .o_ext_trig  (ext_trig),
+      .o_gain      (gain),
+      .o_trig_valid(trig_valid),
+      .o_noise_veto(noise_veto)
+  );
+
+  tb_amem u_amem (
+      .i_clk_bx    (clk_bx),
+      .i_clk_core  (clk_core),
+      .i_rst_n     (rst_n),
+      .i_checks_on (checks_on),
+      .i_bunch     (bunch),
+      .i_col_sel_en(col_sel_en),
+      .i_col_sel   (col_sel),
+      .i_col_erase (col_erase),
+      .i_rd_col_en (rd_col_en),
+      .i_rd_col    (rd_col),
+      .i_rd_time   (rd_time),
+      .o_value     (cell_value),
+      .o_delay     (cell_delay),
+      .o_read_bunch(read_bunch),
+      .o_errors    (amem_errors)
+  );
+
+  tb_cmp u_cmp (
+      .i_ramp_reset (ramp_reset),
+      .i_ramp_start (ramp_start),
+      .i_rd_col_en  (rd_col_en),
+      .i_value      (cell_value),
+      .i_delay      (cell_delay),
+      .i_read_bunch (read_bunch),
+      .i_core_period(core_period),
+      .o_cmp        (cmp),
+      .o_errors     (cmp_errors)
+  );
+
+  tb_i2c_master u_i2c (
+      .i_clk_bx(clk_bx),
+      .i_bunch (bunch),
+      .i_sda_oe(sda_oe),
+      .o_scl   (scl),
+      .o_sda   (sda),
+      .o_errors(i2c_errors)
+  );
+
+  tb_uplink_rx u_rx (
+      .i_clk_bx     (clk_bx),
+      .i_rst_n      (rst_n),
+      .i_checks_on  (checks_on),
+      .i_bunch      (bunch),
+      .i_up_data    (up_data),
+      .i_col_sel_en (col_sel_en),
+      .i_col_sel    (col_sel),
+      .i_ecrs       (ecrs),
+      .o_up_throttle(up_throttle),
+      .o_frames     (frames),
+      .o_errors     (rx_errors)
+  );
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR %0t bunch %0d: %s", $realtime, bunch, text);
+  endfunction
+
+  function automatic int total_errors();
+    return errors + amem_errors + cmp_errors + i2c_errors + rx_errors;
+  endfunction
+
+  // Stimulus reader
+
+  // Read the next line that is not a comment
+  function automatic void next_line();
+    have_line = 1'b0;
+    while ($fgets(line, stimulus_file) != 0) begin
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%d %s", line_bunch, line_key) != 2) begin
+        error($sformatf("%s:%0d: cannot read '%s'", stimulus_path, line_number, chomp(line)));
+        continue;
+      end
+      have_line = 1'b1;
+      return;
+    end
+  endfunction
+
+  function automatic void open_stimulus();
+    if (stimulus_file != 0) $fclose(stimulus_file);
+    stimulus_file = $fopen(stimulus_path, "r");
+    line_number = 0;
+    end_seen = 1'b0;
+    if (stimulus_file == 0) begin
+      error($sformatf("cannot open %s", stimulus_path));
+      return;
+    end
+    next_line();
+  endfunction
+
+  // Track the settings that the assertions need, at the STOP of each write
+  function automatic void track_write(logic [7:0] address, int count, logic [511:0] value);
+    for (int index = 0; index < count; index++) begin
+      logic [7:0] data = value[8*index+:8];
+      case (8'(address + index))
+        8'h02: begin
+          if (data[0] && !run_level) begin
+            run_bunches = 0;
+            depth_active = depth_register;
+          end
+          if (data[0]) run_level = 1'b1;
+          else if (run_level) run_stop_grace = 16;
+          cal_enable = data[1];
+        end
+        8'h03: begin
+          if (probe_sreset && data[1:0] != 0) begin
+            logic [511:0] expected = '0;
+            logic [511:0] mask = '0;
+            expected[0] = run_level;
+            mask[7:0] = 8'b0001_1101;
+            u_i2c.probe($sformatf("STATUS after soft reset %0d", data[1:0]), 8'h47, 1, expected, mask);
+          end
+        end
+        8'h06: begin
+          depth_register = int'(data[5:0]);
+          if (depth_register < 4) depth_register = 4;
+          if (depth_register > COLUMNS) depth_register = COLUMNS;
+        end
+        default: ;
+      endcase
+    end
+    depth_limit = depth_active > depth_register ? depth_active : depth_register;
+  endfunction
+
+  int writes_seen = 0;
+
+  always @(negedge clk_bx) begin
+    if (u_i2c.writes_done != writes_seen) begin
+      writes_seen = u_i2c.writes_done;
+      track_write(u_i2c.last_address, u_i2c.last_count, u_i2c.last_value);
+    end
+    if (run_stop_grace > 0) begin
+      run_stop_grace--;
+      if (run_stop_grace == 0) run_level = 1'b0;
+    end
+    if (run_level) run_bunches++;
+  end
+
+  // Apply every line of one bunch, half a bunch before it starts
+  task automatic dispatch(int target);
+    logic [7:0] code = 8'h00;
+    bit have_code = 1'b0;
+    int data;
+    while (have_line && line_bunch <= target && !end_seen) begin
+      int channel;
+      int count;
+      int span;
+      int level;
+      real offset;
+      real width;
+      logic [7:0] address;
+      logic [511:0] value;
+      string text;
+      cell_t values;
+      if (line_bunch < target) error($sformatf("%s:%0d: bunch %0d out of order", stimulus_path, line_number,
+                                               line_bunch));
+      case (line_key)
+        "build": begin
+          void'($sscanf(line, "%d %s %s", line_bunch, line_key, text));
+          if (text != "cont") error($sformatf("%s:%0d: build %s is not the continuous build", stimulus_path,
+                                              line_number, text));
+        end
+        "mode": begin
+          void'($sscanf(line, "%d %s %s", line_bunch, line_key, text));
+          lossy_stimulus = text == "lossy";
+        end
+        "fcmd": begin
+          if (have_code) error($sformatf("%s:%0d: second fcmd line in bunch %0d", stimulus_path, line_number,
+                                         target));
+          void'($sscanf(line, "%d %s %h", line_bunch, line_key, code));
+          have_code = 1'b1;
+        end
+        "disc": begin
+          void'($sscanf(line, "%d %s %d %f %f", line_bunch, line_key, channel, offset, width));
+          u_disc.pulse(channel, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
+        end
+        "ext": begin
+          void'($sscanf(line, "%d %s %f %f", line_bunch, line_key, offset, width));
+          u_disc.pulse(-1, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
+        end
+        "gain": begin
+          void'($sscanf(line, "%d %s %h", line_bunch, line_key, value));
+          u_disc.set_gain(BUNCH_PERIOD / 2 + 1ns, value[CHANNELS-1:0]);
+        end
+        "valid": begin
+          void'($sscanf(line, "%d %s %d", line_bunch, line_key, level));
+          u_disc.set_valid(BUNCH_PERIOD / 2 + 1ns, level[0]);
+        end
+        "veto": u_disc.veto(BUNCH_PERIOD / 2 + 1ns, BUNCH_PERIOD - 2ns);
+        "throttle": begin
+          void'($sscanf(line, "%d %s %d", line_bunch, line_key, level));
+          u_rx.set_throttle(level[0]);
+        end
+        "amdef", "amem": begin
+          void'($sscanf(line, "%d %s %d %f %f %f %f", line_bunch, line_key, channel, values.charge,
+                        values.charge_delay, values.time_value, values.time_delay));
+          if (line_key == "amdef") u_amem.set_default(target, channel, values);
+          else u_amem.set_override(target, channel, values);
+        end
+        "wr": begin
+          void'($sscanf(line, "%d %s %h %d %h %d", line_bunch, line_key, address, count, value, span));
+          u_i2c.write(target, line_number, address, count, value, span);
+        end
+        "rd": begin
+          void'($sscanf(line, "%d %s %h %d %d", line_bunch, line_key, address, count, span));
+          u_i2c.read(target, line_number, address, count, span);
+        end
+        "end": begin
+          void'($sscanf(line, "%d %s %d", line_bunch, line_key, drain));
+          end_seen = 1'b1;
+          end_bunch = target;
+        end
+        default: error($sformatf("%s:%0d: unknown keyword '%s'", stimulus_path, line_number, line_key));
+      endcase
+      if (!end_seen) next_line();
+    end
+    data = u_fcmd.drive(code);
+
+    // A RESYNC while running is a phase boundary
+    if (data == CMD_RESYNC && run_level) depth_active = depth_register;
+    depth_limit = depth_active > depth_register ? depth_active : depth_register;
+  endtask
+
+  // Reset in traffic
+
+  // Pull i_rst_n in the middle of a bunch, probe the registers, then replay the stimulus from bunch 0
+  task automatic reset_in_traffic();
+    logic [511:0] expected = '0;
+    logic [COLUMNS-1:0] erased;
+    $display("%0t bunch %0d: i_rst_n pulled low in traffic after %0d frames", $realtime, bunch, frames);
+    u_i2c.flush();
+    #($urandom_range(1000, 10000) * 1ps);
+    rst_n = 1'b0;
+    void'(u_amem.take_erased());
+    repeat (RESET_BUNCHES) begin
+      @(posedge clk_bx);
+      bunch++;
+    end
+    erased = u_amem.take_erased();
+    if (erased != '1) error($sformatf("columns %08x not erased during i_rst_n", ~erased));
+    u_rx.restart();
+    u_amem.restart();
+    u_fcmd.restart();
+    u_i2c.restart();
+    u_rx.set_throttle(1'b0);
+    run_level = 1'b0;
+    cal_enable = 1'b0;
+    depth_register = COLUMNS;
+    depth_active = COLUMNS;
+    depth_limit = COLUMNS;
+    #($urandom_range(1000, 10000) * 1ps);
+    rst_n = 1'b1;
+
+    // Read CHIP_ID and BUILD_INFO as the first access after the reset
+    expected[15:0] = {8'h01, chip_id};
+    u_i2c.probe("CHIP_ID and BUILD_INFO after i_rst_n", 8'h00, 2, expected, 512'hFFFF);
+    do begin
+      @(posedge clk_bx);
+      bunch++;
+    end while (!u_i2c.idle());
+    repeat (50) begin
+      @(posedge clk_bx);
+      bunch++;
+    end
+    $display("%0t: stimulus replayed from bunch 0", $realtime);
+    open_stimulus();
+    bunch = -1;
+  endtask
+
+  // Main sequence
+
+  initial begin
+    int count;
+    string model_root;
+    logic [COLUMNS-1:0] erased;
+    model_root = "build/test/cont_top/model";
+
+    // Options
+    $timeformat(-9, 1, " ns", 0);
+    if (!$value$plusargs("case=%s", case_name)) begin
+      $display("FAIL: tb_cont_top needs +case=NAME");
+      $fatal(1, "no case");
+    end
+    stimulus_path = {"dv/tests/cases/", case_name, ".stim"};
+    void'($value$plusargs("stim=%s", stimulus_path));
+    if ($value$plusargs("unit_work=%s", model_root)) model_root = {model_root, "/model"};
+    void'($value$plusargs("model_dir=%s", model_root));
+    model_path = {model_root, "/", case_name};
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("throttle=%d", throttle_percent));
+    void'($value$plusargs("chip_id=%h", chip_id));
+    void'($value$plusargs("watchdog=%d", watchdog_bunches));
+    void'($value$plusargs("loss_target=%f", loss_target));
+    probe_sreset = $test$plusargs("probe_sreset");
+    expect_overflow = $test$plusargs("expect_overflow");
+
+    // Model outputs
+    count = u_rx.load(model_path, stimulus_path);
+    if (count < 0) begin
+      $display("FAIL: cont_top %s: cannot read the model outputs in %s", case_name, model_path);
+      $fatal(1, "no model outputs");
+    end
+    if (u_cmp.load({model_path, "/columns.txt"}, !u_rx.lossy) < 0 || u_i2c.load({model_path, "/reads.txt"},
+                                                                                stimulus_path) < 0) begin
+      $display("FAIL: cont_top %s: cannot read columns.txt or reads.txt in %s", case_name, model_path);
+      $fatal(1, "no model outputs");
+    end
+    u_i2c.target = {3'b101, chip_id[3:0]};
+    u_rx.random_throttle_percent(throttle_percent);
+    if (watchdog_bunches == 0) begin
+      watchdog_bunches = u_rx.end_bunch + u_rx.drain + 5000;
+      if (reset_at >= 0) watchdog_bunches += reset_at + 10000;
+    end
+    $display("tb_cont_top: case %s, stimulus %s, model %s", case_name, stimulus_path, model_path);
+    $display("tb_cont_top: %0d frames expected%s, end at bunch %0d, drain %0d, core period %.4f ns",
+             u_rx.expected_frames, u_rx.lossy ? " (lossy)" : "", u_rx.end_bunch, u_rx.drain, core_period);
+
+    // Reset from a random phase of the bunch clock
+    open_stimulus();
+    repeat (RESET_BUNCHES) @(posedge clk_bx);
+    erased = u_amem.take_erased();
+    #($urandom_range(1000, 8000) * 1ps);
+    rst_n = 1'b1;
+    bunch = -1;
+    checks_on = 1'b1;
+    if (erased != '1) error($sformatf("columns %08x not erased during i_rst_n", ~erased));
+    $display("%0t: i_rst_n released", $realtime);
+
+    // Apply the lines of each bunch half a bunch ahead
+    forever begin
+      @(negedge clk_bx);
+      if (reset_at >= 0 && bunch == reset_at) begin
+        reset_at = -1;
+        reset_in_traffic();
+        continue;
+      end
+      if (!end_seen) dispatch(bunch + 1);
+      else void'(u_fcmd.drive(8'h00));
+      if (bunch > 0 && bunch % PROGRESS_BUNCHES == 0)
+        $display("%0t bunch %0d: %0d frames, %0d accepts sent", $realtime, bunch, frames, accepts);
+      if (end_seen && bunch > end_bunch && (frames >= u_rx.expected_frames || bunch > end_bunch + drain)) break;
+      @(posedge clk_bx);
+      bunch++;
+    end
+
+    // Wait for any further frame
+    if (frames < u_rx.expected_frames)
+      error($sformatf("drain ran out: %0d of %0d frames received %0d bunches after the end", frames,
+                      u_rx.expected_frames, drain));
+    repeat (TAIL_BUNCHES) begin
+      @(posedge clk_bx);
+      bunch++;
+    end
+    finish_run();
+  end
+
+  // Final checks and the result line
+  function automatic void finish_run();
+    int lost = u_rx.lost;
+    if (!u_i2c.idle()) error("I2C transfers still queued at the end");
+    if (u_i2c.reads_checked != u_i2c.expected_reads.size())
+      error($sformatf("%0d of %0d reads checked", u_i2c.reads_checked, u_i2c.expected_reads.size()));
+    if (u_amem.committed != '0) error($sformatf("columns %08x still committed at the end", u_amem.committed));
+    if (lossy_stimulus != u_rx.lossy) error("the stimulus mode and check.txt disagree on lossy");
+    if (u_rx.max_lost >= 0 && lost > u_rx.max_lost)
+      error($sformatf("%0d frames lost, more than max_lost %0d", lost, u_rx.max_lost));
+    if (loss_target >= 0.0 && real'(lost) >= loss_target * real'(u_rx.expected_frames) && lost > 0)
+      error($sformatf("%0d of %0d accepts lost data, not fewer than %.3f %%", lost, u_rx.expected_frames,
+                      100.0 * loss_target));
+    if (expect_overflow && u_rx.overflow_records == 0) error("no overflow record arrived");
+    $display("tb_cont_top: %0d frames, %0d words, %0d lost (%0d overflow records), %0d captures, %0d conversions",
+             frames, u_rx.words_received, lost, u_rx.overflow_records, u_amem.captures, u_amem.conversions);
+    $display("tb_cont_top: %0d accepts, %0d corrected and %0d dropped fast commands, %0d comparator runs",
+             accepts, corrected, dropped, u_cmp.runs);
+    $display("tb_cont_top: %0d I2C writes, %0d reads, %0d bunches", u_i2c.writes_done, u_i2c.reads_done,
+             bunches_run);
+    if (total_errors() == 0) begin
+      $display("PASS: cont_top %s", case_name);
+      $finish;
+      return;
+    end
+    $display("FAIL: cont_top %s (%0d errors)", case_name, total_errors());
+    $fatal(1, "cont_top failed");
+  endfunction
+
+  // Stop a run that does not end
+  always @(posedge clk_bx) begin
+    bunches_run++;
+    if (watchdog_bunches > 0 && bunches_run > longint'(watchdog_bunches) + longint'(RESET_BUNCHES)) begin
+      $display("ERROR %0t bunch %0d: watchdog, no end after %0d bunches (%0d of %0d frames)", $realtime, bunch,
+               watchdog_bunches, frames, u_rx.expected_frames);
+      errors++;
+      finish_run();
+    end
+  end
+
+  // Assertions
+
+  // A selected column lies within the active depth, and only while running
+  a_col_sel_legal :
+  assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on)
+    col_sel_en |-> !$isunknown(col_sel) && int'(col_sel) < depth_limit && run_level)
+  else error($sformatf("column %0d selected with depth %0d, run %0b", col_sel, depth_limit, run_level));
+
+  // Bunch-domain outputs are known after the reset
+  a_bx_outputs_known :
+  assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on)
+    !$isunknown({up_data, col_sel_en, col_erase, sda_oe, busy, chip_sat, cal_pulse, pwr_analog, pwr_adc, pwr_link}))
+  else error("unknown bunch-domain output");
+
+  // Core-domain outputs are known after the reset
+  a_core_outputs_known :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
+    !$isunknown({rd_col_en, ramp_reset, ramp_start}) && (rd_col_en !== 1'b1 || !$isunknown({rd_col, rd_time})))
+  else error("unknown core-domain output");
+
+  // The ramp is held or running, never both
+  a_ramp_exclusive :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) !(ramp_reset && ramp_start))
+  else error("o_ramp_reset and o_ramp_start both high");
+
+  // A ramp runs only on a connected column
+  a_ramp_on_column :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) ramp_start |-> rd_col_en)
+  else error("o_ramp_start without o_rd_col_en");
+
+  // The column stays connected for both runs
+  a_rd_col_stable :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
+    rd_col_en && $past(rd_col_en) |-> $stable(rd_col))
+  else error("o_rd_col changed while connected");
+
+  // The run type changes only while the ramp is held at its start
+  a_rd_time_in_reset :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
+    rd_col_en && $past(rd_col_en) && $changed(rd_time) |-> ramp_reset)
+  else error("o_rd_time changed outside o_ramp_reset");
+
+  // Power enables are high while running
+  a_power_running :
+  assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on)
+    run_level && run_bunches > 16 |-> pwr_analog && pwr_adc && pwr_link)
+  else error("power enable low while running");
+
+  // Calibration pulses only when enabled
+  a_cal_enabled :
+  assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on) cal_pulse |-> cal_enable)
+  else error("o_cal_pulse without CTRL.CAL_EN");
+
+endmodule

@@ -1,0 +1,337 @@
+// I2C master at 400 kHz
+
+module tb_i2c_master
+  import tb_cont_pkg::*;
+(
+    input  logic i_clk_bx,
+    input  int   i_bunch,
+    input  logic i_sda_oe,
+    output logic o_scl,
+    output logic o_sda,
+    output int   o_errors
+);
+
+  localparam int MAX_BYTES = 64;
+  localparam realtime T_LOW = 1300ns;
+  localparam realtime T_HIGH = 1200ns;
+  localparam realtime T_DATA = 300ns;
+  localparam realtime T_BUS_FREE = 1300ns;
+
+  typedef enum int {
+    WRITE,
+    READ,
+    PROBE
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    int start;
+    int span;
+    int line;
+    logic [7:0] address;
+    int count;
+    logic [8*MAX_BYTES-1:0] value;
+    logic [8*MAX_BYTES-1:0] mask;
+    string name;
+  } transfer_t;
+
+  typedef struct {
+    int start;
+    logic [7:0] address;
+    int count;
+    string value;
+    string mask;
+  } expected_read_t;
+
+  transfer_t queue[$];
+  expected_read_t expected_reads[$];
+  logic [6:0] target = 7'h50;
+  logic master_low = 1'b0;
+  logic high_phase = 1'b0;
+  bit abort = 1'b0;
+  bit busy = 1'b0;
+  string stimulus = "";
+
+  // Last completed write, for the testbench's register tracking
+  int writes_done = 0;
+  int reads_done = 0;
+  int reads_checked = 0;
+  logic [7:0] last_address;
+  int last_count;
+  logic [8*MAX_BYTES-1:0] last_value;
+
+  assign o_sda = !(master_low || i_sda_oe === 1'b1);
+
+  initial begin
+    o_scl = 1'b1;
+    o_errors = 0;
+  end
+
+  function automatic void error(string text);
+    o_errors++;
+    $display("ERROR %0t bunch %0d: I2C %s", $realtime, i_bunch, text);
+  endfunction
+
+  // Read the start bunch, address, byte count, value and mask of each rd line
+  function automatic int load(string path, string stimulus_path);
+    int file;
+    string line;
+    expected_read_t read;
+    stimulus = stimulus_path;
+    expected_reads.delete();
+    file = $fopen(path, "r");
+    if (file == 0) return -1;
+    while ($fgets(line, file) != 0) begin
+      if ($sscanf(line, "%d %h %d %s %s", read.start, read.address, read.count, read.value, read.mask) == 5)
+        expected_reads.push_back(read);
+    end
+    $fclose(file);
+    return expected_reads.size();
+  endfunction
+
+  function automatic void write(int start, int line, logic [7:0] address, int count,
+                                logic [8*MAX_BYTES-1:0] value, int span);
+    transfer_t transfer;
+    transfer.kind = WRITE;
+    transfer.start = start;
+    transfer.span = span;
+    transfer.line = line;
+    transfer.address = address;
+    transfer.count = count;
+    transfer.value = value;
+    transfer.mask = '0;
+    transfer.name = $sformatf("wr %02x", address);
+    queue.push_back(transfer);
+  endfunction
+
+  function automatic void read(int start, int line, logic [7:0] address, int count, int span);
+    transfer_t transfer;
+    transfer.kind = READ;
+    transfer.start = start;
+    transfer.span = span;
+    transfer.line = line;
+    transfer.address = address;
+    transfer.count = count;
+    transfer.value = '0;
+    transfer.mask = '0;
+    transfer.name = $sformatf("rd %02x", address);
+    queue.push_back(transfer);
+  endfunction
+
+  // Read that the testbench checks itself, sent before anything queued
+  function automatic void probe(string name, logic [7:0] address, int count, logic [8*MAX_BYTES-1:0] value,
+                                logic [8*MAX_BYTES-1:0] mask);
+    transfer_t transfer;
+    transfer.kind = PROBE;
+    transfer.start = -1;
+    transfer.span = 0;
+    transfer.line = 0;
+    transfer.address = address;
+    transfer.count = count;
+    transfer.value = value;
+    transfer.mask = mask;
+    transfer.name = name;
+    queue.push_front(transfer);
+  endfunction
+
+  // Drop queued transfers and end the one in progress with a STOP
+  function automatic void flush();
+    queue.delete();
+    abort = busy;
+  endfunction
+
+  function automatic void restart();
+    reads_checked = 0;
+  endfunction
+
+  function automatic bit idle();
+    return !busy && queue.size() == 0;
+  endfunction
+
+  // Bus conditions
+
+  task automatic start_condition();
+    master_low = 1'b0;
+    o_scl = 1'b1;
+    #(T_HIGH / 2);
+    master_low = 1'b1;
+    #(T_HIGH / 2);
+    o_scl = 1'b0;
+  endtask
+
+  task automatic repeated_start();
+    #(T_DATA);
+    master_low = 1'b0;
+    #(T_LOW - T_DATA);
+    o_scl = 1'b1;
+    #(T_HIGH / 2);
+    master_low = 1'b1;
+    #(T_HIGH / 2);
+    o_scl = 1'b0;
+  endtask
+
+  task automatic stop_condition();
+    #(T_DATA);
+    master_low = 1'b1;
+    #(T_LOW - T_DATA);
+    o_scl = 1'b1;
+    #(T_HIGH / 2);
+    master_low = 1'b0;
+  endtask
+
+  // Clock one bit out, 1 releasing SDA, and sample the bus in the high phase
+  task automatic clock_bit(input logic drive, output logic sampled);
+    #(T_DATA);
+    master_low = !drive;
+    #(T_LOW - T_DATA);
+    o_scl = 1'b1;
+    high_phase = 1'b1;
+    #(T_HIGH / 2);
+    sampled = o_sda;
+    #(T_HIGH / 2);
+    high_phase = 1'b0;
+    o_scl = 1'b0;
+  endtask
+
+  // Send a byte and return the acknowledge bit (0 is ACK)
+  task automatic send_byte(input logic [7:0] data, output logic nack);
+    logic level;
+    for (int index = 7; index >= 0; index--) begin
+      clock_bit(data[index], level);
+      if (level !== data[index]) error($sformatf("SDA held low by the target while the master sent bit %0d", index));
+    end
+    clock_bit(1'b1, nack);
+  endtask
+
+  task automatic receive_byte(input logic last, output logic [7:0] data);
+    logic level;
+    for (int index = 7; index >= 0; index--) begin
+      clock_bit(1'b1, level);
+      data[index] = level;
+    end
+    clock_bit(last, level);
+  endtask
+
+  // Run one transfer from its START to its STOP
+  task automatic run(transfer_t transfer);
+    logic nack;
+    logic [8*MAX_BYTES-1:0] seen = '0;
+    int stop_bunch;
+    start_condition();
+    send_byte({target, 1'b0}, nack);
+    if (nack !== 1'b0) begin
+      error($sformatf("%s: no ACK of the chip address %02x", transfer.name, target));
+      stop_condition();
+      return;
+    end
+    send_byte(transfer.address, nack);
+    if (nack !== 1'b0) error($sformatf("%s: no ACK of the register address", transfer.name));
+    if (transfer.kind == WRITE) begin
+      for (int index = 0; index < transfer.count && !abort; index++) begin
+        send_byte(transfer.value[8*index+:8], nack);
+        if (nack !== 1'b0) error($sformatf("%s: no ACK of data byte %0d", transfer.name, index));
+      end
+    end else begin
+      repeated_start();
+      send_byte({target, 1'b1}, nack);
+      if (nack !== 1'b0) error($sformatf("%s: no ACK of the read address", transfer.name));
+      for (int index = 0; index < transfer.count && !abort; index++) begin
+        logic [7:0] data;
+        receive_byte(index == transfer.count - 1, data);
+        seen[8*index+:8] = data;
+      end
+    end
+    stop_condition();
+    stop_bunch = i_bunch;
+    if (abort) return;
+    if (transfer.kind != PROBE && stop_bunch >= transfer.start + transfer.span)
+      error($sformatf("%s (stimulus line %0d): STOP at bunch %0d, after its span ends at %0d", transfer.name,
+                      transfer.line, stop_bunch, transfer.start + transfer.span));
+    if (transfer.kind == WRITE) begin
+      last_address = transfer.address;
+      last_count = transfer.count;
+      last_value = transfer.value;
+      writes_done++;
+    end else begin
+      reads_done++;
+      check_read(transfer, seen);
+    end
+  endtask
+
+  // Compare a read with reads.txt or with the probe's own value
+  function automatic void check_read(transfer_t transfer, logic [8*MAX_BYTES-1:0] seen);
+    byte unsigned value_bytes[];
+    byte unsigned mask_bytes[];
+    byte unsigned seen_bytes[];
+    expected_read_t expected;
+    bit differs = 1'b0;
+    seen_bytes = new[transfer.count];
+    foreach (seen_bytes[index]) seen_bytes[index] = seen[8*index+:8];
+    if (transfer.kind == PROBE) begin
+      for (int index = 0; index < transfer.count; index++) begin
+        if (((seen[8*index+:8] ^ transfer.value[8*index+:8]) & transfer.mask[8*index+:8]) != 0) differs = 1'b1;
+      end
+      if (differs) begin
+        value_bytes = new[transfer.count];
+        foreach (value_bytes[index]) value_bytes[index] = transfer.value[8*index+:8];
+        error($sformatf("%s: expected %s, seen %s", transfer.name, bytes_hex(value_bytes), bytes_hex(seen_bytes)));
+      end else begin
+        $display("%0t bunch %0d: %s read %s as expected", $realtime, i_bunch, transfer.name,
+                 bytes_hex(seen_bytes));
+      end
+      return;
+    end
+    if (reads_checked >= expected_reads.size()) begin
+      error($sformatf("%s (stimulus line %0d): no expected value in reads.txt", transfer.name, transfer.line));
+      return;
+    end
+    expected = expected_reads[reads_checked];
+    reads_checked++;
+    if (expected.start != transfer.start || expected.address != transfer.address || expected.count != transfer.count)
+    begin
+      error($sformatf("%s (stimulus line %0d): reads.txt lists bunch %0d address %02x instead", transfer.name,
+                      transfer.line, expected.start, expected.address));
+      return;
+    end
+    hex_bytes(expected.value, transfer.count, value_bytes);
+    hex_bytes(expected.mask, transfer.count, mask_bytes);
+    for (int index = 0; index < transfer.count; index++) begin
+      if (((seen_bytes[index] ^ value_bytes[index]) & mask_bytes[index]) != 0) begin
+        error($sformatf("read mismatch at register %02x\n  stimulus: %s:%0d: %0d rd %02x %0d\n  expected: %s (mask %s)\n  seen:     %s",
+                        8'(transfer.address + index), stimulus, transfer.line, transfer.start, transfer.address,
+                        transfer.count, bytes_hex(value_bytes), bytes_hex(mask_bytes), bytes_hex(seen_bytes)));
+        return;
+      end
+    end
+    if (mask_bytes.or() == 0)
+      $display("%0t bunch %0d: rd %02x of %0d bytes not compared, the case is lossy", $realtime, i_bunch,
+               transfer.address, transfer.count);
+    else
+      $display("%0t bunch %0d: rd %02x of %0d bytes matches the model", $realtime, i_bunch, transfer.address,
+               transfer.count);
+  endfunction
+
+  // Target changes of SDA while SCL is high would be START or STOP conditions
+  always @(i_sda_oe) begin
+    if (high_phase) error("the target changed SDA while SCL was high");
+  end
+
+  // Serve the queue in order, each transfer at its own bunch
+  initial begin
+    transfer_t transfer;
+    forever begin
+      while (queue.size() == 0) @(negedge i_clk_bx);
+      transfer = queue.pop_front();
+      while (transfer.start >= 0 && i_bunch < transfer.start) @(negedge i_clk_bx);
+      if (transfer.start >= 0 && i_bunch > transfer.start + 1)
+        error($sformatf("%s (stimulus line %0d) starts at bunch %0d, late for bunch %0d", transfer.name,
+                        transfer.line, i_bunch, transfer.start));
+      busy = 1'b1;
+      run(transfer);
+      #(T_BUS_FREE);
+      busy = 1'b0;
+      abort = 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+--timescale 1ns/1ps
+-f rtl/gr_cont_top.f
+dv/tb/tb_cont_pkg.sv
+dv/tb/tb_fcmd.sv
+dv/tb/tb_disc.sv
+dv/tb/tb_amem.sv
+dv/tb/tb_cmp.sv
+dv/tb/tb_i2c_master.sv
+dv/tb/tb_uplink_rx.sv
+dv/tb/tb_cont_top.sv
