@@ -122,7 +122,7 @@ The following points are not fixed by the protocol description. The model takes 
 
   #. The core clears its own pointers (bunch-to-core read, return write) on the edge that raises the acknowledge.
   #. The bunch side clears its own pointers (bunch-to-core write, return read) on the edge that sees the acknowledge and drops the request.
-  #. The core drops the acknowledge and resumes only when the request is low and its synchronized copies of both bunch pointers read zero. This is the fix for case 3.
+  #. The core drops the acknowledge and resumes only when the request is low and its synchronized copies of both bunch pointers read zero. This is the fix for case 3. ``gr_xdom`` meets it by order rather than by a check: the bunch side clears its pointers one bunch cycle before it drops the request, so the cleared pointers reach the core's synchronizers no later than the request level.
   #. The bunch side resumes when it sees the acknowledge low. The core cleared before it raised the acknowledge, so the bunch side's copies are already current.
 
   The synchronizer flops are not reset. Their copies follow the cleared pointers.
