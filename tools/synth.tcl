@@ -59,6 +59,13 @@ foreach clock [all_clocks] {
 }
 puts "==paths"
 report_checks -path_count 10 -format end
+
+# Show the worst path of each clock in full
+foreach clock [all_clocks] {
+  puts "==full [get_name $clock]"
+  report_checks -to [get_clocks [get_name $clock]] -format full
+}
+puts "==end"
 report_cell_usage
 
 write_netlist $outdir/$top.v
