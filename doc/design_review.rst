@@ -27,7 +27,7 @@ First review
        fully suppressed column vanishes.
      - A column word with the bunch offset and kept count precedes each
        column's channel words.
-     - ``evb/*`` (column words and kept counts in every run)
+     - ``evb/*`` (column words and kept counts in every run), ``cont_top/window_3``, ``cont_top/overlap``
    * - DR-02
      - high
      - Pedestal run with every channel in high gain: low-gain buckets never
@@ -96,13 +96,13 @@ First review
      - A 1 ms train at 5 MHz is 5,000 bunches, so two columns read the same
        BCID.
      - A wrap count in the spare bits of the BCID word.
-     - open
+     - open (train build not built)
    * - DR-12
      - medium
      - The chain readout in the bunch domain has no path to the train map in
        the core.
      - The core reader walks the map into the core-to-bunch FIFO.
-     - open
+     - open (train build not built)
    * - DR-13
      - medium
      - A statistics run needs two RAM accesses and a multiply per drained
@@ -120,20 +120,20 @@ First review
      - medium
      - An empty train writes no last column, so saturation never falls.
      - Saturation falls when the core reports the end of the train event.
-     - open
+     - open (train build not built)
    * - DR-16
      - medium
      - An accept followed by a resync one bunch later is matched with the
        new settings, and an ECR renumbers it.
      - The whole decoded command stream is delayed by the capture pipeline.
-     - ``fcmd/all``
+     - ``fcmd/all``, ``cont_top/resync_latency``
    * - DR-17
      - medium
      - A soft-reset bit resets the I2C target during the ACK of its own
        write; an indirect access during a core reset never completes.
      - Soft-reset bits act after STOP; configuration is reset by the
        external reset only; an access in reset answers not-ready.
-     - open
+     - ``xdom/*`` (not-ready answer), ``cfg/train_indirect``, ``cfg/cont_all`` (soft-reset bits after STOP)
    * - DR-18
      - medium
      - Train conversion at 12 bits exceeds 139,000 cycles with 200 cycles of
@@ -146,13 +146,13 @@ First review
      - I2C at 400 kHz on a 5 MHz bunch clock misses the data valid time.
      - 100 kHz in the train build, 400 kHz in the continuous build, no clock
        stretching.
-     - open
+     - ``cfg/cont_all`` (400 kHz at 40 MHz), ``cfg/train_all`` (100 kHz at 5 MHz)
    * - DR-20
      - low
      - A 64-bit mask written as eight bytes, with a resync between bytes,
        loads half of it.
      - A boundary inside a write transaction is applied after its STOP.
-     - open
+     - ``cfg/cont_boundary``
    * - DR-21
      - low
      - The rms comes out 0.25 LSB off with a variance of four fractional
@@ -181,7 +181,7 @@ A second review of the plan and requirements found the cases below.
      - A catch cell per channel holds the pulse until the next rising edge;
        the minimum pulse width and the double-pulse resolution are
        specified.
-     - ``cells/cells_1``, ``trig/cont_all``, ``trig/train_all``
+     - ``cells/cells_1``, ``trig/cont_all``, ``trig/train_all``, ``cont_top/trigger``
    * - DR-23
      - high
      - A train chip soft-reset while another chip reads out ignores the token
@@ -195,7 +195,7 @@ A second review of the plan and requirements found the cases below.
        next resync, because settings reach it only in CONFIG entries.
      - The applied settings snapshot is kept in the bunch domain and sent as
        the first CONFIG entry after every reset.
-     - ``l1m/sreset``
+     - ``l1m/sreset``, ``cont_top/sreset_core``
    * - DR-25
      - medium
      - Pedestals measured at 8 bits lose their fraction; used at 12 bits
@@ -209,7 +209,7 @@ A second review of the plan and requirements found the cases below.
        check still passes.
      - Each copy is its own kept module; the netlist is checked for three
        flops per protected bit.
-     - open
+     - ``make tmr-check`` after ``make synth``
    * - DR-27
      - medium
      - Overflow records kept only as a count cannot give their BCIDs.

@@ -742,7 +742,8 @@ The pedestal table holds one entry per channel and gain (index
      - threshold, same format
 
 For a channel with charge code ``q`` (12-bit weight) and gain ``g`` (0 low,
-1 high):
+1 high, which is also the index of the per-gain enables in the CONFIG
+entry):
 
 * if ``PED_CTRL`` enables subtraction for ``g``, the charge written is
   ``max(0, 16q - ped)`` rounded to the nearest integer (``(x + 8) >> 4``),
@@ -991,21 +992,26 @@ I2C
 It supports standard and fast mode: 400 kHz with the 40 MHz bunch clock and
 100 kHz with the 5 MHz one. It never stretches the clock. SCL and SDA pass
 through synchronizers and a spike filter that rejects pulses shorter than
-50 ns (one sample at 5 MHz, two at 40 MHz).
+50 ns: a new level is taken after three equal samples at 40 MHz and two at
+5 MHz.
 
 A write is ``START, address+W, register address, data...``, and the register
 address increments after each data byte. A read sets the address with a
 write, then ``repeated START, address+R`` and reads bytes from that address
 on, incrementing after each; the master ends with NACK and STOP. The target
 NACKs other addresses and releases SDA. Reading an unmapped address returns
-0; writing it is ignored. Register address 0xFF increments to 0x00.
+0; writing it is ignored. Register address 0xFF increments to 0x00. The
+address pointer advances after every byte, including a NACKed one, and a read
+without a preceding address write starts at the current pointer (0 after
+reset). General call is not supported.
 
 Each written byte is stored at its ACK. A read returns the value as written;
 the clamping rules in the map apply where the value is used. Multi-byte
 fields are little endian
 (lowest byte at the lowest address). Reading the lowest byte of a multi-byte
-counter or status field latches the whole field, so the following bytes of
-the same read are consistent.
+counter or status field (``AUTOMASK`` included) latches the whole field, so the
+following bytes of the same read are consistent. The latch is dropped at any
+START or STOP, so a read that starts at a higher byte returns live values.
 
 Register map
 ~~~~~~~~~~~~
@@ -1370,8 +1376,9 @@ Shadow registers and phase boundaries
 Registers marked *shadow* are used by the bunch-domain units only through
 their shadows, and registers marked *config* reach the core only through a
 CONFIG entry. Both load at a phase boundary. A boundary that falls inside an
-I2C write transaction (between its START and its STOP) is applied right
-after the STOP, so a multi-byte setting is never torn. The boundary's other
+I2C transaction (between a START and the next STOP, to any address) is
+applied right after the STOP, so a multi-byte setting is never torn. A write
+to ``CTRL`` also takes effect only while no transaction is open. The boundary's other
 effects (BCID set by RESYNC, run start) are not delayed.
 
 Indirect window
@@ -1380,7 +1387,9 @@ Indirect window
 The pedestal tables, the core counters and the statistics run live in the
 core domain and are reached through ``IND_ADDR``, ``IND_DATA`` and
 ``IND_CMD``. Write the address (and the data for a write), then set a bit of
-``IND_CMD``. ``IND_STATUS.BUSY`` is high until the access completes; then a
+``IND_CMD`` (both bits set is a read). ``IND_DATA`` is loaded only by a
+successful read. ``NOT_READY`` and ``ERROR`` clear when the next command
+starts. ``IND_STATUS.BUSY`` is high until the access completes; then a
 read's data is in ``IND_DATA``. An access issued while the core is in reset
 completes at once with ``NOT_READY`` set and ``IND_DATA`` unchanged. An
 unknown target or index completes with ``ERROR``. A command written while

@@ -261,7 +261,7 @@ module gr_cfg_regs
     core_next.derand_high_water = wcnt_t'(field_q[F_DERAND_HW]);
   end
 
-  // Hold a boundary that falls inside a write transaction until its STOP
+  // Hold a boundary that falls inside a transaction until its STOP
   assign load = (i_boundary || boundary_pending_r) && !i_open;
 
   always_ff @(posedge i_clk) begin
@@ -297,7 +297,7 @@ module gr_cfg_regs
       .o_q    (core_shadow)
   );
 
-  // Apply CTRL only outside a write transaction, so it acts after the STOP
+  // Apply CTRL only outside a transaction, so it acts after the STOP
   gr_cfg_tmr #(
       .WIDTH      (CTRL_W),
       .RESET_VALUE(CTRL_W'(FIELD_RESET[F_CTRL]))

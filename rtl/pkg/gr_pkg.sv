@@ -104,7 +104,7 @@ package gr_pkg;
 
   localparam int FLAGS_W = $bits(flags_t);
 
-  // Core settings carried by a CONFIG entry
+  // Core settings carried by a CONFIG entry; index 0 of the per-gain enables is the low gain
   typedef struct packed {
     chmask_t ch_mask;
     res_t res_code;

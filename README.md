@@ -91,6 +91,11 @@ a unit whose Verilator build or run is known to fail.
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
+| Worst setup slack, core clock 384 MHz, ASAP7 slow corner with RAM macros | +445.6 ps | 0 or more | `make synth` (outside CI) |
+| Worst setup slack, bunch clock 40 MHz, same run | +219.3 ps | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 80,084 (19,902 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
+| Triplicated registers kept after synthesis | 541 bits in three copies each | three copies | `make tmr-check` after `make synth` |
 
 ## Known issues
 
