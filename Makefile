@@ -241,6 +241,10 @@ mutants-draw:
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
 	@$(PYTHON) scripts/mutants.py draw --unit $(UNIT)
 
+mutants-eqy:
+	@$(call require,eqy)
+	@$(PYTHON) scripts/mutants.py prove --jobs $(JOBS)
+
 # Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
 # 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost
 LOSS_DIR := $(BUILD)/loss

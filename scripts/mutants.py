@@ -15,7 +15,8 @@ import time
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
-WORK = Path("build/mutants")
+EQY_JOBS = Path("dv/mutants/eqy")
+WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
 # Share of the 30 mutants per unit, and how many of them come from control logic
@@ -56,6 +57,7 @@ DECLARATION = re.compile(
 ASSERTION = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence|"
                        r"\$past|\$rose|\$fell|\$stable|\$error|\$fatal|\$display)\b")
 CONTROL_WORD = re.compile(r"\b(if|case|unique|priority)\b|state")
+ENUM_MEMBER = re.compile(r"^[A-Z][A-Z0-9_]*\s*=\s*[^;]*$")
 COMPARISON = re.compile(r"==|!=|>=|(?<![<])<(?![<=])|(?<![-=>|])>(?![>=])")
 
 
@@ -346,6 +348,11 @@ def command_draw(args):
         file, number, text, control = pool[int(index)]
         if (file, text) in used:
             continue
+
+        # Pass over enum members: a changed encoding clashes or is equivalent.
+        # They stay in the pool so that the order of earlier draws is kept.
+        if ENUM_MEMBER.match(text):
+            continue
         if control and need_control <= 0 or not control and need_other <= 0:
             continue
         fault = mutate(file, text, f"{unit}:{file}:{number}")
@@ -572,6 +579,73 @@ def command_prune(args):
     return 0
 
 
+# Equivalence proofs
+
+def apply_fault(row, tree):
+    """Write the row's file with its fault into tree; False if the line is gone."""
+    source = Path(row["file"])
+    if not source.is_file():
+        return False
+    lines = source.read_text().splitlines(keepends=True)
+    index = locate(row, lines)
+    if index is None:
+        return False
+    indent = re.match(r"\s*", lines[index]).group(0)
+    lines[index] = indent + row["new"] + "\n"
+    (tree / source).write_text("".join(lines))
+    return True
+
+
+def command_prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    jobs = sorted(EQY_JOBS.glob("*.eqy"))
+    if not jobs:
+        fail(f"no eqy job in {EQY_JOBS}")
+    eqy = shutil.which("eqy")
+    if not eqy:
+        fail("eqy not found on PATH")
+
+    # Every row settled by eqy needs its job
+    failed = []
+    for row in rows.values():
+        claim = re.match(r"equivalent:\s*eqy\s+(\S+)", row["status"])
+        if claim and not Path(claim.group(1)).is_file():
+            print(f"  FAIL  {row['id']}: {claim.group(1)} not found", flush=True)
+            failed.append(row["id"])
+
+    # Prove each job on a gold and a faulty copy of the RTL
+    for job in jobs:
+        name = job.stem
+        row = rows.get(name)
+        if row is None:
+            print(f"  FAIL  {name}: no such row in {TABLE}", flush=True)
+            failed.append(name)
+            continue
+        folder = WORK / "eqy" / name
+        shutil.rmtree(folder, ignore_errors=True)
+        for side in ("gold", "gate"):
+            shutil.copytree("rtl", folder / side / "rtl")
+        if not apply_fault(row, folder / "gate"):
+            print(f"  FAIL  {name}: line {row['file']}:{row['line']} is gone", flush=True)
+            failed.append(name)
+            continue
+        print(f"prove {name}  {row['file']}:{row['line']}", flush=True)
+        start = time.monotonic()
+        log = folder / "eqy.log"
+        with open(log, "w") as out:
+            result = subprocess.run([eqy, "-f", "-d", "work", "-j", str(max(1, args.jobs)),
+                                     str(job.resolve())], cwd=folder, stdout=out,
+                                    stderr=subprocess.STDOUT)
+        passed = result.returncode == 0 and "DONE (PASS" in log.read_text()
+        print(f"  {'PASS' if passed else 'FAIL'}  {name}  {time.monotonic() - start:.0f} s"
+              f"{'' if passed else f'  (exit {result.returncode}, see {log})'}", flush=True)
+        if not passed:
+            failed.append(name)
+
+    print("PASS: mutants-eqy" if not failed else f"FAIL: mutants-eqy ({' '.join(failed)})")
+    return 1 if failed else 0
+
+
 def command_list(args):
     unit = unit_name(args.unit)
     for path in unit_files(unit):
@@ -599,6 +673,10 @@ def main():
 
     prune = sub.add_parser("prune", help="remove rows that do not build or lost their line")
     prune.set_defaults(handler=command_prune)
+
+    prove = sub.add_parser("prove", help="run the eqy jobs of the equivalent mutants")
+    prove.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    prove.set_defaults(handler=command_prove)
 
     listing = sub.add_parser("candidates", help="list a unit's candidate lines")
     listing.add_argument("--unit", required=True)
