@@ -36,7 +36,7 @@ LINT_FILELISTS ?= $(wildcard $(foreach top,$(TOPS),rtl/$(top).f))
 LINT_TOPS ?= $(or $(ready_tops),$(strip $(foreach module,$(UNIT_MODULES),$(if $(call defines,$(module),$(unit_sources)),$(module)))))
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg
 
 # ASAP7 slow corner with the RAM macros
 FLOW_HOME ?= /opt/orfs/flow
@@ -86,7 +86,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  synth tmr-check pnr coverage formal versions clean loss
+  synth tmr-check pnr coverage formal versions clean loss mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab and the mutants of MUTANT_UNITS"
@@ -97,6 +97,7 @@ help:
 	@echo "make elab                    structural checks of LINT_TOPS by synthesis"
 	@echo "make model                   Murphi models"
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
+	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
 	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
@@ -105,7 +106,7 @@ help:
 # Run every step even after a failure, so one CI run reports them all
 ci:
 	@status=0; failed=""; \
-	for step in lint test elab $(addprefix mutants-unit@,$(MUTANT_UNITS)); do \
+	for step in lint test elab $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
 	  target=$${step%@*}; unit=$${step#*@}; \
 	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
 	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \

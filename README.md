@@ -97,6 +97,25 @@ a unit whose Verilator build or run is known to fail.
 | Cells of `gr_cont_top` after synthesis | 80,084 (19,902 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
 | Triplicated registers kept after synthesis | 541 bits in three copies each | three copies | `make tmr-check` after `make synth` |
 
+## Verification
+
+- Unit testbenches for every unit and for the crossings and cells, each with
+  its own model written from the specification (`dv/units/*`).
+- The continuous top-level testbench (`dv/tb`, `dv/units/cont_top`) replays
+  stimulus files through bus-functional models of the discriminators, the
+  analog memory, the comparators, the fast command source, the I2C master and
+  the serializer receiver, and compares every frame word by word with the
+  Python reference model (`dv/model`). Its 23 runs include throttle, fast
+  command errors, each soft reset alone in traffic, `i_rst_n` in traffic, a
+  random start state, vetoes, BCID wraps and resyncs in the window,
+  resolution changes in flight, comparator faults, window 3, truncation and
+  suppression.
+- Two Murphi models of the column ownership protocol and of the crossing
+  clear (`make model`, outside CI, about two minutes).
+- Mutants (`dv/mutants`): 29 rows drawn so far for every unit except the
+  train readout; each is killed by its recorded test or proved equivalent
+  (`make mutants-eqy`). CI runs all of them.
+
 ## Known issues
 
 - The train build (`gr_train_top`, `gr_dchain`, the train sequencer in
@@ -104,4 +123,13 @@ a unit whose Verilator build or run is known to fail.
   specified in `doc/interface.rst`.
 - Coverage, formal proofs, place and route and the equivalence check of a
   routed netlist are not run yet (`make coverage`, `make formal` and
-  `make pnr` exit with an error).
+  `make pnr` exit with an error). The gate-level run of the synthesized
+  netlist has not been done.
+- Only the first run of each unit is run in Verilator in CI; the others run
+  in the simulator.
+- The worst bunch-clock path after synthesis (+219 ps) runs from the uplink
+  FIFO storage through the CRC network of `gr_uplink`; it may need a register
+  stage after layout.
+- The minimum output delays in `syn/gr_cont_top.sdc` ask the bunch-domain
+  outputs to hold 1 ns after the clock edge, which layout will have to meet
+  with delay cells; hold is not checked by synthesis.
