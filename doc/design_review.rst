@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who worked
-concrete cases through it: operations that meet on the same state, full
-queues, errors and resets in mid-operation, and the budgets. Each finding
-below was fixed in the architecture before the RTL was written. The last
-column names the test or run that covers it; "open" means no test covers it
-yet.
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets. Each finding below was fixed in the
+architecture before the RTL was written. The last column names the test or
+run that covers it; "open" means no test covers it yet.
 
 First review
 ------------
