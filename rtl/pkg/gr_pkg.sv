@@ -183,8 +183,8 @@ package gr_pkg;
 
   // Uplink FIFO word, core to bunch domain
   typedef struct packed {
-    logic sof;
-    logic eof;
+    logic  sof;
+    logic  eof;
     word_t data;
   } upw_t;
 
@@ -206,9 +206,9 @@ package gr_pkg;
   } header0_t;
 
   typedef struct packed {
-    bcid_t bcid;
+    bcid_t  bcid;
     flags_t flags;
-    wcnt_t wcount;
+    wcnt_t  wcount;
   } header1_t;
 
   typedef struct packed {
@@ -222,9 +222,9 @@ package gr_pkg;
   } column_word_t;
 
   typedef struct packed {
-    ch_t ch;
-    logic hit;
-    logic gain;
+    ch_t   ch;
+    logic  hit;
+    logic  gain;
     code_t charge;
     code_t time_code;
   } channel_word_t;
@@ -248,14 +248,14 @@ package gr_pkg;
   } core_tag_e;
 
   typedef struct packed {
-    ch_t ch;
-    logic hit;
-    logic gain;
+    ch_t   ch;
+    logic  hit;
+    logic  gain;
     code_t charge;
     code_t time_code;
-    logic timeout;
-    logic stuck;
-    logic ped_stale;
+    logic  timeout;
+    logic  stuck;
+    logic  ped_stale;
   } core_channel_t;
 
   typedef struct packed {
