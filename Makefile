@@ -10,6 +10,7 @@ include tools/tools.mk
 
 PYTHON ?= python3
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 RUMUR ?= rumur
 CC ?= cc
@@ -89,7 +90,7 @@ require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
   synth tmr-check pnr coverage formal versions clean loss mutants-eqy
 
 help:
-	@echo "make ci                      lint, test, elab and the mutants of MUTANT_UNITS"
+	@echo "make ci                      lint, test, elab, formal and the mutants of MUTANT_UNITS"
 	@echo "make test                    every unit in the simulator and in Verilator"
 	@echo "make test-unit UNIT=name     one unit in the simulator (RUNS=a,b for some runs)"
 	@echo "make verilate-unit UNIT=name one unit's first run in Verilator"
@@ -99,6 +100,8 @@ help:
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
 	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
+	@echo "make coverage                line and branch coverage of the RTL over every unit run"
+	@echo "make formal                  proofs of the crossings, column states and soft-reset handshake"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
 	@echo "make versions                versions of the tools"
@@ -106,7 +109,7 @@ help:
 # Run every step even after a failure, so one CI run reports them all
 ci:
 	@status=0; failed=""; \
-	for step in lint test elab $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
+	for step in lint test elab formal $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
 	  target=$${step%@*}; unit=$${step#*@}; \
 	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
 	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \
@@ -270,9 +273,58 @@ synth:
 tmr-check:
 	@$(PYTHON) scripts/tmr_check.py $(BUILD)/synth/$(SYNTH_TOP).v
 
+# Line and branch coverage of the RTL over every unit run in Verilator
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_MIN ?= 90
+coverage:
+	@$(call require,$(VERILATOR))
+	@$(call require,$(VERILATOR_COVERAGE))
+	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
+	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
+	@status=0; \
+	for unit in $(UNITS); do \
+	  $(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) verilate $$unit --all-runs --coverage \
+	    --jobs $(JOBS) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
+	done; \
+	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --minimum $(COVERAGE_MIN) \
+	  --verilator-coverage $(VERILATOR_COVERAGE) $(UNITS) || status=1; \
+	if [ $$status -eq 0 ]; then echo "PASS: make coverage"; else echo "FAIL: make coverage"; fi; \
+	exit $$status
+
+# Formal proofs, each given at most FORMAL_LIMIT seconds.
+# A job in bmc mode is bounded and reports its depth, and one in prove mode is unbounded.
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_LIMIT ?= 1800
+
+formal:
+	@$(call require,sby)
+	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof in dv/formal" >&2; exit 2; }
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  log=$(BUILD)/formal/$$name.log; \
+	  mode=$$(sed -n 's/^mode[[:space:]]*//p' $$job | head -1); \
+	  depth=$$(sed -n 's/^depth[[:space:]]*//p' $$job | head -1); \
+	  if [ "$$mode" = bmc ]; then kind="bounded, depth $${depth:-20}"; else kind="unbounded"; fi; \
+	  echo "formal $$job ($$mode)"; \
+	  code=0; timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$name $$job > $$log 2>&1 || code=$$?; \
+	  elapsed=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	    echo "  PASS  $$name: proved, $$kind, $${elapsed:-?} s"; \
+	  else \
+	    grep -E 'failed assertion|ERROR|counterexample' $$log || tail -20 $$log; \
+	    if [ $$code -eq 124 ]; then echo "  FAIL  $$name: no result within $(FORMAL_LIMIT) s"; \
+	    else echo "  FAIL  $$name: not proved (exit $$code), see $$log"; fi; \
+	    status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make formal"; else echo "FAIL: make formal"; fi; \
+	exit $$status
+
 # Steps not written yet
 
-pnr coverage formal:
+pnr:
 	@echo "make $@: not implemented" >&2
 	@exit 1
 
@@ -283,4 +335,4 @@ versions:
 	done
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal

@@ -261,49 +261,79 @@ def command_verilate(args):
     forget(BUILD_DIR / unit / "verilator" / "results.tsv")
     if not (UNITS_DIR / unit).is_dir():
         fail(f"{UNITS_DIR / unit} not found")
-    test = read_tests(unit)[0]
+    tests = read_tests(unit)
+    if not args.all_runs:
+        tests = tests[:1]
     files = check_files(unit)
     known = read_known_issues()
     work = BUILD_DIR / unit / "verilator"
     work.mkdir(parents=True, exist_ok=True)
     results_file = work / "results.tsv"
-    key = f"{unit}/verilator"
+    results = {}
 
-    def finish(status, detail):
+    def show(name, status, detail):
+        key = f"{unit}/verilator" if not args.all_runs else f"{unit}/verilator/{name}"
         shown = status
         note = f"  ({detail})" if detail else ""
         if key in known:
             shown = "PASS" if status == "PASS" else "KNOWN-FAIL"
             note = "  (known issue passes now)" if status == "PASS" else f"  ({known[key]})"
-        print(f"  {shown:<11} {unit}/verilator {test['name']}{note}", flush=True)
-        write_results(results_file, [(test["name"], status, shown, detail)])
-        ok = shown in ("PASS", "KNOWN-FAIL")
+        print(f"  {shown:<11} {unit}/verilator {name}{note}", flush=True)
+        results[name] = (status, shown, detail)
+
+    def finish():
+        rows = [(test["name"], *results[test["name"]]) for test in tests]
+        write_results(results_file, rows)
+        ok = all(row[2] in ("PASS", "KNOWN-FAIL") for row in rows)
         print(f"{'PASS' if ok else 'FAIL'}: {unit} (Verilator)", flush=True)
         return 0 if ok else 1
 
     if not prepare(unit, BUILD_DIR / unit):
-        return finish("BUILD-ERROR", "prepare failed")
+        for test in tests:
+            show(test["name"], "BUILD-ERROR", "prepare failed")
+        return finish()
 
-    # Build the testbench of the first run
-    print(f"unit {unit}: Verilator build of {test['top']}", flush=True)
-    build_log = work / "build.log"
-    command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", test["top"],
-                                             "-Mdir", str(work / "obj"), "-o", "sim"]
-    code, _ = run_command(command, build_log, args.timeout)
-    if code is None:
-        return finish("BUILD-ERROR", f"build took over {args.timeout:.0f} s")
-    if code != 0:
-        return finish("BUILD-ERROR", f"see {build_log}")
+    # Build each testbench top once, the tops side by side
+    def build(top):
+        obj = work / "obj" if not args.all_runs else work / top
+        build_log = work / "build.log" if not args.all_runs else work / f"build-{top}.log"
+        command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", top,
+                                                 "-Mdir", str(obj), "-o", "sim"]
+        code, _ = run_command(command, build_log, args.timeout)
+        if code is None:
+            return top, f"build took over {args.timeout:.0f} s"
+        return top, f"see {build_log}" if code != 0 else ""
 
-    # Run it with the same seed and plusargs
-    log = work / f"{test['name']}.log"
-    runner = ([str(work / "obj" / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
-              + [f"+unit_work={BUILD_DIR / unit}"])
-    code, _ = run_command(runner, log, args.timeout)
-    if code is None:
-        return finish("TIMEOUT", f"no end after {args.timeout} s")
-    status, detail = judge(code, log)
-    return finish(status, detail)
+    tops = list(dict.fromkeys(test["top"] for test in tests))
+    for top in tops:
+        print(f"unit {unit}: Verilator build of {top}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tops)) as pool:
+        broken = {top: detail for top, detail in pool.map(build, tops) if detail}
+
+    # Run each line with its seed and plusargs
+    def one(test):
+        obj = work / "obj" if not args.all_runs else work / test["top"]
+        log = work / f"{test['name']}.log"
+        runner = ([str(obj / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+                  + [f"+unit_work={BUILD_DIR / unit}"])
+        if args.coverage:
+            forget(work / f"{test['name']}.dat")
+            runner.append(f"+verilator+coverage+file+{work / (test['name'] + '.dat')}")
+        code, _ = run_command(runner, log, args.timeout)
+        if code is None:
+            return test, ("TIMEOUT", f"no end after {args.timeout:.0f} s")
+        return test, judge(code, log)
+
+    runnable = []
+    for test in tests:
+        if test["top"] in broken:
+            show(test["name"], "BUILD-ERROR", broken[test["top"]])
+        else:
+            runnable.append(test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, (status, detail) in pool.map(one, runnable):
+            show(test["name"], status, detail)
+    return finish()
 
 
 def command_summary(args):
@@ -366,6 +396,9 @@ def main():
     verilate.add_argument("unit")
     verilate.add_argument("--verilator", required=True, help="Verilator build command prefix")
     verilate.add_argument("--timeout", type=float, default=600.0)
+    verilate.add_argument("--all-runs", action="store_true", help="build every top and run every line")
+    verilate.add_argument("--coverage", action="store_true", help="write a coverage file per run")
+    verilate.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     verilate.set_defaults(handler=command_verilate)
 
     summary = sub.add_parser("summary", help="print the results of earlier runs")

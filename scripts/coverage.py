@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""RTL coverage summary."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+EXCLUSIONS = Path("dv/coverage_exclusions.txt")
+UNITS_DIR = Path("dv/units")
+RTL = "rtl/"
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER = re.compile(r"^\s*cover ([^:\n]+): (\d+)\s*$", re.MULTILINE)
+EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+
+
+def fail(message):
+    print(f"error: {message}", file=sys.stderr)
+    sys.exit(2)
+
+
+def read_points(dat):
+    """Sum the counts of each RTL point over every instance."""
+    points = defaultdict(int)
+    lines = {}
+    for raw in dat.read_text().splitlines():
+        match = POINT.match(raw)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if not fields["f"].startswith(RTL):
+            continue
+        key = (fields["f"], int(fields["l"]), int(fields["n"]), fields["t"], fields["o"])
+        points[key] += int(match.group(2))
+        lines[key] = span(fields.get("S", fields["l"]))
+    return points, lines
+
+
+def list_files(path):
+    """Source files of a file list, with the lists it includes."""
+    found = set()
+    if not path.is_file():
+        return found
+    words = " ".join(line.split("//", 1)[0].split("#", 1)[0] for line in path.read_text().splitlines()).split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            found |= list_files(Path(words[index + 1]))
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            found.add(word)
+    return found
+
+
+def span(text):
+    numbers = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def read_exclusions():
+    """Ranges left out of the figures: the assertion blocks, then the listed ones."""
+    ranges = defaultdict(list)
+    for path in sorted(Path(RTL).rglob("*.sv")):
+        start = None
+        depth = 0
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            word = raw.strip().split()[0] if raw.strip() else ""
+            if start is None and word == "`ifndef" and raw.split()[1] == "SYNTHESIS":
+                start, depth = number, 1
+            elif start is not None and word in ("`ifdef", "`ifndef"):
+                depth += 1
+            elif start is not None and word == "`endif":
+                depth -= 1
+                if depth == 0:
+                    ranges[str(path)].append((start, number))
+                    start = None
+    if EXCLUSIONS.is_file():
+        for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = EXCLUSION.match(line)
+            if not match:
+                fail(f"{EXCLUSIONS}:{number}: expected '<file>:<first>[-<last>] <reason>'")
+            name, first, last = match.group(1), int(match.group(2)), int(match.group(3) or match.group(2))
+            if not Path(name).is_file() or last > len(Path(name).read_text().splitlines()):
+                fail(f"{EXCLUSIONS}:{number}: {name}:{first}-{last} is not in the RTL")
+            ranges[name].append((first, last))
+    return ranges
+
+
+def figures(points, lines, excluded):
+    """Per-file line and branch counts, and the uncovered lines of each file."""
+    def kept(name, number):
+        return not any(first <= number <= last for first, last in excluded.get(name, ()))
+
+    files = defaultdict(lambda: {"lines": {}, "branches": [0, 0], "missed": set()})
+    for key, count in points.items():
+        name, number, _, kind, comment = key
+        if not kept(name, number):
+            continue
+        entry = files[name]
+        for line in lines[key]:
+            if kept(name, line):
+                entry["lines"][line] = entry["lines"].get(line, False) or count > 0
+        if kind == "branch" or comment != "block":
+            entry["branches"][0] += count > 0
+            entry["branches"][1] += 1
+            if count == 0:
+                entry["missed"].update(line for line in lines[key] if kept(name, line))
+    for entry in files.values():
+        entry["missed"].update(line for line, hit in entry["lines"].items() if not hit)
+    return files
+
+
+def totals(files):
+    line_hit = sum(sum(entry["lines"].values()) for entry in files.values())
+    line_all = sum(len(entry["lines"]) for entry in files.values())
+    branch_hit = sum(entry["branches"][0] for entry in files.values())
+    branch_all = sum(entry["branches"][1] for entry in files.values())
+    return line_hit, line_all, branch_hit, branch_all
+
+
+def percent(hit, count):
+    return 100.0 * hit / count if count else 100.0
+
+
+def row(name, figures_):
+    line_hit, line_all, branch_hit, branch_all = figures_
+    return (f"{name:<34} {line_hit:>6}/{line_all:<6} {percent(line_hit, line_all):6.1f} %"
+            f"  {branch_hit:>6}/{branch_all:<6} {percent(branch_hit, branch_all):6.1f} %")
+
+
+def ranges_of(numbers):
+    found = []
+    for number in sorted(numbers):
+        if found and number == found[-1][1] + 1:
+            found[-1][1] = number
+        else:
+            found.append([number, number])
+    return [f"{first}-{last}" if last > first else str(first) for first, last in found]
+
+
+def run(command):
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        fail(f"{' '.join(command[:2])} failed")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    build = Path(args.build_dir)
+    tool = args.verilator_coverage
+    excluded = read_exclusions()
+
+    # Merge each unit's runs, then every unit
+    print(f"coverage: merging the runs of {len(args.units)} units", flush=True)
+    missing = []
+    unit_rows = []
+    for unit in args.units:
+        work = build / unit / "verilator"
+        tests = UNITS_DIR / unit / "tests.txt"
+        if not tests.is_file():
+            missing.append(str(tests))
+            continue
+        names = [line.split("#", 1)[0].split()[0] for line in tests.read_text().splitlines()
+                 if line.split("#", 1)[0].strip()]
+        dats = [work / f"{name}.dat" for name in names]
+        missing += [str(dat) for dat in dats if not dat.is_file()]
+        present = [str(dat) for dat in dats if dat.is_file()]
+        if present:
+            run([tool, "--write", str(work / "merged.dat")] + present)
+            unit_rows.append(row(unit, totals(figures(*read_points(work / "merged.dat"), excluded))))
+    merged = build / "merged.dat"
+    run([tool, "--write", str(merged)] + [str(build / unit / "verilator" / "merged.dat") for unit in args.units
+                                          if (build / unit / "verilator" / "merged.dat").is_file()])
+
+    # Annotate the RTL alone
+    rtl_dat = build / "rtl.dat"
+    rtl_dat.write_text("".join(line + "\n" for line in merged.read_text().splitlines()
+                               if not line.startswith("C ") or f"\x01f\x02{RTL}" in line))
+    run([tool, "--annotate", str(build / "annotated"), "--annotate-all", str(rtl_dat)])
+
+    # Every RTL module needs a unit that builds it
+    points, lines = read_points(merged)
+    files = figures(points, lines, excluded)
+    built = set()
+    for unit in args.units:
+        built |= list_files(UNITS_DIR / unit / "files.f")
+    for path in sorted(Path(RTL).rglob("*.sv")):
+        if re.search(r"^\s*module\b", path.read_text(), re.MULTILINE) and str(path) not in built:
+            missing.append(f"{path} (in no unit's file list)")
+
+    # Sum the testbenches' cover points over each unit's runs
+    covers = {}
+    for unit in args.units:
+        for log in sorted((build / unit / "verilator").glob("*.log")):
+            for match in COVER.finditer(log.read_text(errors="replace")):
+                key = (unit, match.group(1).strip())
+                covers[key] = covers.get(key, 0) + int(match.group(2))
+    never = [f"{unit}: {name}" for (unit, name), count in covers.items() if count == 0]
+
+    # Summary by unit and by file
+    total = totals(files)
+    header = f"{'':<34} {'lines':>13} {'':>8}  {'branches':>13}"
+    out = [header, "-" * len(row("", total))]
+    out += unit_rows
+    out += ["-" * len(row("", total)), header]
+    for name in sorted(files):
+        out.append(row(name, totals({name: files[name]})))
+    out += ["-" * len(row("", total)), row("total", total), ""]
+    out.append(f"Testbench cover points: {len(covers) - len(never)} of {len(covers)} reached")
+    out += [f"  never reached  {item}" for item in never]
+    out += ["", "Uncovered lines"]
+    for name in sorted(files):
+        if files[name]["missed"]:
+            out.append(f"{name}: {', '.join(ranges_of(files[name]['missed']))}")
+    (build / "summary.txt").write_text("\n".join(out) + "\n")
+    print("\n".join(out[:out.index("Uncovered lines") - 1]))
+    cover_lines = [f"{unit:<14} {count:>9}  {name}" for (unit, name), count in sorted(covers.items())]
+    (build / "cover_points.txt").write_text("\n".join(cover_lines) + "\n")
+    print(f"details in {build / 'summary.txt'} and {build / 'annotated'}")
+
+    for item in missing:
+        print(f"  MISSING  {item}")
+    line_hit, line_all, branch_hit, branch_all = total
+    line_pct, branch_pct = percent(line_hit, line_all), percent(branch_hit, branch_all)
+    ok = not missing and not never and line_pct >= args.minimum and branch_pct >= args.minimum
+    print(f"{'PASS' if ok else 'FAIL'}: coverage lines {line_pct:.1f} %, branches {branch_pct:.1f} % "
+          f"(at least {args.minimum:g} % each)")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
