@@ -1,0 +1,11 @@
+--timescale 1ps/1ps
+rtl/pkg/gr_pkg.sv
+rtl/cells/gr_cell_sync.sv
+rtl/xdom/gr_sync_bit.sv
+rtl/xdom/gr_afifo.sv
+rtl/xdom/gr_sreset_hs.sv
+rtl/bx/gr_colmgr.sv
+dv/formal/formal_afifo.sv
+dv/formal/formal_colmgr.sv
+dv/formal/formal_sreset_hs.sv
+dv/units/formal_harness/tb_formal_harness.sv

@@ -1,0 +1,255 @@
+// Proof harnesses under random stimulus
+
+module tb_formal_harness;
+  import gr_pkg::*;
+
+  localparam time STEP = 1000;
+  localparam int COLUMNS = 4;
+
+  logic gclk = 1'b0;
+  int unsigned steps = 4000;
+
+  // Asynchronous FIFO stimulus
+  logic fifo_wclk = 1'b0;
+  logic fifo_rclk = 1'b0;
+  logic fifo_quiesce = 1'b0;
+  logic fifo_core_clear = 1'b0;
+  logic fifo_bx_clear = 1'b0;
+  logic fifo_core_stop = 1'b0;
+  logic fifo_w_valid = 1'b0;
+  logic fifo_r_ready = 1'b0;
+  int unsigned fifo_phase = 0;
+  int unsigned write_rate;
+  int unsigned read_rate;
+
+  // Column manager stimulus
+  logic col_clk = 1'b0;
+  logic col_hit_any = 1'b0;
+  logic col_veto = 1'b0;
+  logic col_running = 1'b0;
+  ncol_t col_depth = '0;
+  colmask_t col_release = '0;
+  logic col_sent_valid = 1'b0;
+  col_t col_sent_col = '0;
+  logic col_ret_valid = 1'b0;
+  ret_t col_ret_data = '0;
+  logic col_quiesce = 1'b0;
+  logic col_free_core = 1'b0;
+
+  // Soft-reset handshake stimulus
+  logic bx_clk = 1'b0;
+  logic core_clk = 1'b0;
+  logic bx_sreq = 1'b0;
+  logic core_sreq = 1'b0;
+  logic up_idle = 1'b0;
+  int unsigned bx_half;
+  int unsigned bx_phase = 0;
+
+  // Activity seen
+  int unsigned fifo_reads = 0;
+  int unsigned fifo_clears = 0;
+  int unsigned col_selects = 0;
+  int unsigned hs_done = 0;
+
+  always #(STEP / 2) gclk = ~gclk;
+
+  formal_afifo #(
+      .BX_WRITES(1'b1)
+  ) u_afifo_b2c (
+      .i_gclk      (gclk),
+      .i_wclk      (fifo_wclk),
+      .i_rclk      (fifo_rclk),
+      .i_quiesce   (fifo_quiesce),
+      .i_core_clear(fifo_core_clear),
+      .i_bx_clear  (fifo_bx_clear),
+      .i_core_stop (fifo_core_stop),
+      .i_w_valid   (fifo_w_valid),
+      .i_r_ready   (fifo_r_ready)
+  );
+
+  formal_afifo #(
+      .BX_WRITES(1'b0)
+  ) u_afifo_c2b (
+      .i_gclk      (gclk),
+      .i_wclk      (fifo_wclk),
+      .i_rclk      (fifo_rclk),
+      .i_quiesce   (fifo_quiesce),
+      .i_core_clear(fifo_core_clear),
+      .i_bx_clear  (fifo_bx_clear),
+      .i_core_stop (fifo_core_stop),
+      .i_w_valid   (fifo_w_valid),
+      .i_r_ready   (fifo_r_ready)
+  );
+
+  formal_colmgr u_colmgr (
+      .i_gclk          (gclk),
+      .i_clk           (col_clk),
+      .i_hit_any       (col_hit_any),
+      .i_noise_veto    (col_veto),
+      .i_running       (col_running),
+      .i_depth         (col_depth),
+      .i_release       (col_release),
+      .i_sent_valid    (col_sent_valid),
+      .i_sent_col      (col_sent_col),
+      .i_ret_valid     (col_ret_valid),
+      .i_ret_data      (col_ret_data),
+      .i_quiesce       (col_quiesce),
+      .i_free_core_cols(col_free_core)
+  );
+
+  formal_sreset_hs u_sreset_hs (
+      .i_gclk     (gclk),
+      .i_clk_bx   (bx_clk),
+      .i_clk_core (core_clk),
+      .i_bx_sreq  (bx_sreq),
+      .i_core_sreq(core_sreq),
+      .i_up_idle  (up_idle)
+  );
+
+  // Return true with a chance of percent in a hundred
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Tick the clocks on the fast clock
+  always @(posedge gclk) begin
+    if (chance(write_rate)) fifo_wclk = ~fifo_wclk;
+    if (chance(read_rate)) fifo_rclk = ~fifo_rclk;
+    col_clk  = ~col_clk;
+    core_clk = ~core_clk;
+    bx_phase = bx_phase + 1;
+    if (bx_phase >= bx_half) begin
+      bx_phase = 0;
+      bx_clk   = ~bx_clk;
+    end
+  end
+
+  // Drive the FIFOs, clearing them in the order of the soft-reset handshake
+  task automatic drive_fifo();
+    fifo_w_valid   = chance(60);
+    fifo_r_ready   = chance(60);
+    fifo_core_stop = chance(5);
+    case (fifo_phase)
+      0:
+      if (chance(1)) begin
+        fifo_quiesce = 1'b1;
+        fifo_phase   = 1;
+      end
+      1:
+      if (chance(30)) begin
+        fifo_core_clear = 1'b1;
+        fifo_phase = 2;
+      end
+      2:
+      if (u_afifo_b2c.core_clear_edges != 0 && u_afifo_c2b.core_clear_edges != 0 && chance(
+              50
+          )) begin
+        fifo_bx_clear = 1'b1;
+        fifo_phase = 3;
+      end
+      3:
+      if (u_afifo_b2c.bx_clear_edges != 0 && u_afifo_c2b.bx_clear_edges != 0 && chance(50)) begin
+        fifo_core_clear = 1'b0;
+        fifo_phase = 4;
+      end
+      default:
+      if (chance(30)) begin
+        fifo_bx_clear = 1'b0;
+        fifo_quiesce = 1'b0;
+        fifo_clears = fifo_clears + 1;
+        fifo_phase = 0;
+      end
+    endcase
+  endtask
+
+  // Drive the column manager with legal frees only
+  task automatic drive_colmgr();
+    colmask_t held;
+    colmask_t core;
+    int unsigned column;
+
+    held = u_colmgr.held;
+    core = u_colmgr.core;
+    col_hit_any = chance(50);
+    col_veto = chance(10);
+    col_running = chance(90);
+    col_quiesce = chance(5);
+    col_depth = ncol_t'($urandom_range(7));
+
+    col_release = '0;
+    for (int index = 0; index < COLUMNS; index++) begin
+      if (held[index] && chance(20)) col_release[index] = 1'b1;
+    end
+
+    col_sent_valid = 1'b0;
+    column = $urandom_range(COLUMNS - 1);
+    if (held[column] && !col_release[column] && chance(40)) begin
+      col_sent_valid = 1'b1;
+      col_sent_col   = col_t'(column);
+    end
+
+    col_ret_valid = 1'b0;
+    col_ret_data = '0;
+    column = $urandom_range(COLUMNS - 1);
+    if (chance(5)) begin
+      col_ret_valid = 1'b1;
+      col_ret_data.kind = RET_EVENT_END;
+    end else if (core[column] && chance(40)) begin
+      col_ret_valid = 1'b1;
+      col_ret_data.kind = RET_COLUMN;
+      col_ret_data.col = col_t'(column);
+    end
+
+    col_free_core = !col_ret_valid && chance(2);
+  endtask
+
+  // Drive the soft-reset requests and the uplink
+  task automatic drive_sreset();
+    bx_sreq   = chance(1);
+    core_sreq = chance(1);
+    up_idle   = chance(70);
+  endtask
+
+  // Count the activity that the checks saw
+  always @(posedge fifo_rclk) begin
+    if (u_afifo_b2c.checking && u_afifo_b2c.read) fifo_reads++;
+    if (u_afifo_c2b.checking && u_afifo_c2b.read) fifo_reads++;
+  end
+  always @(posedge col_clk) if (u_colmgr.col_sel_en) col_selects++;
+  always @(posedge bx_clk) if (u_sreset_hs.sreset_done) hs_done++;
+
+  initial begin
+    void'($value$plusargs("steps=%d", steps));
+    write_rate = $urandom_range(20, 100);
+    read_rate = $urandom_range(20, 100);
+    bx_half = $urandom_range(2, 5);
+    $display(
+        "tb_formal_harness: %0d steps, FIFO clock rates %0d %% and %0d %%, bunch half period %0d",
+        steps, write_rate, read_rate, bx_half);
+
+    for (int unsigned step = 1; step <= steps; step++) begin
+      @(posedge gclk);
+      #(STEP / 4);
+      drive_fifo();
+      drive_colmgr();
+      drive_sreset();
+      if (step % 1000 == 0)
+        $display(
+            "tb_formal_harness: step %0d, FIFO reads %0d, clears %0d, columns selected %0d, handshakes %0d",
+            step,
+            fifo_reads,
+            fifo_clears,
+            col_selects,
+            hs_done
+        );
+    end
+
+    if (fifo_reads == 0 || fifo_clears == 0 || col_selects == 0 || hs_done == 0) begin
+      $display("FAIL: tb_formal_harness saw too little activity");
+      $fatal(1);
+    end
+    $display("PASS: tb_formal_harness");
+    $finish;
+  end
+
+endmodule
