@@ -96,6 +96,9 @@ a unit whose Verilator build or run is known to fail.
 | Worst setup slack, bunch clock 40 MHz, same run | +219.3 ps | 0 or more | `make synth` |
 | Cells of `gr_cont_top` after synthesis | 80,084 (19,902 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
 | Triplicated registers kept after synthesis | 541 bits in three copies each | three copies | `make tmr-check` after `make synth` |
+| RTL line coverage over every unit run in Verilator | 99.0 % (2,037 of 2,057), one run missing (see known issues) | 90 % | `make coverage` (about 10 minutes, outside CI) |
+| RTL branch coverage, same runs | 97.3 % (758 of 779) | 90 % | `make coverage` |
+| Formal proofs: FIFO order and no loss, column states, soft-reset handshake within 12 bunch clocks | 4 of 4 proved unbounded | all proved | `make formal` (about one minute, in CI) |
 
 ## Verification
 
@@ -112,6 +115,11 @@ a unit whose Verilator build or run is known to fail.
   suppression.
 - Two Murphi models of the column ownership protocol and of the crossing
   clear (`make model`, outside CI, about two minutes).
+- Formal proofs at small sizes (`dv/formal`, `make formal`) of the
+  asynchronous FIFO (order, nothing lost or duplicated, pointers), the column
+  manager (each column in one state, freed once, progress) and the soft-reset
+  handshake (bounded completion, clear order). The same properties run in the
+  simulator as concurrent assertions (`dv/units/formal_harness`).
 - Mutants (`dv/mutants`): 29 rows drawn so far for every unit except the
   train readout; each is killed by its recorded test or proved equivalent
   (`make mutants-eqy`). CI runs all of them.
@@ -121,10 +129,14 @@ a unit whose Verilator build or run is known to fail.
 - The train build (`gr_train_top`, `gr_dchain`, the train sequencer in
   `gr_fcmd` and the train map in `gr_evb`) is not built yet. Its interface is
   specified in `doc/interface.rst`.
-- Coverage, formal proofs, place and route and the equivalence check of a
-  routed netlist are not run yet (`make coverage`, `make formal` and
-  `make pnr` exit with an error). The gate-level run of the synthesized
+- Place and route and the equivalence check of a routed netlist are not run
+  yet (`make pnr` exits with an error). The gate-level run of the synthesized
   netlist has not been done.
+- `make coverage` fails: the run `l1m/train_sreset_overflow` passes in the
+  simulator, but its Verilator build with seed 33 draws other random stimulus
+  and never reaches the cut-event case the run requires, so its coverage file
+  is missing. The coverage figures above leave that run out. Coverage is not
+  part of CI yet.
 - Only the first run of each unit is run in Verilator in CI; the others run
   in the simulator.
 - The worst bunch-clock path after synthesis (+219 ps) runs from the uplink
