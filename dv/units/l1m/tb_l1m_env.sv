@@ -16,6 +16,8 @@ module tb_l1m_env
   localparam int WATCHDOG_NS = 100_000_000;
   localparam int JUMP_SPAN = 256;
   localparam int JUMP_GAP = 260;
+  localparam int STEER_EVERY = 4;
+  localparam int STEER_MARGIN = 20;
 
   // Knobs, set per run
   string test_name;
@@ -216,6 +218,14 @@ module tb_l1m_env
   int load_at;
   bcid_t bc0_offset;
   int stall_left;
+
+  // Stream position seen at the crossing, and the soft-reset schedule
+  int columns_left;
+  bit in_unknown;
+  int n_sreset_due;
+  int steer_slot;
+  int steer_until;
+  bit steer_records;
 
   // Core: columns in conversion and the return FIFO
   typedef struct {
@@ -475,12 +485,34 @@ module tb_l1m_env
   // Take what the core received, and the return FIFO's pop
   task automatic core_edge();
     if (ret_valid && ret_ready) void'(returns.pop_front());
+    track_stream();
     if (rst_n && s_valid && s_ready && s_data.tag == ENT_COLUMN) begin
       ent_column_t column = s_data.payload;
       converting.push_back('{col: int'(column.col),
                            due: cycle + $urandom_range(return_hi, return_lo)});
     end
   endtask
+
+  // Follow the stream: columns still owed to the last EVENT, or a run of unknown records
+  task automatic track_stream();
+    if (!rst_n || quiesce) begin
+      columns_left = 0;
+      in_unknown = 0;
+    end else if (s_valid && s_ready && s_data.tag == ENT_EVENT) begin
+      ent_event_t e = s_data.payload;
+      columns_left = int'(e.ncol);
+      in_unknown = e.flags.overflow && e.flags.bcid_unknown;
+    end else if (s_valid && s_ready) begin
+      if (s_data.tag == ENT_COLUMN && columns_left > 0) columns_left--;
+      in_unknown = 0;
+    end
+  endtask
+
+  // Tell whether a held soft reset has reached its window
+  function automatic bit steer_ready();
+    bit window_open = steer_records ? in_unknown : columns_left > 0;
+    return window_open || cycle >= steer_until;
+  endfunction
 
   // Count the cases the run reaches
   task automatic cover_cycle();
@@ -756,9 +788,26 @@ module tb_l1m_env
     bunch();
     first_set = 0;
 
+    // Hold every fourth soft reset until an EVENT entry is out and its COLUMN
+    // entries are not, and, once overflow records beyond the FIFO have been
+    // seen, hold another one for a core reset inside a run of them. A reset at
+    // a random bunch can miss either window for a whole run.
+    steer_until = -1;
     while (cycle < cycles) begin
-      if (sreset_gap != 0 && cycle % sreset_gap == sreset_gap / 2) soft_reset($urandom_range(1));
-      else if (sreset_gap != 0 && cycle % (sreset_gap * 5) == 7) hard_reset();
+      if (steer_until >= 0 && steer_ready()) begin
+        steer_until = -1;
+        soft_reset(steer_records ? 1'b0 : 1'($urandom_range(1)));
+      end else if (sreset_gap != 0 && cycle % sreset_gap == sreset_gap / 2) begin
+        steer_slot = n_sreset_due % STEER_EVERY;
+        n_sreset_due++;
+        steer_records = steer_slot == STEER_EVERY / 2 && n_unknown != 0;
+        if (steer_slot == 0 || steer_records) begin
+          steer_until = cycle + sreset_gap / 2 - STEER_MARGIN;
+          bunch();
+        end else begin
+          soft_reset($urandom_range(1));
+        end
+      end else if (sreset_gap != 0 && cycle % (sreset_gap * 5) == 7) hard_reset();
       else bunch();
       if (cycle % 10000 == 0)
         $display(
