@@ -87,7 +87,130 @@ Train build
 In the train build ``gr_fcmd`` runs the DAQ handshake of the SPIROC digital
 part, columns are never released during the train, and after the train every
 filled column is converted into a column-major map. ``gr_dchain`` reads the
-map out bit-serially when the token arrives and passes the token on.
+map out bit-serially when the token arrives and passes the token on. The
+units exchange the signals below, all in the bunch domain unless the table
+says otherwise.
+
+.. list-table:: Train signals between units
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``running``
+     - ``gr_fcmd``
+     - ``gr_trig``, ``gr_colmgr``, ``gr_l1m``
+     - acquiring: from ``FE_SETTLE`` bunches after the rise of
+       ``i_start_acq`` to its fall
+   * - ``wrap``
+     - ``gr_fcmd``
+     - ``gr_colmgr``
+     - wrap count of the BCID, stored with each committed column
+   * - ``boundary``
+     - ``gr_fcmd``
+     - ``gr_cfg``, ``gr_l1m``
+     - rise of ``i_start_acq``: shadows load and a CONFIG entry is queued
+   * - ``conv_start``
+     - ``gr_fcmd``
+     - ``gr_l1m``
+     - one-bunch pulse ``ADC_SETTLE`` bunches after the fall of
+       ``i_start_conv_n``: stream the train event
+   * - ``train_sat``
+     - ``gr_fcmd``
+     - ``gr_l1m``
+     - the train is saturated; carried as ``data_lost`` in the EVENT entry
+   * - ``hit_any``
+     - ``gr_trig``
+     - ``gr_fcmd``
+     - a valid hit in this bunch: ``o_busy`` rises at the first of a train
+   * - ``col_sat``
+     - ``gr_colmgr``
+     - ``gr_fcmd``
+     - fewer than two free columns within ``DEPTH`` (the registered
+       ``o_chip_sat`` of ``gr_colmgr``)
+   * - ``event_end``
+     - ``gr_colmgr``
+     - ``gr_fcmd``
+     - the core returned the end of the train event (``RET_EVENT_END``)
+   * - ``sreset_done``
+     - ``gr_xdom``
+     - ``gr_fcmd``, ``gr_l1m``, ``gr_dchain``
+     - a soft-reset handshake of either domain has completed; the map is lost
+   * - ``token``
+     - ``gr_dchain``
+     - ``gr_fcmd``
+     - one-bunch pulse: the chip took the token (any phase)
+   * - ``map_valid``
+     - ``gr_fcmd``
+     - ``gr_dchain``
+     - phase CONVERTED with a map that was not lost; sampled with the token
+   * - ``map_lost``
+     - ``gr_fcmd``
+     - ``gr_dchain``
+     - the train's map was lost to a soft reset (soft-reset bit of a no-map
+       record)
+   * - ``end_readout``
+     - ``gr_dchain``
+     - ``gr_fcmd``
+     - one-bunch pulse, the same as ``o_end_readout``
+   * - ``token_wrong``
+     - ``gr_dchain``
+     - ``gr_fcmd``
+     - a token arrived while this chip held one; counted with the
+       wrong-phase edges
+   * - ``up_idle``
+     - ``gr_dchain``
+     - ``gr_xdom``
+     - no token held: a bunch soft reset may start its handshake
+   * - ``up_hold``
+     - ``gr_xdom``
+     - ``gr_dchain``
+     - a bunch soft reset waits: close the record now
+   * - ``xclr``
+     - ``gr_xdom``
+     - ``gr_dchain``
+     - crossings cleared: the map words still to come are lost
+   * - ``cnt_dropped``
+     - ``gr_colmgr``
+     - ``gr_cfg``
+     - one pulse per bunch counted in ``CNT_DROPPED_HITS``
+
+``gr_fcmd`` drives ``o_chip_sat``, ``o_busy`` and the power enables in the
+train build from these signals. The map crosses to the bunch domain through
+the uplink FIFO as soon as it is complete, in the order below, and
+``gr_dchain`` reads it at the rate of the line. Each FIFO word carries one
+line word in its low bits.
+
+.. list-table:: Train map in the uplink FIFO
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Word
+     - Flags
+     - Data
+   * - header
+     - ``sof``
+     - ``chain_header_t`` in bits 15:0, with chip ID 0 (``gr_dchain`` puts in
+       the pins)
+   * - end of event
+     - ``eof`` when the train has no filled column
+     - ``chain_eoe_t`` with truncated and no-map clear
+   * - BCID words
+     - ---
+     - ``chain_bcid_t`` in bits 15:0, one per filled column
+   * - column data
+     - ``eof`` on the last
+     - ``chain_data_t`` in bits 15:0: per column 36 time words, then 36
+       charge words
+
+``gr_dchain`` keeps the end-of-event word and sends it last, with the
+truncated bit when the hold limit or a soft reset cuts the record. Words of a
+cut record that are still to come are read and dropped up to ``eof``.
+``gr_evb`` starts a new map only after the reader has passed the ``eof`` of
+the previous one, and it reports room for every column in the train build
+so that conversion never waits.
 
 Memories
 --------

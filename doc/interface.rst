@@ -921,31 +921,131 @@ Train build
 -----------
 
 The train build follows the DAQ handshake of the SPIROC digital part
-(Section IV). Its phases are IDLE, ACQUISITION, CONVERSION, CONVERTED,
-READOUT and DONE; ``STATUS.TRAIN_PHASE`` reads 1 outside IDLE.
+(Section IV). A train is acquired while ``i_start_acq`` is high, converted
+after the fall of ``i_start_conv_n``, and read out over the chain when the
+token arrives on ``i_start_readout``. ``i_start_acq``, ``i_start_conv_n`` and
+``i_start_readout`` are sampled on the rising bunch edge like the fast
+command, and an edge is the change between two samples.
 
-#. The rise of ``i_start_acq`` is a phase boundary. ``o_pwr_analog`` rises,
-   and after ``FE_SETTLE`` bunches acquisition starts with BCID 0 and wrap
-   count 0. ``o_busy`` rises at the first hit.
-#. Columns are committed as in the continuous build but never released.
-   ``o_chip_sat`` rises when fewer than two free columns remain. Capture
-   continues into the free columns and blind bunches with hits are counted
-   in ``CNT_BLIND``. When every column is full, hits are counted in
-   ``CNT_DROPPED_HITS`` and dropped. The BCID word of each column carries
-   the 4-bit wrap count of the 12-bit BCID.
-#. The fall of ``i_start_acq`` ends acquisition; ``o_pwr_analog`` falls.
-#. The fall of ``i_start_conv_n`` raises ``o_pwr_adc``, waits
-   ``ADC_SETTLE`` bunches, raises ``o_chip_sat`` if it is not already high,
-   and streams one EVENT entry and every filled column in capture order to the
-   core. ``o_chip_sat`` falls when the core reports the end of the train
-   event, at once for a train without a filled column. From the fall of
-   ``i_start_conv_n`` to the fall of ``o_chip_sat`` a full memory at 12 bits
-   takes at most 139,000 core cycles.
-#. The rise of ``i_start_readout`` (the token) raises ``o_pwr_link``. One
-   bunch clock later the chip drives ``o_dout`` with ``o_dout_oe`` and sends
-   the record below, most significant bit first, one bit per bunch clock.
-   After its last bit it releases ``o_dout_oe``, and one bunch clock later it
-   pulses ``o_end_readout`` for one bunch clock and lowers ``o_busy``.
+Train phases
+~~~~~~~~~~~~
+
+``gr_fcmd`` runs the train sequencer. Its phase reads in
+``STATUS.TRAIN_PHASE`` (1 outside IDLE and DONE).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Entered on
+     - Left on
+   * - IDLE
+     - ``i_rst_n``
+     - rise of ``i_start_acq``
+   * - ACQUISITION
+     - rise of ``i_start_acq`` in IDLE or DONE
+     - fall of ``i_start_conv_n`` once ``i_start_acq`` is low
+   * - CONVERSION
+     - fall of ``i_start_conv_n``
+     - end of the train event reported by the core, or a soft reset
+   * - CONVERTED
+     - end of the train event, or a soft reset in CONVERSION or CONVERTED
+       (the map is then lost)
+     - the token
+   * - READOUT
+     - the token in CONVERTED
+     - this chip's ``o_end_readout``
+   * - DONE
+     - ``o_end_readout`` in READOUT
+     - rise of ``i_start_acq``
+
+The rise of ``i_start_acq`` is a phase boundary (see `Shadow registers and
+phase boundaries`_). ``FE_SETTLE`` bunches after it acquisition starts with
+BCID 0 and wrap count 0, and it lasts until the fall of ``i_start_acq``.
+Columns are opened only while acquiring. The BCID counts every bunch and
+wraps at 4,096, and the 4-bit wrap count counts those wraps modulo 16. In the
+train build BC0, RESYNC and ACCEPT change nothing, ECR sets the train number
+to 0, and CAL_PULSE works as in the continuous build.
+
+The train number is 0 for the first train after ``i_rst_n`` or an ECR and
+counts every fall of ``i_start_conv_n`` that starts a conversion. It is
+``EVENT_COUNT`` bits 13:0.
+
+Every handshake edge that arrives in another phase than the table gives is
+ignored and counted in ``CNT_WRONG_PHASE``: a rise of ``i_start_acq`` outside
+IDLE and DONE, a fall of ``i_start_acq`` outside ACQUISITION, and a fall of
+``i_start_conv_n`` outside ACQUISITION or while ``i_start_acq`` is still
+high. The token is answered in every phase (see `Chain readout`_). A new
+train therefore starts only after the previous one has been read out.
+
+.. list-table:: Train outputs
+   :header-rows: 1
+
+   * - Output
+     - High
+   * - ``o_pwr_analog``
+     - from the accepted rise of ``i_start_acq`` to the fall of
+       ``i_start_acq``
+   * - ``o_pwr_adc``
+     - from the accepted fall of ``i_start_conv_n`` to the end of
+       CONVERSION
+   * - ``o_pwr_link``
+     - from the token to this chip's ``o_end_readout``
+   * - ``o_chip_sat``
+     - while acquiring, from the first bunch edge with fewer than two free
+       columns; and from ``ADC_SETTLE`` bunches after the accepted fall of
+       ``i_start_conv_n``; in both cases until the end of CONVERSION
+   * - ``o_busy``
+     - from the first bunch with a valid hit in a train to the next
+       ``o_end_readout``
+
+``CTRL.PWR_FORCE`` keeps the three power enables high. ``FE_SETTLE``,
+``ADC_SETTLE`` and ``HOLD_LIMIT`` are shadow registers loaded at the rise of
+``i_start_acq``.
+
+Train capture
+~~~~~~~~~~~~~
+
+Columns are committed as in the continuous build but never released.
+``o_chip_sat`` rises when fewer than two free columns remain. Capture
+continues into the free columns, and blind bunches with a valid hit are
+counted in ``CNT_BLIND``. When every column within ``DEPTH`` is committed,
+each bunch with a valid hit is counted in ``CNT_DROPPED_HITS`` instead and
+its hits are dropped. The noise veto erases its bunch's column as in the
+continuous build. The train is *saturated* when ``o_chip_sat`` rose during
+acquisition.
+
+``ADC_SETTLE`` bunches after the accepted fall of ``i_start_conv_n``, the
+chip streams one train event to the core: the CONFIG entry in force, one
+EVENT entry with the filled column count and the train number, and every
+filled column in capture order. The core converts the columns as in the
+continuous build at the resolution of that CONFIG entry and writes them into
+the train map. CONVERSION ends when the core reports the end of the train
+event, which for a train without a filled column follows the EVENT entry at
+once. From the fall of ``i_start_conv_n`` to the fall of ``o_chip_sat`` a
+full memory at 12 bits takes at most 139,000 core cycles.
+
+Train map
+~~~~~~~~~
+
+``gr_evb`` writes the map of the SPIROC digital part (Section IV) in column
+order: for the ``k``-th filled column its BCID word, 36 time words and 36
+charge words. The map holds the hit count (channel words with the hit bit
+set), the train number and the saturated and soft-reset flags for the
+end-of-event word. A channel that ``gr_ped`` suppresses is written with zero
+charge and time and its hit bit clear, and keeps its gain bit. A channel
+masked in the event's ``CH_MASK`` is not converted and reads as a zero word.
+The map stays until it is read out, lost to a soft reset, or replaced by the
+next train.
+
+Chain readout
+~~~~~~~~~~~~~
+
+The rise of ``i_start_readout`` is the token. One bunch clock later the chip
+drives ``o_dout`` with ``o_dout_oe`` and sends the record below, most
+significant bit first, one bit per bunch clock. After its last bit it
+releases ``o_dout_oe``, and one bunch clock later it pulses
+``o_end_readout`` for one bunch clock.
 
 .. list-table:: Chain record
    :header-rows: 1
@@ -975,11 +1075,14 @@ stops sending map words early enough to send its end-of-event word with the
 truncated bit inside the limit, then releases the line and passes the token.
 
 A chip answers the token in every phase. A chip without a converted map (a
-train not converted, or lost to a soft reset) sends a header with column
-count 0 and an end-of-event word with the no-map bit, then passes the token.
-A bunch soft reset while the chip holds the token takes effect after the chip
-has closed its record (with the truncated and soft-reset bits) and passed the
-token. Any other handshake edge in the wrong phase is ignored and counted in
+train not converted, a map already read out, or a map lost to a soft reset)
+sends a header with column count 0 and an end-of-event word with the no-map
+bit, the current train number and, for a map lost to a soft reset, the
+soft-reset bit, then passes the token. A bunch soft reset while the chip
+holds the token takes effect after the chip has closed its record (with the
+truncated and soft-reset bits) and passed the token. A core soft reset while
+the map is being sent gives the same closed record. A token that arrives
+while the chip holds the token is ignored and counted in
 ``CNT_WRONG_PHASE``.
 
 Configuration
@@ -1185,21 +1288,21 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 15:0
      - 10
      - RW
-     - now
+     - shadow
      - train: front-end settling in bunches
    * - 0x2A
      - ADC_SETTLE
      - 15:0
      - 6
      - RW
-     - now
+     - shadow
      - train: ADC settling in bunches
    * - 0x2C
      - HOLD_LIMIT
      - 15:0
      - 20000
      - RW
-     - now
+     - shadow
      - train: hold limit in bunch clocks
    * - 0x30
      - IND_ADDR

@@ -432,8 +432,53 @@ package gr_pkg;
     logic [15:0] hold_limit;
   } direct_cfg_t;
 
-  // Train map chain words
+  // Train run phases
+  typedef enum logic [2:0] {
+    PHASE_IDLE        = 3'd0,
+    PHASE_ACQUISITION = 3'd1,
+    PHASE_CONVERSION  = 3'd2,
+    PHASE_CONVERTED   = 3'd3,
+    PHASE_READOUT     = 3'd4,
+    PHASE_DONE        = 3'd5
+  } train_phase_e;
+
+  // Train map and chain record
+  localparam int TRAIN_NUM_W = 14;
+  localparam int MAP_HITCNT_W = 10;
+  localparam int CHAIN_WORD_W = 16;
+  localparam int CHAIN_EOE_W = 32;
+  localparam int CHAIN_NCOL_W = 5;
   localparam logic [2:0] CHAIN_START_MARKER = 3'b101;
   localparam logic [3:0] CHAIN_EOE_MARKER = 4'hE;
+
+  typedef logic [TRAIN_NUM_W-1:0] train_num_t;
+
+  typedef struct packed {
+    logic [2:0] marker;
+    logic [CHAIN_NCOL_W-1:0] ncol;
+    logic [7:0] chip_id;
+  } chain_header_t;
+
+  typedef struct packed {
+    wrap_t wrap;
+    bcid_t bcid;
+  } chain_bcid_t;
+
+  typedef struct packed {
+    logic [1:0] zero;
+    logic hit;
+    logic gain;
+    code_t code;
+  } chain_data_t;
+
+  typedef struct packed {
+    logic [3:0] marker;
+    logic truncated;
+    logic no_map;
+    logic soft_reset;
+    logic saturated;
+    logic [MAP_HITCNT_W-1:0] hit_count;
+    train_num_t train;
+  } chain_eoe_t;
 
 endpackage
