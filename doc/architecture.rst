@@ -210,7 +210,8 @@ truncated bit when the hold limit or a soft reset cuts the record. Words of a
 cut record that are still to come are read and dropped up to ``eof``.
 ``gr_evb`` starts a new map only after the reader has passed the ``eof`` of
 the previous one, and it reports room for every column in the train build
-so that conversion never waits.
+so that conversion never waits. A core soft reset or a soft-reset handshake
+empties the map and the reader.
 
 Memories
 --------
@@ -232,7 +233,7 @@ behavioural model.
      - two fakeram7_256x34
    * - Train map
      - ``gr_evb``
-     - 576 × 26
+     - 592 × 26 (576 channel slots and 16 BCID words)
      - three fakeram7_256x34
    * - Pedestal table
      - ``gr_ped``
@@ -244,7 +245,8 @@ behavioural model.
      - fakeram7_128x64
 
 The column hit and gain bits, the pending list, the accept queue, the sample
-counts and the capture banks are flops.
+counts, the capture banks and the written-slot mask of the train map are
+flops.
 
 Budgets
 -------

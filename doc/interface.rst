@@ -1030,13 +1030,27 @@ Train map
 
 ``gr_evb`` writes the map of the SPIROC digital part (Section IV) in column
 order: for the ``k``-th filled column its BCID word, 36 time words and 36
-charge words. The map holds the hit count (channel words with the hit bit
-set), the train number and the saturated and soft-reset flags for the
-end-of-event word. A channel that ``gr_ped`` suppresses is written with zero
-charge and time and its hit bit clear, and keeps its gain bit. A channel
-masked in the event's ``CH_MASK`` is not converted and reads as a zero word.
-The map stays until it is read out, lost to a soft reset, or replaced by the
-next train.
+charge words. The BCID word holds the column's wrap count and BCID, and each
+time or charge word holds the channel's hit and gain bits with its code. The
+map holds the hit count (channel words with the hit bit set), the train
+number and the saturated and soft-reset flags for the end-of-event word. A
+channel that ``gr_ped`` suppresses is written with zero charge and time and
+its hit bit clear, and keeps its gain bit. A channel masked in the event's
+``CH_MASK`` is not converted and reads as a zero word, whatever an earlier
+train left in its slot. The conversion flags and ``ped_stale`` have no field
+in the chain record and are counted only in the core counters of the
+indirect window, where each train counts as one event built. ``TRUNC_LIMIT``
+and ``DERAND_HW`` do not apply in the train build.
+
+Each column is written as its channels are drained and is returned to
+``gr_colmgr`` once they are written. ``gr_evb`` always has room for the whole
+train, so conversion never waits for it. After the last column, or at once for
+a train without a filled column, ``gr_evb`` reports the end of the train event
+and copies the map into the uplink FIFO in the order given in
+``doc/architecture.rst`` (Train map in the uplink FIFO). The map of the next
+train is started only after the last word of the previous map has entered the
+FIFO. A core soft reset or the handshake of a bunch soft reset empties the map
+and drops the words that have not yet entered the FIFO.
 
 Chain readout
 ~~~~~~~~~~~~~

@@ -30,5 +30,7 @@ rtl/core/gr_ped_stats.sv
 rtl/core/gr_ped.sv
 rtl/core/gr_evb_writer.sv
 rtl/core/gr_evb_reader.sv
+rtl/core/gr_evb_map_writer.sv
+rtl/core/gr_evb_map_reader.sv
 rtl/core/gr_evb.sv
 rtl/top/gr_cont_top.sv

@@ -3,7 +3,6 @@
 module gr_evb_writer
   import gr_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_CONT,
     parameter int CHANNELS = 64,
     parameter int DEPTH = DERAND_DEPTH,
     localparam int ADDR_W = $clog2(DEPTH)
@@ -377,7 +376,7 @@ module gr_evb_writer
 
       // Write the first header and hand the event to the reader
       ST_HEAD0: begin
-        if (i_slot_free && (BUILD == BUILD_CONT || ret_free)) begin
+        if (i_slot_free) begin
           o_wr_req   = 1'b1;
           o_wr_addr  = base_r;
           o_wr_data  = '{sof: 1'b1, eof: 1'b0, data: word_t'(header0)};
@@ -385,10 +384,6 @@ module gr_evb_writer
           open_nxt   = 1'b0;
           built_nxt  = 1'b1;
           state_nxt  = ST_RUN;
-          if (BUILD == BUILD_TRAIN) begin
-            ret_valid_nxt = 1'b1;
-            ret_data_nxt  = '{kind: RET_EVENT_END, col: '0};
-          end
         end
       end
 

@@ -471,6 +471,14 @@ package gr_pkg;
     code_t code;
   } chain_data_t;
 
+  // Train map slot: one channel of one filled column
+  typedef struct packed {
+    logic  hit;
+    logic  gain;
+    code_t charge;
+    code_t time_code;
+  } map_word_t;
+
   typedef struct packed {
     logic [3:0] marker;
     logic truncated;

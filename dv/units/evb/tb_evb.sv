@@ -210,7 +210,6 @@ module tb_evb #(
     // Choose the column count
     if (empty_mode && chance(70)) ncol = 0;
     else if (chance(15)) ncol = 0;
-    else if (BUILD == BUILD_TRAIN && chance(20)) ncol = $urandom_range(COLUMNS, 1);
     else ncol = $urandom_range(MAX_MATCH, 1);
 
     if (chance(10)) model_evnum += evnum_t'($urandom_range(5, 1));
@@ -522,7 +521,6 @@ module tb_evb #(
           events_completed++;
         end
         if (stim.has_ret) ret_q.push_back(stim.ret);
-        if (stim.last && BUILD == BUILD_TRAIN) ret_q.push_back('{kind: RET_EVENT_END, col: '0});
       end
       if (uplink_pending) begin
         take_uplink(uplink_word);

@@ -11,8 +11,7 @@ module tb_evb_cont;
 endmodule
 
 module tb_evb_train;
-  tb_evb #(
-      .BUILD   (gr_pkg::BUILD_TRAIN),
+  tb_evb_map #(
       .CHANNELS(gr_pkg::TRAIN_CHANNELS),
       .COLUMNS (gr_pkg::TRAIN_COLUMNS)
   ) bench ();
