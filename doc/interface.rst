@@ -1006,14 +1006,16 @@ train therefore starts only after the previous one has been read out.
 Train capture
 ~~~~~~~~~~~~~
 
-Columns are committed as in the continuous build but never released.
-``o_chip_sat`` rises when fewer than two free columns remain. Capture
-continues into the free columns, and blind bunches with a valid hit are
-counted in ``CNT_BLIND``. When every column within ``DEPTH`` is committed,
-each bunch with a valid hit is counted in ``CNT_DROPPED_HITS`` instead and
-its hits are dropped. The noise veto erases its bunch's column as in the
-continuous build. The train is *saturated* when ``o_chip_sat`` rose during
-acquisition.
+Columns are committed as in the continuous build but never released, and
+accepts are ignored. ``o_chip_sat`` rises when fewer than two free columns
+remain. Capture continues into the free columns, and blind bunches with a
+valid hit are counted in ``CNT_BLIND``. When every column within ``DEPTH`` is
+committed, each bunch with a valid hit is counted in ``CNT_DROPPED_HITS``
+instead and its hits are dropped. The choice is made at the edge that decides
+the bunch (the edge that starts bunch ``k + 2``), and a column counts as
+committed while it is pending or with the core. A vetoed bunch is counted in
+neither. The noise veto erases its bunch's column as in the continuous build.
+The train is *saturated* when ``o_chip_sat`` rose during acquisition.
 
 ``ADC_SETTLE`` bunches after the accepted fall of ``i_start_conv_n``, the
 chip streams one train event to the core: the CONFIG entry in force, one
@@ -1024,6 +1026,17 @@ the train map. CONVERSION ends when the core reports the end of the train
 event, which for a train without a filled column follows the EVENT entry at
 once. From the fall of ``i_start_conv_n`` to the fall of ``o_chip_sat`` a
 full memory at 12 bits takes at most 139,000 core cycles.
+
+The EVENT entry carries BCID 0 and the ``data_lost`` flag when the train is
+saturated. It carries ``soft_reset`` as the first event after a soft reset,
+as in the continuous build, and no other flag. Each COLUMN entry carries the
+column's BCID, wrap count, hit and gain bits, bunch offset 0, and ``last`` on
+the last column. The event holds every column committed up to the bunch of
+the conversion start, so the conversion start must come at least two bunches
+after acquisition ends. A soft reset during the stream follows the rules of
+`Column ownership`_: once the EVENT entry has been sent, the columns not yet
+sent are erased and freed and the train event is lost, and before that the
+event is sent after the handshake.
 
 Train map
 ~~~~~~~~~

@@ -92,6 +92,7 @@ module formal_colmgr
       .o_commit_col    (commit_col),
       .o_blind_hit     (),
       .o_cnt_blind     (),
+      .o_cnt_dropped   (),
       .o_cnt_veto      (),
       .o_event_end     (),
       .o_free_count    (free_count)

@@ -39,6 +39,7 @@ module gr_colmgr
     output col_t     o_commit_col,
     output logic     o_blind_hit,
     output logic     o_cnt_blind,
+    output logic     o_cnt_dropped,
     output logic     o_cnt_veto,
     output logic     o_event_end,
     output ncol_t    o_free_count
@@ -48,6 +49,7 @@ module gr_colmgr
   localparam int SAT_FREE = 2;
   localparam colmask_t BUILT = colmask_t'((64'd1 << COLUMNS) - 1);
   localparam int INDEX_W = $clog2(COLUMNS);
+  localparam bit TRAIN = BUILD == BUILD_TRAIN;
 
   typedef logic [CHANNELS-1:0] channels_t;
   typedef logic [INDEX_W-1:0] index_t;
@@ -75,6 +77,9 @@ module gr_colmgr
   colmask_t commit_mask;
   colmask_t reject_mask;
   logic blind_hit;
+  logic memory_full;
+  logic blind_count;
+  logic dropped_count;
 
   // Frees
   colmask_t release_mask;
@@ -109,6 +114,7 @@ module gr_colmgr
   colmask_t erase_r;
   logic chip_sat_r;
   logic cnt_blind_r;
+  logic cnt_dropped_r;
   logic cnt_veto_r;
   logic event_end_r;
 
@@ -153,6 +159,11 @@ module gr_colmgr
 
   // Report a bunch that had no column for a valid hit
   assign blind_hit = attempt_wait_r && !decide && i_hit_any && !veto_fall;
+
+  // Count its hits as dropped in a train once every column within the depth is committed
+  assign memory_full = TRAIN && ((depth_mask & ~(held_r | core_r)) == '0);
+  assign blind_count = blind_hit && !memory_full;
+  assign dropped_count = blind_hit && memory_full;
 
   // Collect the columns freed at this edge
   assign release_mask = i_release & BUILT;
@@ -256,21 +267,23 @@ module gr_colmgr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sel_en_r    <= 1'b0;
-      sel_r       <= '0;
-      erase_r     <= BUILT;
-      chip_sat_r  <= 1'b0;
-      cnt_blind_r <= 1'b0;
-      cnt_veto_r  <= 1'b0;
-      event_end_r <= 1'b0;
+      sel_en_r      <= 1'b0;
+      sel_r         <= '0;
+      erase_r       <= BUILT;
+      chip_sat_r    <= 1'b0;
+      cnt_blind_r   <= 1'b0;
+      cnt_dropped_r <= 1'b0;
+      cnt_veto_r    <= 1'b0;
+      event_end_r   <= 1'b0;
     end else begin
-      sel_en_r    <= open_en;
-      sel_r       <= open_en ? open_col : '0;
-      erase_r     <= erase_nxt;
-      chip_sat_r  <= free_in_depth_nxt < ncol_t'(SAT_FREE);
-      cnt_blind_r <= blind_hit;
-      cnt_veto_r  <= veto_fall;
-      event_end_r <= event_end;
+      sel_en_r      <= open_en;
+      sel_r         <= open_en ? open_col : '0;
+      erase_r       <= erase_nxt;
+      chip_sat_r    <= free_in_depth_nxt < ncol_t'(SAT_FREE);
+      cnt_blind_r   <= blind_count;
+      cnt_dropped_r <= dropped_count;
+      cnt_veto_r    <= veto_fall;
+      event_end_r   <= event_end;
     end
   end
 
@@ -285,6 +298,7 @@ module gr_colmgr
   assign o_commit_col = wait_col;
   assign o_blind_hit = blind_hit;
   assign o_cnt_blind = cnt_blind_r;
+  assign o_cnt_dropped = cnt_dropped_r;
   assign o_cnt_veto = cnt_veto_r;
   assign o_event_end = event_end_r;
   assign o_free_count = free_in_depth;
@@ -357,6 +371,21 @@ module gr_colmgr
   a_commit_blind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit_valid && o_blind_hit))
   else $error("gr_colmgr: committed and blind in one bunch");
+
+  a_counts_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cnt_blind && o_cnt_dropped))
+  else $error("gr_colmgr: blind bunch counted twice");
+
+  if (TRAIN) begin : g_train_checks
+    a_dropped_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dropped_count |-> !(|((free_r | open_r) & depth_mask)) && !decide)
+    else $error("gr_colmgr: hits dropped while a column within the depth is not committed");
+  end else begin : g_cont_checks
+    a_no_dropped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cnt_dropped)
+    else $error("gr_colmgr: hits dropped in the continuous build");
+  end
 
   a_rd_col_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_rd_col) < COLUMNS)

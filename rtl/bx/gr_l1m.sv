@@ -34,6 +34,8 @@ module gr_l1m
     input  core_cfg_t       i_core_cfg,
     input  logic            i_quiesce,
     input  logic            i_sreset_done,
+    input  logic            i_conv_start,
+    input  logic            i_train_sat,
     output logic            o_s_valid,
     input  logic            i_s_ready,
     output stream_t         o_s_data,
@@ -51,12 +53,15 @@ module gr_l1m
   localparam int WINDOW_W = 2;
   localparam int SPAN_W = LATENCY_W + 1;
   localparam int TS_COUNT = 1 << TS_W;
+  localparam bit TRAIN = BUILD == BUILD_TRAIN;
+  localparam int NCOL_BITS = TRAIN ? $clog2(COLUMNS + 1) : TAKE_W;
 
   typedef logic [TAKE_W-1:0] take_t;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [LATENCY_W-1:0] latency_t;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [SPAN_W-1:0] span_t;
+  typedef logic [NCOL_BITS-1:0] event_ncol_t;
 
   // Settings in force
   latency_t latency;
@@ -100,7 +105,7 @@ module gr_l1m
   evnum_t head_evnum;
   bcid_t head_bcid;
   flags_t head_flags;
-  take_t head_ncol;
+  event_ncol_t head_ncol;
   col_t head_cols[MAX_MATCH];
   offset_t head_offsets[MAX_MATCH];
   core_cfg_t head_cfg;
@@ -115,6 +120,19 @@ module gr_l1m
   colmask_t drop_mask;
   logic cnt_overflow_r;
 
+  // Train event
+  logic train_push;
+  flags_t train_flags;
+  col_t list_col;
+  ncol_t list_count;
+  colmask_t list_members;
+  logic list_pop;
+  logic cut;
+  logic queue_push;
+  bcid_t queue_bcid;
+  flags_t queue_flags;
+  event_ncol_t queue_ncol;
+
   // Take latency 0 as 1
   assign latency = (i_latency == '0) ? latency_t'(1) : i_latency;
 
@@ -126,7 +144,7 @@ module gr_l1m
     window_prev_r  <= i_window;
   end
 
-  assign change = i_cfg_load && ((latency != latency_prev_r) || (i_window != window_prev_r));
+  assign change = !TRAIN && i_cfg_load && ((latency != latency_prev_r) || (i_window != window_prev_r));
 
   // Place the change at the boundary bunch. A load that follows the boundary
   // by one bunch is the boundary's own, so the boundary is the previous bunch
@@ -168,13 +186,15 @@ module gr_l1m
 
   assign cfg_push = i_cfg_load || cfg_first_r;
 
-  // Take the accepts of the run; a handshake loses them
-  assign accept = i_dec.accept && i_running;
+  // Take the accepts of the run; a handshake loses them.
+  // The train build ignores accepts.
+  assign accept = !TRAIN && i_dec.accept && i_running;
   assign accept_taken = accept && !i_quiesce;
   assign accept_change = change ? !(change_late && change_span == span_t'(1)) : (change_left_r != '0);
   assign match = accept_taken && !accept_change;
 
   gr_l1m_pending #(
+      .BUILD  (BUILD),
       .COLUMNS(COLUMNS)
   ) u_pending (
       .i_clk        (i_clk),
@@ -187,11 +207,16 @@ module gr_l1m
       .i_keep_last  (change_late),
       .i_push       (i_commit_valid),
       .i_push_col   (i_commit_col),
+      .i_pop        (list_pop),
+      .i_flush      (TRAIN && cut),
       .o_take_count (take_count),
       .o_take_col   (take_cols),
       .o_take_offset(take_offsets),
       .o_take_mask  (take_mask),
-      .o_release    (expire_mask)
+      .o_release    (expire_mask),
+      .o_head_col   (list_col),
+      .o_count      (list_count),
+      .o_members    (list_members)
   );
 
   // Record blind bunches and read them for the window.
@@ -243,16 +268,33 @@ module gr_l1m
     end
   end
 
-  gr_l1m_queue u_queue (
+  // Queue the train event at the start of conversion, with every column
+  // committed up to that bunch. Its BCID is 0 and only the saturation and
+  // soft-reset flags can be set.
+  assign train_push = TRAIN && i_conv_start;
+
+  always_comb begin
+    train_flags = '0;
+    train_flags.data_lost = i_train_sat;
+  end
+
+  assign queue_push = accept_taken || train_push;
+  assign queue_bcid = TRAIN ? '0 : header_bcid;
+  assign queue_flags = TRAIN ? train_flags : accept_flags;
+  assign queue_ncol = TRAIN ? event_ncol_t'(list_count + ncol_t'(i_commit_valid)) : event_ncol_t'(take_count);
+
+  gr_l1m_queue #(
+      .NCOL_BITS(NCOL_BITS)
+  ) u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg_push    (cfg_push),
       .i_cfg         (i_core_cfg),
-      .i_accept      (accept_taken),
+      .i_accept      (queue_push),
       .i_evnum       (i_evnum),
-      .i_bcid        (header_bcid),
-      .i_flags       (accept_flags),
-      .i_ncol        (take_count),
+      .i_bcid        (queue_bcid),
+      .i_flags       (queue_flags),
+      .i_ncol        (queue_ncol),
       .i_cols        (take_cols),
       .i_offsets     (take_offsets),
       .i_pop         (pop),
@@ -277,7 +319,9 @@ module gr_l1m
   );
 
   gr_l1m_stream #(
-      .COLUMNS(COLUMNS)
+      .BUILD    (BUILD),
+      .COLUMNS  (COLUMNS),
+      .NCOL_BITS(NCOL_BITS)
   ) u_stream (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -297,6 +341,10 @@ module gr_l1m
       .i_ovf_evnum   (ovf_evnum),
       .i_ovf_bcid    (ovf_bcid),
       .i_ovf_flags   (ovf_flags),
+      .i_list_col    (list_col),
+      .i_list_members(list_members),
+      .o_list_pop    (list_pop),
+      .o_cut         (cut),
       .o_rd_col      (o_rd_col),
       .i_rd_bcid     (i_rd_bcid),
       .i_rd_wrap     (i_rd_wrap),
@@ -372,7 +420,7 @@ module gr_l1m
         prev_unknown = written.flags.bcid_unknown;
         seen_event   = 1'b1;
       end
-      if (accept_taken) begin
+      if (queue_push) begin
         expect_evnum_q.push_back(i_evnum);
         expect_gap_q.push_back(lost_since);
         lost_since = 1'b0;
@@ -395,12 +443,6 @@ module gr_l1m
       (event_write && !written.flags.bcid_unknown) |-> written.evnum == expect_evnum)
   else $error("gr_l1m: event out of accept order");
 
-  a_event_consecutive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (event_write && seen_event) |-> (written.evnum == evnum_t'(prev_evnum + 1'b1) || written.evnum == '0
-          || expect_gap || prev_unknown || written.flags.soft_reset))
-  else $error("gr_l1m: event numbers not consecutive");
-
   a_unknown_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (event_write && written.flags.bcid_unknown) |-> written.evnum == evnum_t'(prev_evnum + 1'b1) && written.bcid == '0)
@@ -418,6 +460,47 @@ module gr_l1m
   a_no_match_when_quiesced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quiesce |-> !match && !overflow)
   else $error("gr_l1m: accept matched while quiesced");
+
+  if (TRAIN) begin : g_train_checks
+    // Follow the train event from its start to its last column
+    logic train_open_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        train_open_r <= 1'b0;
+      end else if (train_push) begin
+        train_open_r <= 1'b1;
+      end else if (pop && !head_is_cfg) begin
+        train_open_r <= 1'b0;
+      end
+    end
+
+    a_train_one_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) train_push |-> !train_open_r)
+    else $error("gr_l1m: conversion started while the train event is still queued");
+
+    a_train_no_late_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) train_open_r |-> !i_commit_valid)
+    else $error("gr_l1m: column committed after the train event was queued");
+
+    a_train_release_at_cut :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_release != '0) |-> cut)
+    else $error("gr_l1m: column released in the train build outside a cut");
+
+    a_train_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
+    else $error("gr_l1m: overflow record in the train build");
+  end else begin : g_cont_checks
+    a_event_consecutive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (event_write && seen_event) |-> (written.evnum == evnum_t'(prev_evnum + 1'b1) || written.evnum == '0
+            || expect_gap || prev_unknown || written.flags.soft_reset))
+    else $error("gr_l1m: event numbers not consecutive");
+
+    a_no_train :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_conv_start)
+    else $error("gr_l1m: conversion start in the continuous build");
+  end
 
   a_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= level_t'(AQ_DEPTH))

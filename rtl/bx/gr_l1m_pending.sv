@@ -3,6 +3,7 @@
 module gr_l1m_pending
   import gr_pkg::*;
 #(
+    parameter build_e BUILD = BUILD_CONT,
     parameter int COLUMNS = CONT_COLUMNS
 ) (
     input  logic                               i_clk,
@@ -15,11 +16,16 @@ module gr_l1m_pending
     input  logic                               i_keep_last,
     input  logic                               i_push,
     input  col_t                               i_push_col,
+    input  logic                               i_pop,
+    input  logic                               i_flush,
     output logic     [$clog2(MAX_MATCH+1)-1:0] o_take_count,
     output col_t                               o_take_col   [MAX_MATCH],
     output offset_t                            o_take_offset[MAX_MATCH],
     output colmask_t                           o_take_mask,
-    output colmask_t                           o_release
+    output colmask_t                           o_release,
+    output col_t                               o_head_col,
+    output ncol_t                              o_count,
+    output colmask_t                           o_members
 );
 
   localparam int PTR_W = $clog2(COLUMNS);
@@ -27,6 +33,7 @@ module gr_l1m_pending
   localparam int TAKE_W = $clog2(MAX_MATCH + 1);
   localparam int AGE_W = TS_W + 1;
   localparam colmask_t BUILT = colmask_t'((64'd1 << COLUMNS) - 1);
+  localparam bit TRAIN = BUILD == BUILD_TRAIN;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -56,6 +63,7 @@ module gr_l1m_pending
   colmask_t take_mask;
   colmask_t drop_mask;
   colmask_t push_mask;
+  colmask_t pop_head_mask;
   age_t expiry;
 
   // Entry of the previous bunch, which a clear may keep
@@ -90,16 +98,17 @@ module gr_l1m_pending
     end
   end
 
-  // Take matching columns for the accept, drop expired ones
-  assign match_head = i_match && !i_clear;
+  // Take matching columns for the accept, drop expired ones.
+  // The train build keeps every column until it is streamed.
+  assign match_head = !TRAIN && i_match && !i_clear;
 
   for (genvar index = 0; index < MAX_MATCH; index++) begin : g_take
     if (index == 0) begin : g_first
       assign take[index] = match_head && present[index] && in_window[index];
-      assign drop[index] = present[index] && expired[index] && !take[index];
+      assign drop[index] = !TRAIN && present[index] && expired[index] && !take[index];
     end else begin : g_next
       assign take[index] = match_head && present[index] && in_window[index] && take[index-1];
-      assign drop[index] = present[index] && expired[index] && !take[index] && pop[index-1];
+      assign drop[index] = !TRAIN && present[index] && expired[index] && !take[index] && pop[index-1];
     end
     assign pop[index] = take[index] || drop[index];
   end
@@ -107,7 +116,7 @@ module gr_l1m_pending
   // Keep or take the entry of the previous bunch at a clear
   assign last_slot = step(tail_r, COLUMNS - 1);
   assign last_age = i_ts - ts_r[last_slot];
-  assign keep_candidate = i_clear && i_keep_last && (count_r != '0) && (last_age == ts_t'(1));
+  assign keep_candidate = !TRAIN && i_clear && i_keep_last && (count_r != '0) && (last_age == ts_t'(1));
   assign take_last = keep_candidate && i_match && (ts_t'(last_age - ts_t'(i_latency)) <= ts_t'(i_window));
   assign keep = keep_candidate && !take_last && (age_t'(last_age) < expiry);
   assign last_mask = (colmask_t'(1) << col_r[last_slot]) & BUILT;
@@ -126,6 +135,7 @@ module gr_l1m_pending
       o_take_col[index] = take[index] ? col_r[slot[index]] : '0;
       o_take_offset[index] = take[index] ? offset_t'(age[index] - ts_t'(i_latency)) : '0;
     end
+    pop_count = pop_count + take_t'(TRAIN && i_pop);
     if (i_clear) begin
       take_count = take_t'(take_last);
       take_mask = take_last ? last_mask : '0;
@@ -139,6 +149,12 @@ module gr_l1m_pending
   assign o_release = (i_clear ? members_r & ~keep_mask & ~take_mask : drop_mask) & BUILT;
   assign push_mask = i_push ? (colmask_t'(1) << i_push_col) & BUILT : '0;
 
+  // Present the head for the train stream
+  assign o_head_col = col_r[head_r];
+  assign o_count = ncol_t'(count_r);
+  assign o_members = members_r;
+  assign pop_head_mask = (TRAIN && i_pop) ? (colmask_t'(1) << col_r[head_r]) & BUILT : '0;
+
   // Pop, clear and append
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,11 +167,16 @@ module gr_l1m_pending
       tail_r <= i_push ? step(tail_r, 1) : tail_r;
       count_r <= count_t'(keep) + count_t'(i_push);
       members_r <= keep_mask | push_mask;
+    end else if (TRAIN && i_flush) begin
+      head_r <= tail_r;
+      tail_r <= i_push ? step(tail_r, 1) : tail_r;
+      count_r <= count_t'(i_push);
+      members_r <= push_mask;
     end else begin
       head_r <= step(head_r, int'(pop_count));
       tail_r <= i_push ? step(tail_r, 1) : tail_r;
       count_r <= count_r - count_t'(pop_count) + count_t'(i_push);
-      members_r <= (members_r & ~take_mask & ~drop_mask) | push_mask;
+      members_r <= (members_r & ~take_mask & ~drop_mask & ~pop_head_mask) | push_mask;
     end
   end
 
@@ -188,10 +209,24 @@ module gr_l1m_pending
   )) == count_r)
   else $error("gr_l1m_pending: member mask and count disagree");
 
-  a_head_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_r != '0 && !i_clear) |-> age_t'(age[0]) <= expiry)
-  else $error("gr_l1m_pending: head entry older than its expiry");
+  if (TRAIN) begin : g_train_checks
+    a_train_pop_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> count_r != '0 && !i_flush)
+    else $error("gr_l1m_pending: stream of a column not in the list");
+
+    a_train_keeps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release == '0 && take == '0)
+    else $error("gr_l1m_pending: column released or matched in the train build");
+  end else begin : g_cont_checks
+    a_head_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (count_r != '0 && !i_clear) |-> age_t'(age[0]) <= expiry)
+    else $error("gr_l1m_pending: head entry older than its expiry");
+
+    a_no_train_stream :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop && !i_flush)
+    else $error("gr_l1m_pending: train stream in the continuous build");
+  end
 
   initial begin
     if (COLUMNS < MAX_MATCH || COLUMNS > COL_MAX) $fatal(1, "gr_l1m_pending: COLUMNS out of range");

@@ -2,44 +2,45 @@
 
 module gr_l1m_queue
   import gr_pkg::*;
-(
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_cfg_push,
-    input  core_cfg_t                           i_cfg,
-    input  logic                                i_accept,
-    input  evnum_t                              i_evnum,
-    input  bcid_t                               i_bcid,
-    input  flags_t                              i_flags,
-    input  logic      [$clog2(MAX_MATCH+1)-1:0] i_ncol,
-    input  col_t                                i_cols        [MAX_MATCH],
-    input  offset_t                             i_offsets     [MAX_MATCH],
-    input  logic                                i_pop,
-    input  logic                                i_ovf_pop,
-    input  logic                                i_unknown_pop,
-    output logic                                o_overflow,
-    output logic      [ $clog2(AQ_DEPTH+1)-1:0] o_count,
-    output logic                                o_head_valid,
-    output logic                                o_head_is_cfg,
-    output evnum_t                              o_head_evnum,
-    output bcid_t                               o_head_bcid,
-    output flags_t                              o_head_flags,
-    output logic      [$clog2(MAX_MATCH+1)-1:0] o_head_ncol,
-    output col_t                                o_head_cols   [MAX_MATCH],
-    output offset_t                             o_head_offsets[MAX_MATCH],
-    output core_cfg_t                           o_head_cfg,
-    output evnum_t                              o_head_ovf,
-    output logic                                o_ovf_valid,
-    output evnum_t                              o_ovf_evnum,
-    output bcid_t                               o_ovf_bcid,
-    output flags_t                              o_ovf_flags
+#(
+    parameter int NCOL_BITS = $clog2(MAX_MATCH + 1)
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_cfg_push,
+    input  core_cfg_t                          i_cfg,
+    input  logic                               i_accept,
+    input  evnum_t                             i_evnum,
+    input  bcid_t                              i_bcid,
+    input  flags_t                             i_flags,
+    input  logic      [         NCOL_BITS-1:0] i_ncol,
+    input  col_t                               i_cols        [MAX_MATCH],
+    input  offset_t                            i_offsets     [MAX_MATCH],
+    input  logic                               i_pop,
+    input  logic                               i_ovf_pop,
+    input  logic                               i_unknown_pop,
+    output logic                               o_overflow,
+    output logic      [$clog2(AQ_DEPTH+1)-1:0] o_count,
+    output logic                               o_head_valid,
+    output logic                               o_head_is_cfg,
+    output evnum_t                             o_head_evnum,
+    output bcid_t                              o_head_bcid,
+    output flags_t                             o_head_flags,
+    output logic      [         NCOL_BITS-1:0] o_head_ncol,
+    output col_t                               o_head_cols   [MAX_MATCH],
+    output offset_t                            o_head_offsets[MAX_MATCH],
+    output core_cfg_t                          o_head_cfg,
+    output evnum_t                             o_head_ovf,
+    output logic                               o_ovf_valid,
+    output evnum_t                             o_ovf_evnum,
+    output bcid_t                              o_ovf_bcid,
+    output flags_t                             o_ovf_flags
 );
 
   localparam int PTR_W = $clog2(AQ_DEPTH);
   localparam int COUNT_W = $clog2(AQ_DEPTH + 1);
   localparam int OVF_PTR_W = $clog2(OVF_DEPTH);
   localparam int OVF_COUNT_W = $clog2(OVF_DEPTH + 1);
-  localparam int TAKE_W = $clog2(MAX_MATCH + 1);
   localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
   localparam int INFO_W = (CORE_CFG_W > EVENT_INFO_W) ? CORE_CFG_W : EVENT_INFO_W;
 
@@ -50,7 +51,7 @@ module gr_l1m_queue
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [OVF_PTR_W-1:0] ovf_ptr_t;
   typedef logic [OVF_COUNT_W-1:0] ovf_count_t;
-  typedef logic [TAKE_W-1:0] take_t;
+  typedef logic [NCOL_BITS-1:0] take_t;
   typedef logic [INFO_W-1:0] info_t;
 
   // Queue entries in flops. The info word holds the CONFIG snapshot of a

@@ -3,44 +3,52 @@
 module gr_l1m_stream
   import gr_pkg::*;
 #(
-    parameter int COLUMNS = CONT_COLUMNS
+    parameter build_e BUILD = BUILD_CONT,
+    parameter int COLUMNS = CONT_COLUMNS,
+    parameter int NCOL_BITS = $clog2(MAX_MATCH + 1)
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_quiesce,
-    input  logic                                i_sreset_done,
-    input  logic                                i_head_valid,
-    input  logic                                i_head_is_cfg,
-    input  evnum_t                              i_head_evnum,
-    input  bcid_t                               i_head_bcid,
-    input  flags_t                              i_head_flags,
-    input  logic      [$clog2(MAX_MATCH+1)-1:0] i_head_ncol,
-    input  col_t                                i_head_cols   [MAX_MATCH],
-    input  offset_t                             i_head_offsets[MAX_MATCH],
-    input  core_cfg_t                           i_head_cfg,
-    input  evnum_t                              i_head_ovf,
-    input  logic                                i_ovf_valid,
-    input  evnum_t                              i_ovf_evnum,
-    input  bcid_t                               i_ovf_bcid,
-    input  flags_t                              i_ovf_flags,
-    output col_t                                o_rd_col,
-    input  bcid_t                               i_rd_bcid,
-    input  wrap_t                               i_rd_wrap,
-    input  chmask_t                             i_rd_hit,
-    input  chmask_t                             i_rd_gain,
-    output logic                                o_s_valid,
-    input  logic                                i_s_ready,
-    output stream_t                             o_s_data,
-    output logic                                o_pop,
-    output logic                                o_ovf_pop,
-    output logic                                o_unknown_pop,
-    output logic                                o_sent_valid,
-    output col_t                                o_sent_col,
-    output colmask_t                            o_release
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_quiesce,
+    input  logic                      i_sreset_done,
+    input  logic                      i_head_valid,
+    input  logic                      i_head_is_cfg,
+    input  evnum_t                    i_head_evnum,
+    input  bcid_t                     i_head_bcid,
+    input  flags_t                    i_head_flags,
+    input  logic      [NCOL_BITS-1:0] i_head_ncol,
+    input  col_t                      i_head_cols   [MAX_MATCH],
+    input  offset_t                   i_head_offsets[MAX_MATCH],
+    input  core_cfg_t                 i_head_cfg,
+    input  evnum_t                    i_head_ovf,
+    input  logic                      i_ovf_valid,
+    input  evnum_t                    i_ovf_evnum,
+    input  bcid_t                     i_ovf_bcid,
+    input  flags_t                    i_ovf_flags,
+    input  col_t                      i_list_col,
+    input  colmask_t                  i_list_members,
+    output logic                      o_list_pop,
+    output logic                      o_cut,
+    output col_t                      o_rd_col,
+    input  bcid_t                     i_rd_bcid,
+    input  wrap_t                     i_rd_wrap,
+    input  chmask_t                   i_rd_hit,
+    input  chmask_t                   i_rd_gain,
+    output logic                      o_s_valid,
+    input  logic                      i_s_ready,
+    output stream_t                   o_s_data,
+    output logic                      o_pop,
+    output logic                      o_ovf_pop,
+    output logic                      o_unknown_pop,
+    output logic                      o_sent_valid,
+    output col_t                      o_sent_col,
+    output colmask_t                  o_release
 );
 
-  localparam int TAKE_W = $clog2(MAX_MATCH + 1);
-  localparam int INDEX_W = $clog2(MAX_MATCH);
+  localparam bit TRAIN = BUILD == BUILD_TRAIN;
+  localparam int EVENT_COLUMNS = TRAIN ? COLUMNS : MAX_MATCH;
+  localparam int TAKE_W = NCOL_BITS;
+  localparam int INDEX_W = $clog2(EVENT_COLUMNS);
   localparam colmask_t BUILT = colmask_t'((64'd1 << COLUMNS) - 1);
 
   typedef logic [TAKE_W-1:0] take_t;
@@ -79,6 +87,7 @@ module gr_l1m_stream
   logic unknown_record;
   logic last_column;
   col_t column;
+  offset_t offset;
   stream_t entry;
   ent_event_t event_entry;
   ent_column_t column_entry;
@@ -92,8 +101,19 @@ module gr_l1m_stream
   assign send_resend = resend_r && !head_cfg_unsent;
   assign soft_reset_now = soft_reset_r || i_sreset_done;
 
-  // Pick the column being sent
-  assign column = i_head_cols[index_r];
+  // Pick the column being sent. A train event takes its columns from the
+  // head of the pending list, in capture order.
+  if (TRAIN) begin : g_train_column
+    assign column = i_list_col;
+    assign offset = '0;
+  end else begin : g_event_column
+    assign column = i_head_cols[index_r];
+    assign offset = i_head_offsets[index_r];
+
+    logic unused_list;
+    assign unused_list = ^i_list_col;
+  end
+
   assign last_column = take_t'(index_r) + 1'b1 == i_head_ncol;
   assign o_rd_col = (phase_r == PHASE_COLUMN) ? column : '0;
 
@@ -128,7 +148,7 @@ module gr_l1m_stream
           column_entry.col = column;
           column_entry.bcid = i_rd_bcid;
           column_entry.wrap = i_rd_wrap;
-          column_entry.offset = i_head_offsets[index_r];
+          column_entry.offset = offset;
           column_entry.last = last_column;
           column_entry.hit = i_rd_hit;
           column_entry.gain = i_rd_gain;
@@ -167,9 +187,13 @@ module gr_l1m_stream
 
   always_comb begin
     drop_mask = '0;
-    for (int index = 0; index < MAX_MATCH; index++) begin
-      if (drop && index_t'(index) >= index_r && take_t'(index) < i_head_ncol)
-        drop_mask = drop_mask | (colmask_t'(1) << i_head_cols[index]);
+    if (TRAIN) begin
+      if (drop) drop_mask = i_list_members;
+    end else begin
+      for (int index = 0; index < MAX_MATCH; index++) begin
+        if (drop && index_t'(index) >= index_r && take_t'(index) < i_head_ncol)
+          drop_mask = drop_mask | (colmask_t'(1) << i_head_cols[index]);
+      end
     end
   end
 
@@ -265,6 +289,8 @@ module gr_l1m_stream
   assign o_sent_valid = write && (entry.tag == ENT_COLUMN);
   assign o_sent_col = column;
   assign o_release = drop_mask & BUILT;
+  assign o_list_pop = TRAIN && o_sent_valid;
+  assign o_cut = drop;
 
 `ifndef SYNTHESIS
 
@@ -288,8 +314,8 @@ module gr_l1m_stream
 
   a_column_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_head_valid && !i_head_is_cfg) |-> i_head_ncol <= take_t'(MAX_MATCH))
-  else $error("gr_l1m_stream: event with more than four columns");
+      (i_head_valid && !i_head_is_cfg) |-> i_head_ncol <= take_t'(EVENT_COLUMNS))
+  else $error("gr_l1m_stream: event with more columns than the build allows");
 
   a_phase_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -115,6 +115,7 @@ module gr_cont_top
   logic [4:0] aq_level;
   logic event_end;
   logic [NCOL_W-1:0] free_count;
+  logic cnt_dropped;
 
   // Stream, return and uplink crossings
   logic b2c_w_valid;
@@ -300,7 +301,7 @@ module gr_cont_top
       .i_cnt_lost_count  (lost_count),
       .i_cnt_frame       (cnt_frame),
       .i_cnt_ped_stale   (cnt_ped_stale),
-      .i_cnt_dropped_hits(1'b0),
+      .i_cnt_dropped_hits(cnt_dropped),
       .o_req_valid       (mb_req_valid),
       .i_req_ready       (mb_req_ready),
       .o_req_data        (mb_req_data),
@@ -407,7 +408,8 @@ module gr_cont_top
       .o_cnt_blind     (cnt_blind),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
-      .o_free_count    (free_count)
+      .o_free_count    (free_count),
+      .o_cnt_dropped   (cnt_dropped)
   );
 
   assign o_col_sel   = col_sel[$clog2(COLUMNS)-1:0];
@@ -454,7 +456,9 @@ module gr_cont_top
       .o_sent_col      (sent_col),
       .o_aq_busy       (aq_busy),
       .o_cnt_overflow  (cnt_overflow),
-      .o_aq_level      (aq_level)
+      .o_aq_level      (aq_level),
+      .i_conv_start    (1'b0),
+      .i_train_sat     (1'b0)
   );
 
   // Uplink

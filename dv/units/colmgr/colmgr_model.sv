@@ -50,6 +50,7 @@ package colmgr_model_pkg;
     bit commit_valid;
     int commit_col;
     bit blind_hit;
+    bit memory_full;
 
     // Registered outputs
     bit sel_en;
@@ -57,6 +58,7 @@ package colmgr_model_pkg;
     colmask_t erase;
     bit chip_sat;
     bit cnt_blind;
+    bit cnt_dropped;
     bit cnt_veto;
     bit event_end;
 
@@ -97,6 +99,7 @@ package colmgr_model_pkg;
       erase = built();
       chip_sat = 0;
       cnt_blind = 0;
+      cnt_dropped = 0;
       cnt_veto = 0;
       event_end = 0;
     endfunction
@@ -119,12 +122,20 @@ package colmgr_model_pkg;
       return -1;
     endfunction
 
+    // Every column within the depth committed (held or with the core)
+    function bit all_committed(int depth);
+      for (int c = 0; c < active_depth(depth); c++)
+      if (state[c] != COL_HELD && state[c] != COL_CORE) return 0;
+      return 1;
+    endfunction
+
     // Outputs of the decision of the waiting bunch
-    function void decide(bit hit_any, bit veto);
+    function void decide(bit hit_any, bit veto, int depth = columns);
       int w = waiting();
       commit_valid = (w >= 0) && hit_any && !veto;
       commit_col = (w >= 0) ? w : 0;
       blind_hit = attempt_wait && (w < 0) && hit_any && !veto;
+      memory_full = train && all_committed(depth);
     endfunction
 
     // Free a column and erase it during the next bunch
@@ -139,7 +150,7 @@ package colmgr_model_pkg;
       int w;
       int depth;
 
-      decide(in.hit_any, in.veto);
+      decide(in.hit_any, in.veto, in.depth);
       w = waiting();
 
       // Decide the waiting column
@@ -202,7 +213,8 @@ package colmgr_model_pkg;
 
       erase = erase_next;
       chip_sat = count_free(in.depth) < 2;
-      cnt_blind = blind_hit;
+      cnt_blind = blind_hit && !memory_full;
+      cnt_dropped = blind_hit && memory_full;
       cnt_veto = in.veto;
     endfunction
 

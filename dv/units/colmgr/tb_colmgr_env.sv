@@ -29,6 +29,9 @@ module tb_colmgr_env
   int sreset_gap;
   int run_toggle_pct;
   int burst_pct;
+  bit train_mode;
+  int acq_lo;
+  int acq_hi;
 
   // DUT ports
   bit clk;
@@ -63,6 +66,7 @@ module tb_colmgr_env
   col_t commit_col;
   logic blind_hit;
   logic cnt_blind;
+  logic cnt_dropped;
   logic cnt_veto;
   logic event_end;
   ncol_t free_count;
@@ -104,6 +108,7 @@ module tb_colmgr_env
       .o_commit_col    (commit_col),
       .o_blind_hit     (blind_hit),
       .o_cnt_blind     (cnt_blind),
+      .o_cnt_dropped   (cnt_dropped),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
       .o_free_count    (free_count)
@@ -135,6 +140,23 @@ module tb_colmgr_env
   int n_depth_drop_held;
   int n_sreset;
   int n_first_cycle;
+  int n_trains;
+  int n_sat_mid;
+  int n_sat_veto_hit;
+  int n_full;
+  int n_dropped;
+  int n_dropped_low_depth;
+  int n_blind_not_full;
+
+  // Train sequencer: acquisition, then streaming of the held columns, then a gap
+  typedef enum int {
+    TRAIN_ACQUIRE,
+    TRAIN_STREAM,
+    TRAIN_GAP
+  } train_step_e;
+  train_step_e train_step;
+  int train_left;
+  bit sat_seen;
 
   always #(HALF) clk = ~clk;
 
@@ -175,12 +197,14 @@ module tb_colmgr_env
     if (chip_sat !== model.chip_sat)
       fail($sformatf("o_chip_sat %b, expected %b", chip_sat, model.chip_sat));
     if (cnt_blind !== model.cnt_blind) fail("o_cnt_blind differs");
+    if (cnt_dropped !== model.cnt_dropped)
+      fail($sformatf("o_cnt_dropped %b, expected %b", cnt_dropped, model.cnt_dropped));
     if (cnt_veto !== model.cnt_veto) fail("o_cnt_veto differs");
     if (event_end !== model.event_end) fail("o_event_end differs");
     if (!rst_n) return;
     if (free_count !== ncol_t'(model.count_free(depth)))
       fail($sformatf("o_free_count %0d, expected %0d", free_count, model.count_free(depth)));
-    model.decide(hit_any, veto_sample);
+    model.decide(hit_any, veto_sample, depth);
     if (commit_valid !== model.commit_valid)
       fail($sformatf("o_commit_valid %b, expected %b", commit_valid, model.commit_valid));
     if (model.commit_valid && commit_col !== col_t'(model.commit_col)) fail("o_commit_col differs");
@@ -199,6 +223,17 @@ module tb_colmgr_env
     int w = model.waiting();
     if (!rst_n) return;
     if (model.commit_valid) n_commit++;
+    if (running && model.all_committed(depth)) n_full++;
+    if (chip_sat && running && w >= 0 && veto_sample && hit_any) n_sat_veto_hit++;
+    if (model.blind_hit && model.memory_full) begin
+      n_dropped++;
+      if (model.active_depth(depth) < COLUMNS) n_dropped_low_depth++;
+    end
+    if (BUILD == BUILD_TRAIN && model.blind_hit && !model.memory_full) n_blind_not_full++;
+    if (train_mode && chip_sat && running && !sat_seen) begin
+      sat_seen = 1;
+      if (train_left > 1) n_sat_mid++;
+    end
     if (w >= 0 && !model.commit_valid) n_reject++;
     if (w >= 0 && veto_sample && hit_any) n_veto_new_hit++;
     if (model.blind_hit) n_blind++;
@@ -239,11 +274,45 @@ module tb_colmgr_env
     end
   endtask
 
+  // Step the train sequencer, as the train phases drive the column manager
+  task automatic drive_train(int busy_columns);
+    case (train_step)
+      TRAIN_ACQUIRE: begin
+        train_left--;
+        if (train_left <= 0) begin
+          running = 0;
+          train_step = TRAIN_STREAM;
+          train_left = 3;
+        end
+      end
+      TRAIN_STREAM: begin
+        if (train_left > 0) train_left--;
+        else if (busy_columns == 0) begin
+          train_step = TRAIN_GAP;
+          train_left = $urandom_range(6, 2);
+        end
+      end
+      default: begin
+        train_left--;
+        if (train_left <= 0) begin
+          n_trains++;
+          train_step = TRAIN_ACQUIRE;
+          train_left = $urandom_range(acq_hi, acq_lo);
+          running = 1;
+          sat_seen = 0;
+          {wrap, bcid} = '0;
+          depth = ncol_t'($urandom_range(depth_hi, depth_lo));
+        end
+      end
+    endcase
+  endtask
+
   // Drive the next bunch from the model state
   task automatic drive();
     int held [$];
     int core [$];
     int pick;
+    bit streaming;
 
     rst_n = rst_n_set;
     quiesce = quiesce_set;
@@ -253,36 +322,42 @@ module tb_colmgr_env
     if (BUILD != BUILD_TRAIN) wrap = '0;
     if ($isunknown({wrap, bcid, ts})) fail("counter unknown");
 
-    if (hit_set || chance(burst_pct)) hit = random_channels();
-    else hit = chance(hit_pct) ? random_channels() : '0;
-    gain = {$urandom, $urandom};
-    hit_any = hit != '0;
-    noise_veto = chance(veto_pct);
-    if (chance(run_toggle_pct)) running = !running;
-    if (chance(depth_change_pct)) depth = ncol_t'($urandom_range(depth_hi, depth_lo));
-
     foreach (model.state[c]) begin
       if (model.state[c] == COL_HELD) held.push_back(c);
       if (model.state[c] == COL_CORE) core.push_back(c);
     end
 
+    if (hit_set || chance(burst_pct)) hit = random_channels();
+    else hit = chance(hit_pct) ? random_channels() : '0;
+    gain = {$urandom, $urandom};
+    hit_any = hit != '0;
+    noise_veto = chance(veto_pct);
+    if (train_mode) begin
+      drive_train(held.size() + core.size());
+    end else begin
+      if (chance(run_toggle_pct)) running = !running;
+      if (chance(depth_change_pct)) depth = ncol_t'($urandom_range(depth_hi, depth_lo));
+    end
+
+    // Hand held columns to the core, and in a train only after acquisition
+    streaming = !train_mode || (train_step == TRAIN_STREAM && train_left == 0);
     release_mask = '0;
     sent_valid = 0;
     sent_col = '0;
-    if (!quiesce && held.size() != 0 && chance(sent_pct)) begin
-      pick = $urandom_range(held.size() - 1);
+    if (streaming && !quiesce && held.size() != 0 && chance(sent_pct)) begin
+      pick = train_mode ? 0 : $urandom_range(held.size() - 1);
       sent_valid = 1;
       sent_col = col_t'(held[pick]);
       held.delete(pick);
     end
-    foreach (held[i]) if (chance(release_pct)) release_mask[held[i]] = 1'b1;
+    if (!train_mode) foreach (held[i]) if (chance(release_pct)) release_mask[held[i]] = 1'b1;
 
     ret_valid = 0;
     ret_data  = '{kind: RET_COLUMN, col: '0};
     if (core.size() != 0 && chance(return_pct)) begin
       ret_valid = 1;
       ret_data.col = col_t'(core[$urandom_range(core.size()-1)]);
-    end else if (chance(event_end_pct)) begin
+    end else if (train_mode ? (train_step == TRAIN_GAP && train_left == 1) : chance(event_end_pct)) begin
       ret_valid = 1;
       ret_data  = '{kind: RET_EVENT_END, col: '0};
     end
@@ -346,6 +421,9 @@ module tb_colmgr_env
     sreset_gap = 0;
     run_toggle_pct = 0;
     burst_pct = 0;
+    train_mode = 0;
+    acq_lo = 40;
+    acq_hi = 200;
     case (test_name)
       "basic": ;
       "veto": begin
@@ -376,6 +454,32 @@ module tb_colmgr_env
         return_pct = 10;
         sreset_gap = 2000;
       end
+      "train_sat": begin
+        train_mode = 1;
+        hit_pct = 60;
+        veto_pct = 30;
+        return_pct = 40;
+        acq_lo = 20;
+        acq_hi = 60;
+      end
+      "train_full": begin
+        train_mode = 1;
+        hit_pct = 80;
+        veto_pct = 3;
+        return_pct = 30;
+        acq_lo = 30;
+        acq_hi = 120;
+      end
+      "train_depth": begin
+        train_mode = 1;
+        depth_lo = 0;
+        depth_hi = COLUMNS - 1;
+        hit_pct = 50;
+        veto_pct = 10;
+        return_pct = 30;
+        acq_lo = 20;
+        acq_hi = 80;
+      end
       default: begin
         $display("FAIL: unknown test %s", test_name);
         $finish;
@@ -395,7 +499,13 @@ module tb_colmgr_env
     $display("tb_colmgr: test %s, build %s, %0d channels, %0d columns", test_name,
              BUILD == BUILD_TRAIN ? "train" : "cont", CHANNELS, COLUMNS);
     model = new(COLUMNS, CHANNELS, BUILD == BUILD_TRAIN);
+    if (train_mode && BUILD != BUILD_TRAIN) begin
+      $display("FAIL: test %s needs the train build", test_name);
+      $fatal(1, "tb_colmgr: train test in the continuous build");
+    end
     depth = ncol_t'(COLUMNS);
+    train_step = TRAIN_ACQUIRE;
+    train_left = $urandom_range(acq_hi, acq_lo);
     bcid = bcid_t'($urandom_range(4095));
     wrap = wrap_t'($urandom_range(15));
     ts = '0;
@@ -423,8 +533,19 @@ module tb_colmgr_env
     require("commits", n_commit);
     require("erased decisions", n_reject);
     require("reselect at the erase", n_reselect);
-    require("releases", n_release);
+    if (!train_mode) require("releases", n_release);
     require("returns", n_return);
+    if (train_mode) begin
+      require("trains", n_trains);
+      require("memory full while acquiring", n_full);
+      require("dropped hits", n_dropped);
+      require("blind bunches with a free column left", n_blind_not_full);
+    end
+    if (test_name == "train_sat") begin
+      require("saturation mid-train", n_sat_mid);
+      require("veto with a new hit while saturated", n_sat_veto_hit);
+    end
+    if (test_name == "train_depth") require("dropped hits below the physical depth", n_dropped_low_depth);
     require("first cycle after reset", n_first_cycle);
     if (veto_pct != 0) require("veto with a new hit", n_veto_new_hit);
     if (test_name == "blind" || test_name == "busy") begin

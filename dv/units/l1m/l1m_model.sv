@@ -35,6 +35,8 @@ package l1m_model_pkg;
     bit        quiesce;
     bit        sreset_done;
     bit        s_ready;
+    bit        conv_start;
+    bit        train_sat;
   } l1m_in_t;
 
   typedef struct {
@@ -62,6 +64,7 @@ package l1m_model_pkg;
   class l1m_model;
 
     int columns;
+    bit train;
 
     // BCID of every TS, kept by the testbench across resets
     bcid_t bcid_of_ts[TS_COUNT];
@@ -111,9 +114,11 @@ package l1m_model_pkg;
     bit ev_data_lost;
     bit ev_taken;
     int ev_taken_cols;
+    bit ev_train;
 
-    function new(int columns);
+    function new(int columns, bit train = 0);
       this.columns = columns;
+      this.train = train;
       foreach (bcid_of_ts[t]) bcid_of_ts[t] = '0;
       reset(128, 0);
     endfunction
@@ -221,6 +226,7 @@ package l1m_model_pkg;
       ev_data_lost = 0;
       ev_taken = 0;
       ev_taken_cols = 0;
+      ev_train = 0;
 
       // Pick the next stream entry
       sr_now = soft_reset || in.sreset_done;
@@ -267,8 +273,10 @@ package l1m_model_pkg;
         resend = 1;
         if (queue.size() != 0 && position == AT_COLUMN) begin
           ev_drop = 1;
-          for (int i = index; i < queue[0].cols.size(); i++)
-          release_mask |= col_bit(queue[0].cols[i]);
+          for (int i = index; i < queue[0].cols.size(); i++) begin
+            release_mask |= col_bit(queue[0].cols[i]);
+            if (train) drop_pending(queue[0].cols[i]);
+          end
           finish_head(pop);
         end
       end else if (write) begin
@@ -292,6 +300,7 @@ package l1m_model_pkg;
             AT_COLUMN: begin
               sent_valid = 1;
               sent_col   = queue[0].cols[index];
+              if (train) drop_pending(sent_col);
               if (index == queue[0].cols.size() - 1) finish_head(pop);
               else index++;
             end
@@ -320,9 +329,9 @@ package l1m_model_pkg;
       // Release everything pending before the boundary at a latency or
       // window change. The load of a boundary comes one bunch after it, a
       // deferred load is a boundary of its own.
-      accept = in.dec.accept && in.running;
+      accept = !train && in.dec.accept && in.running;
       taken = accept && !in.quiesce;
-      change = in.cfg_load && (latency != latency_prev || window != window_prev);
+      change = !train && in.cfg_load && (latency != latency_prev || window != window_prev);
       late = change && boundary_prev;
       boundary_ts = late ? (in.ts - 1) & TS_MASK : in.ts;
       if (change) in_change = !(late && latency + window == 1);
@@ -348,8 +357,8 @@ package l1m_model_pkg;
         end
       end
 
-      // Release the columns no later accept can take
-      while (pending.size() != 0 && ((in.ts - pending[0].ts) & TS_MASK) >= latency + window) begin
+      // Release the columns no later accept can take; a train keeps them
+      while (!train && pending.size() != 0 && ((in.ts - pending[0].ts) & TS_MASK) >= latency + window) begin
         release_mask |= col_bit(pending[0].col);
         void'(pending.pop_front());
       end
@@ -406,6 +415,26 @@ package l1m_model_pkg;
           end
         end
       end
+      // Queue the train event with every column committed so far, in capture order
+      if (train && in.conv_start) begin
+        entry_t e;
+        ev_train = 1;
+        e.is_cfg = 0;
+        e.evnum = in.evnum;
+        e.bcid = '0;
+        e.flags = '0;
+        e.flags.data_lost = in.train_sat;
+        foreach (pending[i]) begin
+          e.cols.push_back(pending[i].col);
+          e.offsets.push_back(0);
+        end
+        if (in.commit_valid) begin
+          e.cols.push_back(in.commit_col);
+          e.offsets.push_back(0);
+        end
+        e.ovf = 0;
+        queue.push_back(e);
+      end
       if (taken) cmd_error = 0;
       else if (in.cmd_error) cmd_error = 1;
 
@@ -426,6 +455,16 @@ package l1m_model_pkg;
       boundary_prev = in.boundary;
       cfg_first = 0;
       cnt_overflow = overflow;
+    endfunction
+
+    // Take a streamed or cut column out of the pending list
+    function void drop_pending(int c);
+      foreach (pending[i]) begin
+        if (pending[i].col == c) begin
+          pending.delete(i);
+          return;
+        end
+      end
     endfunction
 
     // Go on to the head's overflow records or to the next entry

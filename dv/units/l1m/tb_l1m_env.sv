@@ -43,6 +43,11 @@ module tb_l1m_env
   int depth_choices[$];
   int high_water_choices[$];
   int offset_choices[$];
+  bit train_mode;
+  int acq_lo;
+  int acq_hi;
+  int empty_pct;
+  int hit_every;
 
   // Clock, reset and the handshake levels
   bit clk;
@@ -54,6 +59,7 @@ module tb_l1m_env
   // Decision-cycle inputs, as the command decoder presents them
   ts_t ts;
   bcid_t bcid;
+  wrap_t wrap;
   fcmd_dec_t dec;
   evnum_t evnum;
   bit running;
@@ -76,6 +82,10 @@ module tb_l1m_env
   logic [4:0] aq_high_water;
   bit cfg_load;
   core_cfg_t core_cfg;
+
+  // Train sequencer outputs
+  bit conv_start;
+  bit train_sat;
 
   // Crossings
   bit s_ready;
@@ -104,6 +114,7 @@ module tb_l1m_env
   colmask_t col_erase;
   logic chip_sat;
   logic cnt_blind;
+  logic cnt_dropped;
   logic cnt_veto;
   logic event_end;
   ncol_t free_count;
@@ -124,7 +135,7 @@ module tb_l1m_env
       .i_noise_veto    (noise_veto),
       .i_ts            (ts),
       .i_bcid          (bcid),
-      .i_wrap          ('0),
+      .i_wrap          (wrap),
       .i_running       (running),
       .i_depth         (depth),
       .i_release       (release_mask),
@@ -148,6 +159,7 @@ module tb_l1m_env
       .o_commit_col    (commit_col),
       .o_blind_hit     (blind_hit),
       .o_cnt_blind     (cnt_blind),
+      .o_cnt_dropped   (cnt_dropped),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
       .o_free_count    (free_count)
@@ -185,6 +197,8 @@ module tb_l1m_env
       .i_core_cfg      (core_cfg),
       .i_quiesce       (quiesce),
       .i_sreset_done   (sreset_done),
+      .i_conv_start    (conv_start),
+      .i_train_sat     (train_sat),
       .o_s_valid       (s_valid),
       .i_s_ready       (s_ready),
       .o_s_data        (s_data),
@@ -269,6 +283,29 @@ module tb_l1m_env
   int n_busy;
   int last_accept_ts;
   bit last_accept_valid;
+  int n_trains;
+  int n_train_events;
+  int n_train_empty;
+  int n_train_full;
+  int n_train_wrap;
+  int n_train_sat;
+  int n_train_drop;
+  int n_ignored_accepts;
+
+  // Train sequencer: acquisition, settling, conversion start, streaming, gap
+  typedef enum int {
+    TRAIN_ACQUIRE,
+    TRAIN_SETTLE,
+    TRAIN_STREAM,
+    TRAIN_GAP
+  } train_step_e;
+  train_step_e train_step;
+  int train_left;
+  bit train_empty;
+  bit sat_seen;
+  bit train_go;
+  evnum_t train_number;
+  wrap_t event_wraps[$];
 
   always #(HALF) clk = ~clk;
 
@@ -306,6 +343,48 @@ module tb_l1m_env
     if (errors <= 20) $display("  ERROR cycle %0d: %s", cycle, what);
   endtask
 
+  // Step the train phases as the command decoder runs them
+  task automatic drive_train();
+    conv_start = 0;
+    case (train_step)
+      TRAIN_ACQUIRE: begin
+        if (chip_sat) sat_seen = 1;
+        train_left--;
+        if (train_left <= 0) begin
+          running = 0;
+          train_step = TRAIN_SETTLE;
+          train_left = $urandom_range(8, 3);
+        end
+      end
+      TRAIN_SETTLE: begin
+        train_left--;
+        if (train_left <= 0) begin
+          conv_start = 1;
+          train_sat = sat_seen;
+          train_step = TRAIN_STREAM;
+          n_trains++;
+        end
+      end
+      TRAIN_STREAM: begin
+        if (model.queue.size() == 0 && converting.size() == 0 && returns.size() == 0) begin
+          train_step = TRAIN_GAP;
+          train_left = $urandom_range(10, 2);
+        end
+      end
+      default: begin
+        train_left--;
+        if (train_left <= 0) begin
+          train_step = TRAIN_ACQUIRE;
+          train_left = $urandom_range(acq_hi, acq_lo);
+          train_empty = chance(empty_pct);
+          sat_seen = 0;
+          running = 1;
+          {wrap, bcid} = '0;
+        end
+      end
+    endcase
+  endtask
+
   // Present the command decoder outputs of the next bunch
   task automatic drive_commands();
     bit jump;
@@ -324,8 +403,13 @@ module tb_l1m_env
     if (dec == '0 && chance(ecr_pct)) dec.ecr = 1;
     if (dec == '0 && chance(cmd_error_pct)) cmd_error = 1;
 
-    ts   = ts + 1'b1;
-    bcid = jump ? bc0_offset : bcid + 1'b1;
+    ts = ts + 1'b1;
+    if (train_mode) begin
+      {wrap, bcid} = {wrap, bcid} + 1'b1;
+      jump = 0;
+    end else begin
+      bcid = jump ? bc0_offset : bcid + 1'b1;
+    end
     if (jump) begin
       last_jump_cycle = cycle;
       last_jump_resync = dec.resync;
@@ -337,15 +421,22 @@ module tb_l1m_env
       jump_valid = 0;
     end
 
-    if (chance(run_toggle_pct)) running = !running;
+    if (train_mode && train_go) drive_train();
+    else if (chance(run_toggle_pct)) running = !running;
     if ($isunknown({ts, bcid, event_counter, jump_ts, jump_prev_bcid}))
       fail("decoder state unknown");
 
-    // Number the accept, then step the counter
-    evnum = event_counter;
-    if (dec.ecr) event_counter = '0;
-    else if (dec.accept && running) event_counter = event_counter + 1'b1;
-    boundary = dec.resync || (running && !running_prev);
+    // Number the accept, then step the counter. A train is numbered by its conversion.
+    if (train_mode) begin
+      evnum = train_number;
+      if (conv_start) train_number = train_number + 1'b1;
+      boundary = running && !running_prev;
+    end else begin
+      evnum = event_counter;
+      if (dec.ecr) event_counter = '0;
+      else if (dec.accept && running) event_counter = event_counter + 1'b1;
+      boundary = dec.resync || (running && !running_prev);
+    end
     running_prev = running;
   endtask
 
@@ -391,7 +482,9 @@ module tb_l1m_env
     sreset_done = done_set;
     drive_commands();
     drive_load();
-    if (first_set || chance(hit_pct)) hit = random_channels();
+    if (train_mode && (train_empty || !running)) hit = '0;
+    else if (train_mode && hit_every != 0) hit = (int'(bcid) % hit_every == 17) ? random_channels() : '0;
+    else if (first_set || chance(hit_pct)) hit = random_channels();
     else hit = '0;
     gain = {$urandom, $urandom};
     hit_any = hit != '0;
@@ -419,6 +512,7 @@ module tb_l1m_env
     if (col_erase !== cm.erase) fail($sformatf("o_col_erase %h, expected %h", col_erase, cm.erase));
     if (chip_sat !== cm.chip_sat) fail("o_chip_sat differs");
     if (cnt_blind !== cm.cnt_blind) fail("o_cnt_blind differs");
+    if (cnt_dropped !== cm.cnt_dropped) fail("o_cnt_dropped differs");
     if (cnt_veto !== cm.cnt_veto) fail("o_cnt_veto differs");
     if (aq_level !== 5'(model.level()))
       fail($sformatf("o_aq_level %0d, expected %0d", aq_level, model.level()));
@@ -426,7 +520,7 @@ module tb_l1m_env
     if (cnt_overflow !== model.cnt_overflow) fail("o_cnt_overflow differs");
 
     // Decision of the waiting column
-    cm.decide(hit_any, veto_sample);
+    cm.decide(hit_any, veto_sample, depth);
     if (commit_valid !== cm.commit_valid)
       fail($sformatf("o_commit_valid %b, expected %b", commit_valid, cm.commit_valid));
     if (cm.commit_valid && commit_col !== col_t'(cm.commit_col)) fail("o_commit_col differs");
@@ -452,6 +546,8 @@ module tb_l1m_env
     in.quiesce = quiesce;
     in.sreset_done = sreset_done;
     in.s_ready = s_ready;
+    in.conv_start = conv_start;
+    in.train_sat = train_sat;
     model.cycle(in, cm);
     if (release_mask !== model.release_mask)
       fail($sformatf("o_release %h, expected %h", release_mask, model.release_mask));
@@ -469,7 +565,7 @@ module tb_l1m_env
     cin.hit_any = hit_any;
     cin.veto = veto_sample;
     cin.bcid = bcid;
-    cin.wrap = '0;
+    cin.wrap = wrap;
     cin.running = running;
     cin.depth = depth;
     cin.release_mask = model.release_mask;
@@ -556,6 +652,26 @@ module tb_l1m_env
       if (e.flags.soft_reset) n_soft_flag++;
     end
     if (s_valid && s_ready && s_data.tag == ENT_COLUMN) n_columns++;
+    if (train_mode) cover_train();
+  endtask
+
+  // Count the train cases
+  task automatic cover_train();
+    if (dec.accept && running) n_ignored_accepts++;
+    if (model.ev_drop) n_train_drop++;
+    if (s_valid && s_ready && s_data.tag == ENT_EVENT) begin
+      ent_event_t e = s_data.payload;
+      n_train_events++;
+      event_wraps.delete();
+      if (e.ncol == '0) n_train_empty++;
+      if (e.ncol == ncol_t'(COLUMNS)) n_train_full++;
+      if (e.flags.data_lost) n_train_sat++;
+    end
+    if (s_valid && s_ready && s_data.tag == ENT_COLUMN) begin
+      ent_column_t c = s_data.payload;
+      event_wraps.push_back(c.wrap);
+      if (c.last && event_wraps.size() > 1 && event_wraps[0] != c.wrap) n_train_wrap++;
+    end
   endtask
 
   // One bunch: drive after the edge, check before the next
@@ -635,6 +751,11 @@ module tb_l1m_env
     depth_choices = '{COLUMNS};
     high_water_choices = '{12};
     offset_choices = '{0};
+    train_mode = BUILD == BUILD_TRAIN;
+    acq_lo = 30;
+    acq_hi = 150;
+    empty_pct = 10;
+    hit_every = 0;
     case (test_name)
       "lat1": begin
         latency_choices = '{1};
@@ -745,6 +866,39 @@ module tb_l1m_env
         offset_choices = '{0, 4095, 3000};
         high_water_choices = '{4, 12};
       end
+      "train_stream": begin
+        hit_pct = 30;
+        veto_pct = 10;
+        accept_pct = 10;
+        ready_pct = 60;
+        stall_pm = 5;
+        stall_lo = 5;
+        stall_hi = 40;
+        depth_choices = '{COLUMNS, 8};
+      end
+      "train_empty": begin
+        empty_pct = 50;
+        hit_pct = 5;
+        acq_lo = 5;
+        acq_hi = 40;
+        accept_pct = 20;
+      end
+      "train_full": begin
+        cycles = 17000;
+        hit_every = 301;
+        veto_pct = 0;
+        empty_pct = 0;
+        acq_lo = 5200;
+        acq_hi = 5200;
+      end
+      "train_sreset": begin
+        sreset_gap = 300;
+        hit_pct = 40;
+        ready_pct = 50;
+        return_hi = 100;
+        acq_lo = 20;
+        acq_hi = 80;
+      end
       default: begin
         $display("FAIL: unknown test %s", test_name);
         $fatal(1, "tb_l1m: unknown test");
@@ -763,7 +917,15 @@ module tb_l1m_env
     $display("tb_l1m: test %s, build %s, %0d channels, %0d columns", test_name,
              BUILD == BUILD_TRAIN ? "train" : "cont", CHANNELS, COLUMNS);
     cm = new(COLUMNS, CHANNELS, BUILD == BUILD_TRAIN);
-    model = new(COLUMNS);
+    model = new(COLUMNS, train_mode);
+    if (test_name.substr(0, 5) == "train_" && BUILD != BUILD_TRAIN) begin
+      $display("FAIL: test %s needs the train build", test_name);
+      $fatal(1, "tb_l1m: train test in the continuous build");
+    end
+    wrap = '0;
+    train_step = TRAIN_GAP;
+    train_left = 0;
+    train_go = 0;
     latency = 8'(pick(latency_choices));
     window = 2'(pick(window_choices));
     depth = ncol_t'(pick(depth_choices));
@@ -773,6 +935,7 @@ module tb_l1m_env
     bc0_offset = bcid_t'(pick(offset_choices));
     last_jump_cycle = -1000;
     event_counter = '0;
+    train_number = '0;
     jump_ts = '0;
     jump_prev_bcid = '0;
     ts = '0;
@@ -782,7 +945,8 @@ module tb_l1m_env
     rst_n_set = 0;
     running = 0;
     repeat (600) bunch();
-    running   = 1;
+    running   = !train_mode;
+    train_go  = 1;
     rst_n_set = 1;
     first_set = 1;
     bunch();
@@ -816,11 +980,30 @@ module tb_l1m_env
     end
 
     require("events", n_events);
-    require("empty records", n_empty);
+    if (!train_mode || empty_pct != 0) require("empty records", n_empty);
     require("columns sent", n_columns);
-    require("first accept after reset", n_first_accept);
+    if (!train_mode) require("first accept after reset", n_first_accept);
     require("stream backpressure", n_stall);
-    case (test_name)
+    if (train_mode) begin
+      require("trains", n_trains);
+      require("train events", n_train_events);
+      require("accepts ignored", n_ignored_accepts);
+      case (test_name)
+        "train_stream": begin
+          require("saturated trains", n_train_sat);
+          require("full trains", n_train_full);
+        end
+        "train_full": begin
+          require("full trains", n_train_full);
+          require("wrap change inside a train", n_train_wrap);
+        end
+        "train_sreset", "sreset", "sreset_overflow", "mix": begin
+          require("soft_reset flags", n_soft_flag);
+          require("train events cut", n_train_drop);
+        end
+        default: ;
+      endcase
+    end else case (test_name)
       "lat1":  require("several columns", n_multi);
       "lat128": begin
         require("several columns", n_multi);
