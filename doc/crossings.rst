@@ -73,13 +73,19 @@ Asynchronous FIFOs
 ------------------
 
 ``gr_afifo`` is a first-word-fall-through FIFO with Gray-coded pointers. The
-storage is written in the write domain and read through a multiplexer in the
-read domain. Each pointer reaches the other domain through two synchronizer
-flops, so an entry becomes visible to the reader two to three read cycles
-after it is written, and its space is returned to the writer two to three
-write cycles after it is read. A transfer takes place at a rising edge where
-valid and ready are both high. ``o_r_data`` holds the oldest entry while
-``o_r_valid`` is high and does not change until that entry is read.
+storage is written in the write domain. In the read domain a multiplexer
+selects the next entry into a head register, which drives ``o_r_data``, so
+every path that crosses ends in that register and the reader's logic behind
+it is an ordinary path of the read clock. Each pointer reaches the other
+domain through two synchronizer flops, and the head register takes one more
+read cycle. An entry therefore reaches ``o_r_valid`` three to four read
+cycles after it is written, and its space is returned to the writer two to
+three write cycles after it is read. The head register keeps its slot in the
+storage until the entry is read, so the depth is unchanged. A transfer takes
+place at a rising edge where valid and ready are both high. The head
+register is refilled on that edge, so a reader can take one entry per cycle.
+``o_r_data`` holds the oldest entry while ``o_r_valid`` is high and does not
+change until that entry is read.
 
 Each side has a synchronous clear and a stop input besides its reset. While a
 side is in reset or clear, its pointers and its copy of the other side's
@@ -91,7 +97,9 @@ clear, and the handshake below clears both sides of every FIFO together.
 The levels are registered and lag the pointers by one cycle. The write level
 counts the entries that the writer knows of, and is frozen while the write
 side is stopped. The read level counts the entries that the reader can see,
-and reads 0 while the read side is stopped. Both are 0 in reset and clear.
+the one in the head register included, and reads 0 while the read side is
+stopped. When an entry reaches an empty FIFO, ``o_r_valid`` and the read
+level rise on the same edge. Both levels are 0 in reset and clear.
 
 .. list-table:: gr_afifo ports
    :header-rows: 1
@@ -131,7 +139,7 @@ and reads 0 while the read side is stopped. Both are 0 in reset and clear.
    * - ``o_r_valid``, ``i_r_ready``, ``o_r_data``
      - out, in, out
      - 1, 1, ``WIDTH``
-     - read port, first word falls through
+     - read port, first word falls through from the head register
    * - ``o_r_level``
      - out
      - ``DEPTH_LOG2`` + 1
@@ -452,9 +460,10 @@ Timing constraints
 
 Declare the two clocks asynchronous, or constrain the paths between them
 with a maximum delay of one core period and no hold check. The paths are the
-Gray pointers into the first synchronizer flops, the FIFO storage into the
-read multiplexer, the mailbox request and answer registers into the copies
-on the other side, and the level inputs into their synchronizers. Each of
+Gray pointers into the first synchronizer flops, the FIFO storage through the
+read multiplexer into the head register (``head_data_r``), the mailbox
+request and answer registers into the copies on the other side, and the
+level inputs into their synchronizers. Each of
 these sources is stable for at least one synchronizer delay before its
 destination uses it, so a maximum delay is the only requirement. Keep the two
 flops of each ``gr_cell_sync`` next to each other.

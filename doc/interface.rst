@@ -252,6 +252,12 @@ unless stated. All outputs are registered.
      - 1
      - core
      - ramp running
+   * - ``o_ramp_range``
+     - out
+     - 3
+     - core
+     - resolution of the column being converted, ``R - 8``, which sets the ramp
+       slope
    * - ``i_cmp``
      - in
      - 64
@@ -552,10 +558,32 @@ changes on the edge where ``o_ramp_reset`` rises and stays 1 between columns.
 ``o_rd_col`` reads 0 while ``o_rd_col_en`` is low, and both ramp outputs are
 low when no column is converted.
 
-``i_cmp`` is asynchronous. The comparator of a channel whose stored value is
-``v`` (in LSB at resolution ``R``, real valued) rises ``(v + d)`` core
-periods after the ramp starts, with ``0 <= d < 1`` a sub-cycle delay. It
-falls during the next ``o_ramp_reset``. The captured code ``c`` satisfies
+The counter runs once per core cycle at every resolution, so the ramp must
+sweep the full input range in ``2^R`` core cycles. ``o_ramp_range`` tells the
+ramp which resolution the column uses, as the code ``r = R - 8`` (0 for
+8 bits to 4 for 12 bits) of the CONFIG entry in force for the column. At
+code ``r`` the ramp slope must be ``2^(4 - r)`` times the slope of a 12-bit
+conversion. The output is registered. It takes the column's code on the edge
+where ``o_ramp_reset`` rises for the charge run and keeps it until the next
+column, so it changes only while ``o_ramp_reset`` is high.
+
+.. list-table:: Value of ``o_ramp_range``
+   :header-rows: 1
+
+   * - Condition
+     - Value
+   * - after ``i_rst_n``, before the first column
+     - 4 (12 bits)
+   * - during both runs of a column
+     - the column's code ``R - 8``
+   * - between columns, through an abort and through a core soft reset
+     - the code of the last column converted
+
+``i_cmp`` is asynchronous. With the ramp at the slope that ``o_ramp_range``
+selects, the comparator of a channel whose stored value is ``v`` (in LSB at
+resolution ``R``, real valued) rises ``(v + d)`` core periods after the ramp
+starts, with ``0 <= d < 1`` a sub-cycle delay. It falls during the next
+``o_ramp_reset``. The captured code ``c`` satisfies
 ``|c - v| <= 1`` for ``0 <= v <= 2^R - 2``. Each comparator passes through a
 two-flop synchronizer, and the code is taken from a copy of the counter
 delayed by the synchronizer depth.

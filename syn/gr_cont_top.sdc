@@ -31,10 +31,13 @@ bound_crossing [get_cells u_xdom.u_*_fifo.write_gray_r*] \
 bound_crossing [get_cells u_xdom.u_*_fifo.read_gray_r*] \
   [get_cells u_xdom.u_*_fifo.u_read_ptr_sync.*]
 
-# FIFO storage through the read multiplexer. An entry is written at least
-# one synchronizer delay before its pointer reaches the reader.
-bound_crossing [get_cells u_xdom.u_b2c_fifo.mem*] [get_clocks clk_core]
-bound_crossing [get_cells {u_xdom.u_ret_fifo.mem* u_xdom.u_upf_fifo.mem*}] [get_clocks clk_bx]
+# FIFO storage through the read multiplexer into the head register. An entry
+# is written at least one synchronizer delay before it is fetched. Every other
+# path out of the storage into the reading clock stays timed as a synchronous
+# one and fails, so logic behind the multiplexer shows up at once.
+foreach fifo {b2c ret upf} {
+  bound_crossing [get_cells u_xdom.u_${fifo}_fifo.mem*] [get_cells u_xdom.u_${fifo}_fifo.head_data_r*]
+}
 
 # Mailbox data into the copy of the other side. The data is held while
 # the request or acknowledge level crosses.

@@ -25,6 +25,7 @@ module gr_wilk
     output logic              o_rd_time,
     output logic              o_ramp_reset,
     output logic              o_ramp_start,
+    output res_t              o_ramp_range,
 
     // Flow control
     input logic i_abort,
@@ -112,6 +113,7 @@ module gr_wilk
   logic ramp_reset_nxt;
   logic ramp_start_r;
   logic ramp_start_nxt;
+  res_t ramp_range_r;
 
   logic [CHANNELS-1:0] cmp_sync;
   code_t cap_code_r[CHANNELS];
@@ -373,6 +375,18 @@ module gr_wilk
     end
   end
 
+  // Tell the ramp the column's resolution. It loads with the column, on the
+  // edge where o_ramp_reset rises. A core soft reset always comes with an
+  // abort, so only a reset without one (i_rst_n) clears it, and a soft reset
+  // leaves the slope alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n && !i_abort) begin
+      ramp_range_r <= CORE_CFG_RESET.res_code;
+    end else if (start_column) begin
+      ramp_range_r <= res_clamped;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Capture and hold banks
 
@@ -544,6 +558,7 @@ module gr_wilk
   assign o_rd_time = rd_time_r;
   assign o_ramp_reset = ramp_reset_r;
   assign o_ramp_start = ramp_start_r;
+  assign o_ramp_range = ramp_range_r;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -578,6 +593,17 @@ module gr_wilk
   a_rd_time_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_rd_time) |-> o_ramp_reset)
   else $error("gr_wilk: read-time select changed outside ramp reset");
+
+  a_ramp_range_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n && !i_abort) $changed(
+      o_ramp_range
+  ) |-> o_ramp_reset)
+  else $error("gr_wilk: ramp range changed outside ramp reset");
+
+  a_ramp_range_is_column_res :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_col_en |-> (shift_r == 3'(RES_MAX - RES_MIN) - 3'(o_ramp_range)))
+  else $error("gr_wilk: ramp range %0d apart from the column's scaling", o_ramp_range);
 
   a_column_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_col_en && $past(

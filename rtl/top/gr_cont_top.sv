@@ -32,6 +32,7 @@ module gr_cont_top
     output logic                       o_rd_time,
     output logic                       o_ramp_reset,
     output logic                       o_ramp_start,
+    output res_t                       o_ramp_range,
     input  logic [       CHANNELS-1:0] i_cmp,
     output logic [         WORD_W-1:0] o_up_data,
     input  logic                       i_up_throttle,
@@ -519,6 +520,7 @@ module gr_cont_top
       .o_rd_time    (o_rd_time),
       .o_ramp_reset (o_ramp_reset),
       .o_ramp_start (o_ramp_start),
+      .o_ramp_range (o_ramp_range),
       .o_c_valid    (wilk_c_valid),
       .i_c_ready    (wilk_c_ready),
       .o_c_data     (wilk_c_data)

@@ -59,7 +59,6 @@ module gr_afifo #(
   ptr_t write_level_r;
 
   logic read_run;
-  logic empty;
   logic read;
   ptr_t read_bin_r;
   ptr_t read_bin_nxt;
@@ -67,6 +66,14 @@ module gr_afifo #(
   ptr_t write_gray_rsync;
   ptr_t write_bin_rsync;
   ptr_t read_level_r;
+
+  logic fetch_more;
+  logic fetch;
+  ptr_t fetch_bin_r;
+  ptr_t fetch_bin_nxt;
+  ptr_t fetch_gray_r;
+  logic head_valid_r;
+  logic [WIDTH-1:0] head_data_r;
 
   // ---------------------------------------------------------------------------
   // Write side
@@ -122,8 +129,7 @@ module gr_afifo #(
   // Read side
 
   assign read_run = i_rrst_n && !i_rclr;
-  assign empty = read_gray_r == write_gray_rsync;
-  assign o_r_valid = read_run && !i_rstop && !empty;
+  assign o_r_valid = read_run && !i_rstop && head_valid_r;
   assign read = o_r_valid && i_r_ready;
   assign read_bin_nxt = read_bin_r + ptr_t'(read);
 
@@ -148,9 +154,38 @@ module gr_afifo #(
       .o_q    (write_gray_rsync)
   );
 
-  // Read the head entry in the read domain. It was written at least one
-  // synchronizer delay earlier, so only a maximum delay applies to this path.
-  assign o_r_data = mem[read_bin_r[DEPTH_LOG2-1:0]];
+  // Refill the head register. Only the read pointer goes back to the writer,
+  // so an entry keeps its slot in the storage while it waits in the head.
+  assign fetch_more = fetch_gray_r != write_gray_rsync;
+  assign fetch = read_run && !i_rstop && fetch_more && (!head_valid_r || read);
+  assign fetch_bin_nxt = fetch_bin_r + ptr_t'(fetch);
+
+  always_ff @(posedge i_rclk) begin
+    if (!read_run) begin
+      fetch_bin_r  <= '0;
+      fetch_gray_r <= '0;
+      head_valid_r <= 1'b0;
+    end else begin
+      fetch_bin_r  <= fetch_bin_nxt;
+      fetch_gray_r <= bin_to_gray(fetch_bin_nxt);
+      if (fetch) begin
+        head_valid_r <= 1'b1;
+      end else if (read) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Register the entry behind the read multiplexer. It was written at least
+  // one synchronizer delay before the fetch, so the crossing path ends here
+  // and needs only a maximum delay.
+  always_ff @(posedge i_rclk) begin
+    if (fetch) begin
+      head_data_r <= mem[fetch_bin_r[DEPTH_LOG2-1:0]];
+    end
+  end
+
+  assign o_r_data = head_data_r;
 
   // Count entries; none are offered while stopped
   assign write_bin_rsync = gray_to_bin(write_gray_rsync);
@@ -234,9 +269,20 @@ module gr_afifo #(
   else $error("gr_afifo: write level output above depth");
 
   // Read side
+  logic empty;
+  assign empty = read_gray_r == write_gray_rsync;
+
   a_no_read_when_empty :
   assert property (@(posedge i_rclk) read |-> !empty)
   else $error("gr_afifo: read while empty");
+
+  a_head_unread :
+  assert property (@(posedge i_rclk) (read_run && !i_rstop && head_valid_r) |-> !empty)
+  else $error("gr_afifo: head register holds an entry already read");
+
+  a_fetch_ahead :
+  assert property (@(posedge i_rclk) read_run |-> fetch_bin_r == read_bin_r + ptr_t'(head_valid_r))
+  else $error("gr_afifo: fetch pointer apart from the read pointer and head");
 
   a_read_valid_in_reset :
   assert property (@(posedge i_rclk) !read_run |-> !o_r_valid)

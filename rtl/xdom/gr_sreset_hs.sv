@@ -369,6 +369,11 @@ module gr_sreset_hs (
       core_srst_r |-> (core_xclr_r && core_target_r))
   else $error("gr_sreset_hs: core units reset outside a core soft reset");
 
+  // The core units tell a soft reset from i_rst_n by the abort around it
+  a_core_srst_in_abort :
+  assert property (@(posedge i_clk_core) (i_core_rst_n && !o_core_srst_n) |-> o_core_abort)
+  else $error("gr_sreset_hs: core units in soft reset without the abort");
+
   // Phase 5: the core releases only after the request fell
   a_core_release_after_req_drop :
   assert property (@(posedge i_clk_core) disable iff (!i_core_rst_n)

@@ -54,6 +54,7 @@ module tb_wilk #(
   logic rd_time;
   logic ramp_reset;
   logic ramp_start;
+  res_t ramp_range;
   logic abort;
   logic evb_room;
   logic drain_ready;
@@ -128,6 +129,7 @@ module tb_wilk #(
       .o_rd_time    (rd_time),
       .o_ramp_reset (ramp_reset),
       .o_ramp_start (ramp_start),
+      .o_ramp_range (ramp_range),
       .i_abort      (abort),
       .i_evb_room   (evb_room),
       .i_drain_ready(drain_ready),
@@ -178,7 +180,10 @@ module tb_wilk #(
   end
 
   // ---------------------------------------------------------------------------
-  // Comparators: each rises (v + d) periods after the ramp starts and falls in the next ramp reset
+  // Comparators: each rises (v + d) periods after the ramp starts and falls in the next ramp reset.
+  // The ramp runs at the slope that o_ramp_range asks for, 2^(4 - r) times the 12-bit slope, so a
+  // value stored at the column's resolution is crossed on time only when the pin gives that
+  // resolution.
 
   initial begin
     cmp = '0;
@@ -199,12 +204,23 @@ module tb_wilk #(
         fire_token++;
         for (int channel = 0; channel < channel_count; channel++) begin
           if (stored_mode[rd_col][rd_time][channel] == MODE_NORMAL) begin
-            fire(channel, stored_value[rd_col][rd_time][channel], fire_token);
+            fire(channel, ramp_periods(stored_value[rd_col][rd_time][channel]), fire_token);
           end
         end
       end
     end
   end
+
+  // Core periods the ramp takes to reach a value given in LSB at the column's resolution
+  function automatic real ramp_periods(real value);
+    real charge;
+    real slope;
+    int  steps;
+    charge = value * real'(1 << (RES_MAX - current.resolution));
+    steps  = RES_MAX - RES_MIN - int'(ramp_range);
+    slope  = (steps >= 0) ? real'(1 << steps) : 1.0 / real'(1 << -steps);
+    return charge / slope;
+  endfunction
 
   task automatic fire(int channel, real value, int token);
     real delay;
@@ -299,8 +315,36 @@ module tb_wilk #(
         $error("ramp reset and start together");
         errors++;
       end
+      if ((ramp_reset || ramp_start) && ramp_range != res_t'(current.resolution - RES_MIN)) begin
+        $error("ramp range %0d while converting at %0d bits", ramp_range, current.resolution);
+        errors++;
+      end
     end
+    check_ramp_range();
   end
+
+  // The ramp range reads 12 bits after a reset without an abort (i_rst_n), and changes only
+  // while o_ramp_reset is high, also through an abort and a core soft reset
+  logic hard_reset_q;
+  res_t ramp_range_q;
+  int   ramp_range_changes;
+
+  task automatic check_ramp_range();
+    if (hard_reset_q && ramp_range != res_t'(RES_MAX - RES_MIN)) begin
+      $error("ramp range %0d in reset, expected %0d", ramp_range, RES_MAX - RES_MIN);
+      errors++;
+    end
+    if (!hard_reset_q && ramp_range != ramp_range_q) begin
+      ramp_range_changes++;
+      if (!ramp_reset) begin
+        $error("ramp range changed from %0d to %0d with o_ramp_reset low", ramp_range_q,
+               ramp_range);
+        errors++;
+      end
+    end
+    hard_reset_q <= !rst_n && !abort;
+    ramp_range_q <= ramp_range;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Output checker
@@ -568,14 +612,21 @@ module tb_wilk #(
     return mask;
   endfunction
 
-  // Drop every pending entry, as the crossing does in a soft-reset handshake
-  task automatic do_abort(int cycles);
+  // Drop every pending entry, as the crossing does in a soft-reset handshake. A core soft reset
+  // holds the unit in reset inside the abort.
+  task automatic do_abort(int cycles, bit soft_reset);
     @(negedge clk);
     abort = 1'b1;
     source_queue.delete();
     expect_queue.delete();
     conversion_queue.delete();
     outstanding_columns = 0;
+    if (soft_reset) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (cycles) @(negedge clk);
+      rst_n = 1'b1;
+    end
     repeat (cycles) @(posedge clk);
     #1;
     if (rd_col_en || ramp_reset || ramp_start || c_valid) begin
@@ -640,9 +691,10 @@ module tb_wilk #(
       push_column(0, 5, 5);
       wait_cycles = $urandom_range(20 + (1 << (RES_MIN + trial % 5)) * 3);
       repeat (wait_cycles) @(posedge clk);
-      $display("  abort after %0d cycles (rd_col_en %0d ramp %0d)", wait_cycles, rd_col_en,
-               ramp_start);
-      do_abort($urandom_range(12, 2));
+      $display("  abort%s after %0d cycles (rd_col_en %0d ramp %0d range %0d)",
+               trial % 2 ? " with core soft reset" : "", wait_cycles, rd_col_en, ramp_start,
+               ramp_range);
+      do_abort($urandom_range(12, 2), trial % 2 == 1);
       repeat ($urandom_range(5)) @(posedge clk);
       push_config(RES_MIN + (trial + 2) % 5, $urandom_range(8), $urandom_range(4), '0);
       push_column(0, 0, 0);
@@ -763,6 +815,7 @@ module tb_wilk #(
 
     $display("checked %0d entries, %0d channel words, worst code error %0.3f LSB", checked_entries,
              checked_channels, worst_error);
+    $display("ramp range changed %0d times, each in ramp reset", ramp_range_changes);
     if (errors == 0 && checked_entries > 0) begin
       $display("PASS: tb_wilk");
     end else begin
