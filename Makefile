@@ -87,7 +87,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  synth tmr-check pnr coverage formal versions clean loss mutants-eqy
+  stats-k10 synth tmr-check pnr coverage formal versions clean loss mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab, formal and the mutants of MUTANT_UNITS"
@@ -100,6 +100,7 @@ help:
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
 	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
+	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
 	@echo "make formal                  proofs of the crossings, column states and soft-reset handshake"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
@@ -260,6 +261,16 @@ loss:
 	  +stim=$(LOSS_DIR)/model/loss_long.stim +model_dir=$(LOSS_DIR)/model +loss_target=0.001 \
 	  | tee $(LOSS_DIR)/loss.log
 	@grep -q "PASS" $(LOSS_DIR)/loss.log && ! grep -q "FAIL" $(LOSS_DIR)/loss.log
+
+# Pedestal statistics over 1,024 events (K = 10) at the top, read back
+# through the indirect window and checked against NumPy (outside CI)
+STATS_DIR := $(BUILD)/stats
+stats-k10:
+	@mkdir -p $(STATS_DIR)/model
+	$(PYTHON) dv/model/gen_cases.py --case stats_k10 --out $(STATS_DIR) --model-out $(STATS_DIR)/model
+	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(STATS_DIR)/sim 30 +case=stats_k10 \
+	  +stim=$(STATS_DIR)/stats_k10.stim +model_dir=$(STATS_DIR)/model | tee $(STATS_DIR)/stats.log
+	@grep -q "PASS" $(STATS_DIR)/stats.log && ! grep -q "FAIL" $(STATS_DIR)/stats.log
 
 # Synthesis
 

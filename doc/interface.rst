@@ -97,7 +97,9 @@ between frames, and no new frame starts meanwhile. No column is opened and
 no accept is matched while a handshake is in progress. Accepts that arrive
 meanwhile are numbered and lost. No FIFO pointer moves backwards outside the
 handshake. The handshake takes at most 12 bunch clocks plus the time to
-finish the frame in progress. ``STATUS.SRESET`` is high during it.
+finish the frame in progress, counted from the bunch in which ``gr_cfg``
+sees the STOP (at most 8 bunch clocks after the STOP on the pins, for the
+synchronizers and the spike filter). ``STATUS.SRESET`` is high during it.
 
 The first stream entry after every soft reset and after ``i_rst_n`` is a
 CONFIG entry. After ``i_rst_n`` it holds the applied snapshot; after a soft
@@ -806,7 +808,8 @@ is finalized, in integer arithmetic, with ``n = 2^K``, ``S = Σq`` and
 * ``thr = min(65535, ped + ((nsig · rms) >> 2))``;
 * ``res_tag = R - 8`` of the run's samples.
 
-The entry's ``nsig`` is kept. An entry whose bucket did not fill is left
+Finalization keeps the entry's ``nsig`` and reserved bits as they are at
+the end of the run. An entry whose bucket did not fill is left
 unchanged and listed in the unfilled mask. Every end of a run finalizes the
 full buckets, including an abort, a resolution change and a core soft reset.
 The run's state and status are reset only by ``i_rst_n``. Finalization holds
@@ -1592,7 +1595,13 @@ the next start. A write answer echoes its data, and an error answers data 0.
 
 A table write during a statistics run lands; the run's finalization later
 overwrites the entries it fills. A start while a run is busy is ignored. K
-outside 4 to 10 is clamped.
+outside 4 to 10 is clamped. After ``i_rst_n``, K is 4, the gain is 0 and the
+channel enable mask is 0.
+
+``done`` is set at every end of a run, including an abort. ``aborted`` is set
+by every abort, and bit 3 as well when a resolution change caused it. The
+core counters of comparator timeouts and stuck comparators count a channel
+once per column.
 
 Errors
 ------

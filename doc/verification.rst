@@ -25,6 +25,18 @@ check each one against its intent, run from the repository root:
 The last command writes the 2-million-bunch loss case into ``build/``,
 because its stimulus is about 15 MB. It takes under two minutes.
 
+The statistics case over 1,024 events (``stats_k10``) is also too large to
+keep in ``dv/tests/cases``. Generate it into ``build/`` and run it with
+plusargs, as the loss target does:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_cases.py --case stats_k10 --out build/stats --model-out build/stats/model
+   tools/sim run dv/units/cont_top/files.f tb_cont_top build/stats/sim 30 +case=stats_k10 \
+     +stim=build/stats/stats_k10.stim +model_dir=build/stats/model
+
+The case converts at 12 bits and takes about 1.2 million bunches.
+
 To run the model on one stimulus file:
 
 .. code-block:: sh
@@ -34,7 +46,9 @@ To run the model on one stimulus file:
 The model's own tests run with ``python3 -m unittest discover dv/model``.
 They check the Hamming code table, the frame CRC against zlib and a
 bitwise CRC, the conversion codes, the pedestal finalization against NumPy,
-and a hand-worked matching example.
+a hand-worked matching example, a statistics run and its abort, the error
+answers of the indirect window, the bunches in reset and the core soft-reset
+handshake.
 
 For the pedestal statistics, ``gr_model.py --ped FILE --k 10`` prints
 NumPy's mean and population standard deviation of a file of charge codes
@@ -60,7 +74,8 @@ are decimal with at most four fractional digits.
 
 Bunch 0 is the bunch that starts at the first rising edge of ``i_clk_bx``
 after the testbench releases ``i_rst_n``. Hold ``i_rst_n`` low for at least
-eight bunch clocks before that. Offsets in nanoseconds count from the rising
+eight bunch clocks before that. Bunches 0 and 1 belong to the reset (see
+`First bunches after a reset`_). Offsets in nanoseconds count from the rising
 edge that starts the bunch (25 ns per bunch).
 
 .. list-table:: Stimulus keywords
@@ -135,7 +150,10 @@ I2C transactions
 
 A ``wr`` line starts a write transaction in its bunch: START, the chip
 address with W, the register address and the data bytes, lowest byte first
-(byte ``i`` is ``value >> 8i``), then STOP. The STOP must come before
+(byte ``i`` is ``value >> 8i``), then STOP. The START (SDA falling while SCL
+is high) lies in the line's bunch, half a bunch after its rising edge. The
+master then needs ``24 + 900 (n + 2) + 76`` bunches up to the STOP, and
+keeps the bus free for 52 bunches after it. The STOP must come before
 ``bunch + span``. The generators use a span of
 ``100 (9 (n + 2) + 4)`` bunches for ``n`` data bytes, which a 400 kHz master
 meets, and leave every event that depends on the write outside the span. The
@@ -166,10 +184,12 @@ value of 4096 or more never fires (``conv_timeout``). A negative value makes
 the comparator rise one core period after ``o_ramp_reset`` falls, so it is
 already high at ramp start (``conv_stuck``).
 
-The testbench needs ``R`` to scale the ramp. ``columns.txt`` gives, for
-every column the model expects to be converted, its capture bunch and ``R``.
-Look up the capture bunch of ``o_rd_col`` in the capture record when
-``o_rd_col_en`` rises.
+The testbench takes ``R`` from ``o_ramp_range`` (``R - 8``), sampled when
+``o_ramp_start`` rises, for every run. It fails the run when the pin holds
+a code above 4, when the pin changes while ``o_ramp_reset`` is low, and when
+``R`` differs from the one the model expects for the column. ``columns.txt``
+gives, for every column the model expects to be converted, its capture bunch
+and ``R``. The capture bunch of ``o_rd_col`` comes from the capture record.
 
 The specification guarantees only ``|c - v| <= 1``. The model predicts
 ``c = floor(v + d)``, which holds when the code is taken from the counter
@@ -178,6 +198,47 @@ values for which ``v + d`` is at least 0.2 from an integer at 8, 10 and 12
 bits, stay two LSB below full scale, and keep every charge at least two LSB
 from its suppression threshold, so the set of kept channels does not depend
 on that freedom.
+
+Bus-functional models
+~~~~~~~~~~~~~~~~~~~~~
+
+The models in ``dv/tb`` serve both builds. ``tb_amem``, ``tb_cmp``,
+``tb_disc`` and ``tb_i2c_master`` take the parameters ``CHANNELS`` and
+``COLUMNS``, which default to the continuous build (64 and 32).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - Use in another testbench
+   * - ``tb_cmp``
+     - connect ``i_ramp_range`` to the chip's ``o_ramp_range``; without a
+       loaded ``columns.txt`` it scales each run by the pin alone
+   * - ``tb_i2c_master``
+     - ``ADDRESS`` (7 bits) is the default target; ``write``, ``read`` and
+       ``probe`` take a last argument ``chip``, the 7-bit address of that
+       transfer, so several chips can share one bus
+
+First bunches after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs ``first_bunch``, ``first_sreset_bunch`` and ``first_sreset_core``
+put an accept, a discriminator hit and an I2C START into the first bunch
+that the specification lets the logic behind each port take. The testbench
+knows that bunch from fixed lengths, because polling ``STATUS.SRESET`` over
+I2C resolves only about a thousand bunches.
+
+* After ``i_rst_n`` the two-flop synchronizer holds the bunch domain in
+  reset through bunches 0 and 1. Bunch 2 is the first bunch whose fast
+  command, hits and I2C START count, and the commands of bunch 1 must be
+  ignored.
+* After a soft reset the handshake ends at most 12 bunches after the chip
+  has seen the STOP. The generator gives the ``SOFT_RESET`` write a span of
+  the STOP time plus 8 bunches, for the SCL and SDA synchronizers and the
+  spike filter, so the model applies the write there. The first bunch is
+  then ``bunch + span + 13``, and no hit lies between the write and it. The
+  I2C START follows as soon as the bus free time allows.
 
 Model outputs
 -------------
@@ -249,7 +310,10 @@ header BCID, the event counter and ECR, the accept queue with overflow
 records and the overflow FIFO, phase boundaries with their CONFIG snapshot,
 ``config_change``, soft resets, conversion codes, timeout and stuck flags,
 pedestal subtraction and suppression per gain, ``ped_stale``, truncation,
-frame words, the CRC, and the bunch-domain counters.
+frame words, the CRC, and the bunch-domain counters. It also covers the
+indirect window: pedestal table reads and writes, the core counters, the
+statistics run with its samples, finalization, aborts and unfilled mask, and
+the ``ERROR`` answer.
 
 It runs twice. The first run assumes unlimited queue space and columns
 returned at once, and gives the expected frames. The second run adds a
@@ -268,9 +332,9 @@ The model does not cover:
 * frames cut by a core reset (``FILL_WORD`` padding) and events lost in
   flight to a soft reset, so the soft-reset cases are quiet around the
   write;
-* the statistics run inside the event flow, the core counters and the
-  statistics registers of the indirect window (only pedestal table reads
-  and writes are modelled);
+* when the core serves an indirect access, so ``IND_STATUS.BUSY`` and
+  ``NOT_READY`` read as 0 and the cases leave at least 1,000 bunches
+  between a command and the read of its result;
 * the train build, ``o_cal_pulse``, the power enables, ``o_chip_sat`` and
   the I2C bus itself.
 
@@ -299,6 +363,19 @@ and the cases avoid the situations in which it matters.
 * Rate-counter windows start at the last phase boundary.
 * A comparator that would fire on the last count (``v + d >= 2^R - 1``) is
   treated as a timeout.
+* The core takes statistics samples, counts and CONFIG entries in stream
+  order, which the model follows by building each event at its accept. A
+  run that fills its last bucket is finalized before the next column.
+* Finalization keeps ``nsig`` and the reserved bits of the entry as they
+  are at the end of the run, including a value written during the run.
+* ``aborted`` is set for every abort, also one by a resolution change.
+  Whether ``done`` is set after an abort is not compared.
+* The reset values of K, the gain and the channel enable mask are not
+  compared; the cases write them before reading them.
+* The core counters of timeouts and stuck comparators count a channel once
+  per column when its charge run, its time run or both show the fault.
+* A core soft reset starts the same handshake as a bunch soft reset, so
+  accepts during it are numbered and lost.
 
 Test plan
 ---------
@@ -374,7 +451,8 @@ timing estimate and the ideal run disagree in an exact case.
      - passes, ``make test-unit UNIT=cont_top``
    * - ``resolution``
      - resolution written in traffic and taken at the next RESYNC, 12 then 8
-       then 10 bits
+       then 10 bits, then three changes with events queued on both sides of
+       the RESYNC, checked on ``o_ramp_range`` run by run
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``truncation``
@@ -398,6 +476,37 @@ timing estimate and the ideal run disagree in an exact case.
      - passes, ``make test-unit UNIT=cont_top``
    * - ``sreset_core``
      - core soft reset between events, ``soft_reset`` on the next frame
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``ped_stats``
+     - statistics run over 16 events at 10 bits with four channels outside
+       the mask, status, unfilled mask, entries and core counters read back,
+       then subtraction and suppression with the measured thresholds
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``stats_abort``
+     - a run aborted by a resolution change with half the buckets full, then
+       a high-gain run stopped by the abort bit
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``stats_table_write``
+     - table writes inside and outside the mask during a high-gain run, and
+       an unknown target answering ``ERROR``
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``stats_k10``
+     - a run over 1,024 events at 12 bits with rms from 0.5 to 20 LSB,
+       compared with NumPy (generated into ``build/``)
+     - ``gen_cases.py --case stats_k10``
+     - plusargs run (outside CI)
+   * - ``first_bunch``
+     - fast commands in the last bunch in reset and the first bunch out of
+       it, a hit and an I2C START in that bunch
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``first_sreset_bunch``, ``first_sreset_core``
+     - accept and hit in the first bunch after each soft reset in a run, and
+       an I2C START once the bus is free
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``loss_short``

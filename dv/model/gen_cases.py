@@ -7,15 +7,43 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gr_model import FLAG, ped_entry, run_model, write_outputs  # noqa: E402
-from gr_stim import Scenario, code_at, column_bunches  # noqa: E402
+import numpy  # noqa: E402
+from gr_model import (  # noqa: E402
+    CHANNELS,
+    FLAG,
+    HANDSHAKE_BUNCHES,
+    PED_RESET,
+    RESET_SYNC_BUNCHES,
+    TARGET_COUNTERS,
+    TARGET_PED,
+    TARGET_STATS,
+    pedestal_finalize,
+    ped_entry,
+    run_model,
+    write_outputs,
+)
+from gr_stim import (  # noqa: E402
+    I2C_BUS_FREE_BUNCHES,
+    STOP_DETECT_BUNCHES,
+    Scenario,
+    code_at,
+    column_bunches,
+    exact_value,
+    i2c_write_stop,
+)
 
 CASES = {}
 
+# Cases too long for CI, generated only on request
+EXTRA_CASES = set()
 
-def case(seed):
+
+def case(seed, extra=False):
     def register(function):
-        CASES[function.__name__.removeprefix("case_")] = (function, seed)
+        name = function.__name__.removeprefix("case_")
+        CASES[name] = (function, seed)
+        if extra:
+            EXTRA_CASES.add(name)
         return function
 
     return register
@@ -311,8 +339,18 @@ def case_resolution(scenario):
     stop = writer.write(bunch, "RESOLUTION", 10)
     writer.command(stop + 100, "RESYNC")
     bunch = spaced_events(scenario, stop + 200, 3, latency, 400)
+
+    # Changes in flight: the events before each RESYNC are still queued or converting after it
+    expected = [12] * 5 + [8] * 3 + [10] * 3
+    for old, new in ((10, 12), (12, 8), (8, 10)):
+        stop = writer.write(bunch + 500, "RESOLUTION", new)
+        bunch = spaced_events(scenario, stop + 100, 3, latency, 30)
+        writer.command(bunch - 20, "RESYNC")
+        bunch = spaced_events(scenario, bunch, 3, latency, 30)
+        bunch += 3 * column_bunches(old)
+        expected += [old] * 3 + [new] * 3
     scenario.epilogue(resolution=12)
-    return {"frames": 11, "resolutions": [12] * 5 + [8] * 3 + [10] * 3}
+    return {"frames": 29, "resolutions": expected}
 
 
 @case(seed=15)
@@ -460,6 +498,304 @@ def case_sreset_core(scenario):
     return soft_reset_case(scenario, 2)
 
 
+# Pedestal statistics
+
+
+def stats_control(k, gain, start=False, abort=False):
+    return k | gain << 4 | int(start) << 8 | int(abort) << 9
+
+
+def stats_events(scenario, start, count, latency, resolution, means, sigmas, spacing, gains=None):
+    """Events of one column whose every channel stores a code drawn around its mean; returns the codes."""
+    rng = numpy.random.default_rng(scenario.rng.randrange(1 << 30))
+    writer = scenario.writer
+    top = (1 << resolution) - 3
+    shift = 12 - resolution
+    codes = []
+    bunch = start
+    for index in range(count):
+        gain = gains(index) if gains else 0
+        if gain:
+            writer.gain(bunch, gain)
+            writer.gain(bunch + 1, 0)
+        draw = numpy.clip(numpy.rint(rng.normal(means, sigmas)), 0, top).astype(int)
+        for channel in range(CHANNELS):
+            writer.amem(bunch, channel, exact_value(int(draw[channel]), resolution), 1000 + 16 * channel)
+        writer.pulse(bunch, (5 * index) % CHANNELS)
+        scenario.accept(bunch + latency)
+        scenario.last_activity = max(scenario.last_activity, bunch + latency)
+        codes.append([int(code) << shift for code in draw])
+        bunch += spacing
+    return bunch, codes
+
+
+def bucket(codes, channel, gains=None, gain=0, k=4):
+    """First 2^K samples of one channel for the run's gain, or fewer."""
+    samples = []
+    for index, event in enumerate(codes):
+        event_gain = (gains(index) >> channel) & 1 if gains else 0
+        if event_gain == gain and len(samples) < 1 << k:
+            samples.append(event[channel])
+    return samples
+
+
+def wait_quiet(scenario, bunch, resolution, columns):
+    """Move the cursor past the conversion of the last columns and the finalization."""
+    scenario.cursor = max(scenario.cursor, bunch + 200 + columns * column_bunches(resolution) + 600)
+    scenario.columns = 0
+    scenario.last_activity = scenario.cursor
+
+
+@case(seed=20)
+def case_ped_stats(scenario):
+    latency = 6
+    resolution = 10
+    k = 4
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    enabled = (1 << 60) - 1
+    means = numpy.array([60.0 + 12 * channel for channel in range(CHANNELS)])
+    sigmas = numpy.array([1.0 + (channel % 8) for channel in range(CHANNELS)])
+
+    # Mask and start, then two more events than the run needs
+    scenario.cursor = start
+    scenario.indirect_write_at(TARGET_STATS, 1, enabled)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 0, start=True))
+    events = (1 << k) + 2
+    bunch, codes = stats_events(scenario, scenario.cursor, events, latency, resolution, means, sigmas, 300)
+    wait_quiet(scenario, bunch, resolution, events)
+
+    # Status, unfilled buckets, two measured entries, one channel outside the mask, core counters
+    scenario.indirect_read(TARGET_STATS, 0)
+    scenario.indirect_read(TARGET_STATS, 2)
+    for channel in (0, 59, 60):
+        scenario.indirect_read(TARGET_PED, channel)
+    scenario.indirect_read(TARGET_COUNTERS, 0)
+    scenario.indirect_read(TARGET_COUNTERS, 3)
+
+    # Suppress and subtract low gain with the measured thresholds
+    entries = {}
+    for channel in range(CHANNELS):
+        if (enabled >> channel) & 1:
+            entries[channel] = pedestal_finalize(bucket(codes, channel, k=k), k)
+    writer = scenario.writer
+    stop = writer.write(scenario.cursor, "PED_CTRL", 0b0101)
+    writer.command(stop + 100, "RESYNC")
+    bunch = stop + 300
+    margin = 16 * 2 * (1 << (12 - resolution))
+    for index in range(4):
+        for channel in range(CHANNELS):
+            thr = entries[channel]["thr"] if channel in entries else 0
+            if (channel + index) % 2 and thr > 2 * margin:
+                code = (thr - margin) // 16 >> (12 - resolution)
+            else:
+                code = (thr + margin) // 16 + 1 >> (12 - resolution)
+                code += 1
+            if abs(16 * (code << (12 - resolution)) - thr) < margin:
+                raise ValueError(f"charge of channel {channel} within two LSB of its threshold")
+            writer.amem(bunch, channel, exact_value(code, resolution), 900 + 16 * channel)
+        writer.pulse(bunch, 3 + 7 * index)
+        scenario.accept(bunch + latency)
+        bunch += 400
+    scenario.epilogue()
+    return {
+        "frames": events + 4,
+        "stats": {"k": k, "gain": 0, "filled": {channel: bucket(codes, channel, k=k) for channel in entries}},
+        "table": {60: PED_RESET},
+        "finalized": [(False, False)],
+    }
+
+
+@case(seed=21)
+def case_stats_abort(scenario):
+    latency = 6
+    resolution = 10
+    k = 4
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    means = numpy.array([80.0 + 10 * channel for channel in range(CHANNELS)])
+    sigmas = numpy.array([2.0 + (channel % 5) for channel in range(CHANNELS)])
+    upper = ((1 << 32) - 1) << 32
+
+    # Channels 32 to 63 read high gain in half of the events, so their low-gain buckets stay half full
+    def gains(index):
+        return upper if index < 8 else 0
+
+    scenario.cursor = start
+    scenario.indirect_write_at(TARGET_STATS, 1, (1 << CHANNELS) - 1)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 0, start=True))
+    events = 1 << k
+    bunch, codes = stats_events(scenario, scenario.cursor, events, latency, resolution, means, sigmas, 300, gains)
+    wait_quiet(scenario, bunch, resolution, events)
+
+    # A new resolution at the next RESYNC aborts the run
+    writer = scenario.writer
+    stop = writer.write(scenario.cursor, "RESOLUTION", 8)
+    writer.command(stop + 100, "RESYNC")
+    scenario.cursor = stop + 300
+    scenario.indirect_read(TARGET_STATS, 0)
+    scenario.indirect_read(TARGET_STATS, 2)
+    scenario.indirect_read(TARGET_PED, 0)
+    scenario.indirect_read(TARGET_PED, 40)
+
+    # A high-gain run stopped by the abort bit with no bucket full
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 1, start=True))
+    scenario.resolution = 8
+    bunch, _ = stats_events(scenario, scenario.cursor, 3, latency, 8, means / 4, sigmas / 4, 200,
+                            lambda index: (1 << CHANNELS) - 1)
+    wait_quiet(scenario, bunch, 8, 3)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 1, abort=True))
+    scenario.indirect_read(TARGET_STATS, 0)
+    scenario.indirect_read(TARGET_STATS, 2)
+    scenario.epilogue()
+    filled = {channel: bucket(codes, channel, gains, 0, k) for channel in range(32)}
+    return {
+        "frames": events + 3,
+        "stats": {"k": k, "gain": 0, "filled": filled},
+        "table": {40: PED_RESET, CHANNELS + 5: PED_RESET},
+        "finalized": [(True, True), (True, False)],
+    }
+
+
+@case(seed=22)
+def case_stats_table_write(scenario):
+    latency = 6
+    resolution = 10
+    k = 4
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    means = numpy.array([300.0 + 5 * channel for channel in range(CHANNELS)])
+    sigmas = numpy.array([3.0] * CHANNELS)
+    high = (1 << CHANNELS) - 1
+
+    scenario.cursor = start
+    scenario.indirect_write_at(TARGET_STATS, 1, 0xFF)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 1, start=True))
+    bunch, first = stats_events(scenario, scenario.cursor, 8, latency, resolution, means, sigmas, 300,
+                                lambda index: high)
+
+    # Entries written in the run: channel 2 is in the mask and keeps only its nsig and reserved bits
+    written = {
+        CHANNELS + 2: ped_entry(ped=123, rms=4, thr=5, nsig=20, res_tag=7) | 0x5A << 53,
+        CHANNELS + 9: ped_entry(ped=4000, rms=80, thr=4321, nsig=6, res_tag=3),
+    }
+    scenario.cursor = bunch + 8 * column_bunches(resolution)
+    for index, entry in written.items():
+        scenario.indirect_write_at(TARGET_PED, index, entry)
+    bunch, second = stats_events(scenario, scenario.cursor, 9, latency, resolution, means, sigmas, 300,
+                                 lambda index: high)
+    wait_quiet(scenario, bunch, resolution, 9)
+    codes = first + second
+    scenario.indirect_read(TARGET_PED, CHANNELS + 2)
+    scenario.indirect_read(TARGET_PED, CHANNELS + 9)
+    scenario.indirect_read(TARGET_STATS, 0)
+
+    # An unknown target answers ERROR and leaves IND_DATA as it was
+    scenario.indirect_read(3, 0)
+    scenario.epilogue()
+    filled = {channel: bucket(codes, channel, lambda index: high, 1, k) for channel in range(8)}
+    return {
+        "frames": 17,
+        "stats": {"k": k, "gain": 1, "filled": filled, "nsig": {2: 20}},
+        "table": {CHANNELS + 9: written[CHANNELS + 9]},
+        "finalized": [(False, False)],
+    }
+
+
+@case(seed=23, extra=True)
+def case_stats_k10(scenario):
+    latency = 6
+    resolution = 12
+    k = 10
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency)])
+    rng = numpy.random.default_rng(20_251_221)
+    means = rng.uniform(300.0, 3700.0, CHANNELS)
+    sigmas = 0.5 * numpy.power(40.0, numpy.arange(CHANNELS) / (CHANNELS - 1))
+
+    scenario.cursor = start
+    scenario.indirect_write_at(TARGET_STATS, 1, (1 << CHANNELS) - 1)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(k, 0, start=True))
+    events = 1 << k
+    bunch, codes = stats_events(scenario, scenario.cursor, events, latency, resolution, means, sigmas,
+                                column_bunches(resolution))
+    wait_quiet(scenario, bunch, resolution, 4)
+    scenario.indirect_read(TARGET_STATS, 0)
+    scenario.indirect_read(TARGET_STATS, 2)
+    for channel in (0, 21, 42, 63):
+        scenario.indirect_read(TARGET_PED, channel)
+    scenario.epilogue()
+    return {
+        "frames": events,
+        "stats": {"k": k, "gain": 0, "filled": {channel: bucket(codes, channel, k=k) for channel in range(CHANNELS)}},
+        "finalized": [(False, False)],
+        "max_bytes": 4 << 20,
+    }
+
+
+# First bunches after a reset
+
+
+@case(seed=24)
+def case_first_bunch(scenario):
+    latency = 4
+    scenario.resolution = 10
+    writer = scenario.writer
+    first = RESET_SYNC_BUNCHES
+
+    # The last bunch in reset is ignored, the first one out of it counts
+    writer.command(first - 1, "BC0", flips=(2,))
+    writer.command(first, "ACCEPT_BC0", flips=(5,))
+    writer.pulse(first, 9)
+    writer.ext(first)
+    scenario.cursor = writer.write(first, "LATENCY", latency) + 100
+    start = scenario.prologue([("RESOLUTION", 10)])
+    bunch = spaced_events(scenario, start, 3, latency, 600)
+    scenario.accept(bunch, columns=0)
+    scenario.epilogue()
+    return {"frames": 4, "columns": 3, "counters": {"CNT_FCMD_SEC": 1}, "orbit": 2}
+
+
+def first_after_soft_reset(scenario, bits):
+    latency = 3
+    resolution = 8
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    writer = scenario.writer
+    bunch = spaced_events(scenario, start, 4, latency, 300)
+
+    # A tight span puts the model's end of the handshake where the specification bounds it
+    quiet = bunch + 4 * column_bunches(resolution) + 500
+    span = i2c_write_stop(1) + STOP_DETECT_BUNCHES
+    writer.write(quiet, "SOFT_RESET", bits, span=span)
+    first = quiet + span + HANDSHAKE_BUNCHES + 1
+
+    # Accept, hit and the next I2C START as early as the handshake and the bus allow
+    scenario.hit(first, [10])
+    scenario.accept(first, columns=0)
+    scenario.hit(first + 2, [12])
+    scenario.accept(first + latency)
+    scenario.accept(first + 2 + latency)
+    bus_free = quiet + i2c_write_stop(1) + I2C_BUS_FREE_BUNCHES + 8
+    stop = writer.write(bus_free, "RATE_LIMIT", 777)
+    bunch = spaced_events(scenario, first + 200, 3, latency, 300)
+    scenario.cursor = max(scenario.cursor, stop + 100)
+    stop = writer.read(scenario.cursor, "RATE_LIMIT")
+    scenario.cursor = stop + 100
+    scenario.epilogue()
+    return {"frames": 10, "columns": 9, "flag_events": {"soft_reset": [4]}}
+
+
+@case(seed=25)
+def case_first_sreset_bunch(scenario):
+    return first_after_soft_reset(scenario, 1)
+
+
+@case(seed=26)
+def case_first_sreset_core(scenario):
+    return first_after_soft_reset(scenario, 2)
+
+
 # Checks of each case against its intent
 
 
@@ -499,6 +835,9 @@ def check(name, expect, ideal, estimate, comparison):
         seen = [event.cfg["res"] for event in events]
         if seen != expect["resolutions"]:
             errors.append(f"resolutions {seen}, expected {expect['resolutions']}")
+    if "orbit" in expect and ideal.orbit != expect["orbit"]:
+        errors.append(f"orbit {ideal.orbit}, expected {expect['orbit']}")
+    errors.extend(check_statistics(expect, ideal))
     if expect.get("lossy"):
         if expect.get("estimate_overflow") and not comparison["overflow"]:
             errors.append("the estimate shows no overflow record")
@@ -509,6 +848,39 @@ def check(name, expect, ideal, estimate, comparison):
     return errors
 
 
+def check_statistics(expect, ideal):
+    """Compare the finalized entries with NumPy, and the untouched entries with their values."""
+    errors = []
+    if "finalized" in expect:
+        seen = [(aborted, resolution) for _bunch, aborted, resolution in ideal.finalized]
+        if seen != expect["finalized"]:
+            errors.append(f"runs ended as {seen}, expected {expect['finalized']}")
+    for index, value in expect.get("table", {}).items():
+        if ideal.ped[index] != value:
+            errors.append(f"entry {index} is {ideal.ped[index]:016x}, expected {value:016x} unchanged")
+    stats = expect.get("stats")
+    if not stats:
+        return errors
+    n = 1 << stats["k"]
+    for channel, samples in stats["filled"].items():
+        entry = ideal.ped[stats["gain"] * CHANNELS + channel]
+        ped, rms, thr = (entry >> 32) & 0xFFFF, (entry >> 16) & 0xFFFF, entry & 0xFFFF
+        nsig = (entry >> 48) & 0x1F
+        if len(samples) != n:
+            errors.append(f"channel {channel}: {len(samples)} samples, expected {n}")
+            continue
+        mean, std = float(numpy.mean(samples)), float(numpy.std(samples))
+        if nsig != stats.get("nsig", {}).get(channel, 12):
+            errors.append(f"channel {channel}: nsig {nsig} not kept")
+        if abs(ped / 16 - mean) > 1 / 32:
+            errors.append(f"channel {channel}: ped {ped / 16:.4f}, NumPy mean {mean:.4f}")
+        if abs(rms / 16 - std) > 1 / 16 + (1 / (512 * std) if std else 0):
+            errors.append(f"channel {channel}: rms {rms / 16:.4f}, NumPy std {std:.4f}")
+        if thr != min(65535, ped + ((nsig * rms) >> 2)):
+            errors.append(f"channel {channel}: thr {thr} does not follow ped {ped}, rms {rms} and nsig {nsig}")
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate the top-level stimulus cases")
     parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
@@ -516,7 +888,7 @@ def main():
     parser.add_argument("--case", action="append", help="case name (default: every case)")
     args = parser.parse_args()
 
-    names = args.case or list(CASES)
+    names = args.case or [name for name in CASES if name not in EXTRA_CASES]
     failures = 0
     for name in names:
         if name not in CASES:
@@ -533,8 +905,9 @@ def main():
         lossy = ideal.stim.mode == "lossy"
         write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, lossy)
         errors = check(name, expect, ideal, estimate, comparison)
-        if size >= 1 << 20:
-            errors.append(f"{path} is {size} bytes, over 1 MB")
+        limit = expect.get("max_bytes", 1 << 20)
+        if size >= limit:
+            errors.append(f"{path} is {size} bytes, over {limit >> 20} MB")
         status = "PASS" if not errors else "FAIL"
         print(
             f"  {status}  {name:16s} {len(ideal.events):3d} frames  "

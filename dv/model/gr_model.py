@@ -23,6 +23,7 @@ OVF_DEPTH = 8
 DERAND_WORDS = 512
 HANDSHAKE_BUNCHES = 12
 I2C_BIT_BUNCHES = 100
+RESET_SYNC_BUNCHES = 2
 
 
 # Fast commands
@@ -119,6 +120,16 @@ SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMI
 
 PED_RESET = (7 << 61) | (12 << 48)
 
+# Indirect window
+TARGET_PED = 0
+TARGET_COUNTERS = 1
+TARGET_STATS = 2
+CORE_COUNTERS = ["columns", "timeouts", "stuck", "events", "truncated", "stale"]
+STATUS_NOT_READY = 2
+STATUS_ERROR = 4
+STATS_K_MIN = 4
+STATS_K_MAX = 10
+
 
 # Fast command code
 
@@ -212,6 +223,93 @@ def pedestal_reference(samples):
 
 def ped_entry(ped=0, rms=0, thr=0, nsig=12, res_tag=7):
     return (res_tag << 61) | (nsig << 48) | (ped << 32) | (rms << 16) | thr
+
+
+class Statistics:
+    """Pedestal statistics run of the indirect window (target 2)."""
+
+    def __init__(self):
+        self.k = None
+        self.gain = None
+        self.mask = None
+        self.busy = False
+        self.done = False
+        self.aborted = False
+        self.resolution_abort = False
+        self.unfilled = 0
+        self.run_k = STATS_K_MIN
+        self.run_gain = 0
+        self.run_mask = 0
+        self.run_res = 12
+        self.counts = [0] * CHANNELS
+        self.sums = [0] * CHANNELS
+        self.squares = [0] * CHANNELS
+        self.samples = [[] for _ in range(CHANNELS)]
+
+    def control(self):
+        """Control and status word and the mask of its bits known to the model."""
+        value = int(self.busy) | int(self.done) << 1 | int(self.aborted) << 2 | int(self.resolution_abort) << 3
+        known = 0xD if self.aborted else 0xF
+        if self.k is not None:
+            value |= self.k << 4
+            known |= 0xF << 4
+        if self.gain is not None:
+            value |= self.gain << 8
+            known |= 1 << 8
+        return value, known
+
+    def start(self, resolution):
+        self.busy = True
+        self.done = False
+        self.aborted = False
+        self.resolution_abort = False
+        self.unfilled = 0
+        self.run_k = self.k if self.k is not None else STATS_K_MIN
+        self.run_gain = self.gain or 0
+        self.run_mask = self.mask or 0
+        self.run_res = resolution
+        self.counts = [0] * CHANNELS
+        self.sums = [0] * CHANNELS
+        self.squares = [0] * CHANNELS
+        self.samples = [[] for _ in range(CHANNELS)]
+
+    def enabled(self, channel):
+        return (self.run_mask >> channel) & 1
+
+    def add(self, channel, gain, code):
+        if not self.busy or not self.enabled(channel) or gain != self.run_gain:
+            return
+        if self.counts[channel] >= 1 << self.run_k:
+            return
+        self.counts[channel] += 1
+        self.sums[channel] += code
+        self.squares[channel] += code * code
+        self.samples[channel].append(code)
+
+    def full(self, channel):
+        return self.counts[channel] == 1 << self.run_k
+
+    def complete(self):
+        return all(self.full(channel) for channel in range(CHANNELS) if self.enabled(channel))
+
+    def finish(self, table, aborted=False, resolution=False):
+        """Finalize every full bucket into the table and end the run."""
+        k = self.run_k
+        for channel in range(CHANNELS):
+            if not self.enabled(channel):
+                continue
+            if not self.full(channel):
+                self.unfilled |= 1 << channel
+                continue
+            index = self.run_gain * CHANNELS + channel
+            nsig = (table[index] >> 48) & 0x1F
+            fields = pedestal_finalize(self.samples[channel], k, nsig)
+            keep = table[index] & (0xFF << 53 | 0x1F << 48)
+            table[index] = keep | ped_entry(fields["ped"], fields["rms"], fields["thr"], 0, self.run_res - 8)
+        self.busy = False
+        self.done = True
+        self.aborted = aborted
+        self.resolution_abort = resolution
 
 
 # Stimulus
@@ -521,6 +619,11 @@ class Model:
             self.set_reg(name, reset)
         self.counters = {name: 0 for name in COUNTERS}
         self.ped = [PED_RESET] * (2 * CHANNELS)
+        self.stats = Statistics()
+        self.core_counters = {name: 0 for name in CORE_COUNTERS}
+        self.ind_status = 0
+        self.ind_known = (1 << 64) - 1
+        self.finalized = []
         self.shadow = {}
         self.load_shadows()
         self.core_cfg = self.snapshot_core()
@@ -585,6 +688,9 @@ class Model:
             "derand_hw": self.get_reg("DERAND_HW"),
         }
 
+    def count_core(self, name):
+        self.core_counters[name] = min(0xFFFFFFFF, self.core_counters[name] + 1)
+
     def count(self, name, amount=1):
         width = REG[name][2]
         self.counters[name] = min((1 << width) - 1, self.counters[name] + amount)
@@ -611,6 +717,10 @@ class Model:
         return actions
 
     def read_value(self, name):
+        if name == "IND_DATA":
+            return self.get_reg(name), self.ind_known
+        if name == "IND_STATUS":
+            return self.ind_status
         if name in self.counters:
             return self.counters[name]
         if name == "AUTOMASK":
@@ -621,7 +731,7 @@ class Model:
             return self.orbit
         if name in ("SOFT_RESET", "IND_CMD"):
             return 0
-        if name in ("BCID", "STATUS", "IND_STATUS"):
+        if name in ("BCID", "STATUS"):
             return None
         return self.get_reg(name)
 
@@ -631,16 +741,18 @@ class Model:
         for index in range(nbytes):
             addr = (address + index) & 0xFF
             name = REG_AT.get(addr)
-            byte, known = 0, True
+            byte, known = 0, 0xFF
             if name is not None:
                 field = self.read_value(name)
+                if isinstance(field, tuple):
+                    field, bits = field
+                    known = (bits >> (8 * (addr - REG[name][0]))) & 0xFF
                 if field is None:
-                    known = False
+                    known = 0
                 else:
                     byte = (field >> (8 * (addr - REG[name][0]))) & 0xFF
             value |= byte << (8 * index)
-            if known:
-                mask |= 0xFF << (8 * index)
+            mask |= known << (8 * index)
         return value, mask
 
     # Stored values
@@ -677,13 +789,21 @@ class Model:
             self.blind.clear()
             self.boundary_lw = (bunch, new[0] + new[1])
         self.core_cfg = self.snapshot_core()
+        if self.stats.busy and self.core_cfg["res"] != self.stats.run_res:
+            self.end_statistics(bunch, aborted=True, resolution=True)
         if self.timing is not None:
             self.timing.push("config", None)
 
+    def end_statistics(self, bunch, aborted=False, resolution=False):
+        self.stats.finish(self.ped, aborted, resolution)
+        self.finalized.append((bunch, aborted, resolution))
+        reason = "a resolution change" if resolution else "an abort" if aborted else "its last sample"
+        self.notes.append(f"bunch {bunch}: statistics run ends on {reason}, unfilled {self.stats.unfilled:016x}")
+
     def soft_reset(self, bunch, bits):
         all_columns = (1 << COLUMNS) - 1
+        self.handshake_until = bunch + HANDSHAKE_BUNCHES
         if bits & 1:
-            self.handshake_until = bunch + HANDSHAKE_BUNCHES
             self.pending.clear()
             self.blind.clear()
             self.selected.clear()
@@ -697,6 +817,8 @@ class Model:
                 self.free = all_columns
             self.soft_reset_flag = True
         if bits & 2:
+            if self.stats.busy:
+                self.end_statistics(bunch, aborted=True)
             if self.timing is not None:
                 for col in self.timing.core_columns():
                     self.free_column(col)
@@ -739,13 +861,53 @@ class Model:
     def indirect(self, bunch, command):
         addr = self.get_reg("IND_ADDR")
         target, index = addr >> 12, addr & 0xFFF
-        if target != 0 or index >= 2 * CHANNELS:
-            self.notes.append(f"bunch {bunch}: indirect access to target {target} index {index} not modelled")
+        data = self.get_reg("IND_DATA")
+        write = command == 2
+        self.ind_status = 0
+        if target == TARGET_PED and index < 2 * CHANNELS:
+            if write:
+                self.ped[index] = data
+            else:
+                self.load_ind_data(self.ped[index])
+        elif target == TARGET_COUNTERS and index < len(CORE_COUNTERS):
+            name = CORE_COUNTERS[index]
+            if write:
+                self.core_counters[name] = 0
+            else:
+                self.load_ind_data(self.core_counters[name])
+        elif target == TARGET_STATS and index == 0:
+            if write:
+                self.stats_control(bunch, data)
+            else:
+                self.load_ind_data(*self.stats.control())
+        elif target == TARGET_STATS and index == 1:
+            if write:
+                self.stats.mask = data & ((1 << CHANNELS) - 1)
+            elif self.stats.mask is None:
+                self.load_ind_data(0, 0)
+            else:
+                self.load_ind_data(self.stats.mask)
+        elif target == TARGET_STATS and index == 2 and not write:
+            self.load_ind_data(self.stats.unfilled)
+        else:
+            self.ind_status = STATUS_ERROR
+            self.notes.append(f"bunch {bunch}: indirect access to target {target} index {index} answers ERROR")
+
+    def load_ind_data(self, value, known=(1 << 64) - 1):
+        self.set_reg("IND_DATA", value)
+        self.ind_known = known
+
+    def stats_control(self, bunch, data):
+        stats = self.stats
+        if stats.busy:
+            if data >> 9 & 1:
+                self.end_statistics(bunch, aborted=True)
             return
-        if command & 2:
-            self.ped[index] = self.get_reg("IND_DATA")
-        elif command & 1:
-            self.set_reg("IND_DATA", self.ped[index])
+        stats.k = min(STATS_K_MAX, max(STATS_K_MIN, data & 0xF))
+        stats.gain = data >> 4 & 1
+        if data >> 8 & 1:
+            stats.start(self.core_cfg["res"])
+            self.notes.append(f"bunch {bunch}: statistics run starts, K {stats.k}, gain {stats.gain}")
 
     # Bunch processing
 
@@ -795,8 +957,8 @@ class Model:
             value, mask = self.read_bytes(address, nbytes)
             self.read_results.append((start, address, nbytes, value, mask))
 
-        # Decode the fast command
-        code = stim.fcmd.get(bunch, 0)
+        # Decode the fast command; the bunch domain ignores its inputs until its reset synchronizer releases it
+        code = stim.fcmd.get(bunch, 0) if bunch >= RESET_SYNC_BUNCHES else 0
         command, status = fcmd_decode(code)
         if status == "sec":
             self.count("CNT_FCMD_SEC")
@@ -820,7 +982,7 @@ class Model:
             self.boundary(bunch)
 
         # Hits and the column decision
-        raw, valid = self.hits_of(bunch)
+        raw, valid = self.hits_of(bunch) if bunch >= RESET_SYNC_BUNCHES else (0, 0)
         self.rate_update(bunch, raw)
         if bunch + 1 in stim.veto:
             self.count("CNT_VETO")
@@ -942,12 +1104,18 @@ class Model:
                 hit = (column.hit >> channel) & 1
                 subtract = (cfg["ped_sub"] >> gain) & 1
                 suppress = (cfg["ped_sup"] >> gain) & 1
+                self.stats.add(channel, gain, charge)
+                if "timeout" in (charge_flag, time_flag):
+                    self.count_core("timeouts")
+                if "stuck" in (charge_flag, time_flag):
+                    self.count_core("stuck")
                 written = charge
                 if subtract or suppress:
                     entry = self.ped[gain * CHANNELS + channel]
                     tag = entry >> 61
                     if tag not in (7, res - 8):
                         flags |= FLAG["ped_stale"]
+                        self.count_core("stale")
                     ped = (entry >> 32) & 0xFFFF
                     thr = entry & 0xFFFF
                     if subtract:
@@ -955,6 +1123,9 @@ class Model:
                     if suppress and 16 * charge <= thr:
                         continue
                 channel_words.append((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code)
+            self.count_core("columns")
+            if self.stats.busy and self.stats.complete():
+                self.end_statistics(event.accept)
             offset = (event.target - column.bunch) % TS_MOD
             body.append(["column", column, offset])
             for word in channel_words:
@@ -996,8 +1167,10 @@ class Model:
         event.words = words
         event.column_words = column_words
         self.count("CNT_FRAMES")
+        self.count_core("events")
         if flags & FLAG["truncated"]:
             self.count("CNT_TRUNCATED")
+            self.count_core("truncated")
         if flags & FLAG["conv_timeout"]:
             self.count("CNT_CONV_TIMEOUT")
         if flags & FLAG["conv_stuck"]:

@@ -5,6 +5,7 @@ import random
 
 from gr_model import (
     CHANNELS,
+    I2C_BIT_BUNCHES,
     CMD_NAMES,
     CODE_BITS,
     CORE_PER_BUNCH,
@@ -16,6 +17,14 @@ from gr_model import (
 
 PULSE_OFFSET = 4.0
 PULSE_WIDTH = 8.0
+
+# Bunches of the START and STOP conditions of the testbench's master, and its bus free time
+I2C_START_BUNCHES = 24
+I2C_STOP_BUNCHES = 76
+I2C_BUS_FREE_BUNCHES = 52
+
+# Allowance for the chip's SCL and SDA synchronizers and spike filter to see a STOP
+STOP_DETECT_BUNCHES = 8
 
 
 def number(value):
@@ -30,6 +39,16 @@ def stored_value(amplitude):
     """
     amplitude = max(0, min(4095 - 32, int(amplitude)))
     return 16 * (amplitude // 16) + 9.2, 0.2
+
+
+def exact_value(code, resolution):
+    """Stored value and delay at 12-bit weight whose conversion at this resolution gives exactly this code."""
+    return (code + 0.3) * (1 << (CODE_BITS - resolution)), 0.2
+
+
+def i2c_write_stop(nbytes):
+    """Bunches from the start of a write to its STOP on the bus."""
+    return I2C_START_BUNCHES + 9 * I2C_BIT_BUNCHES * (nbytes + 2) + I2C_STOP_BUNCHES
 
 
 def code_at(amplitude, resolution):
@@ -96,11 +115,11 @@ class StimWriter:
     def amem(self, bunch, channel, charge, time):
         self.memory("amem", bunch, channel, charge, time)
 
-    def write(self, bunch, register, value, nbytes=None):
+    def write(self, bunch, register, value, nbytes=None, span=None):
         address = REG[register][0] if isinstance(register, str) else register
         if nbytes is None:
             nbytes = REG[register][1]
-        span = i2c_write_span(nbytes)
+        span = span or i2c_write_span(nbytes)
         self.add(bunch, f"wr {address:02x} {nbytes} {value:0{2 * nbytes}x} {span}")
         return bunch + span
 
@@ -163,6 +182,17 @@ class Scenario:
         value = index | (data << 16) | (2 << 80)
         stop = self.writer.write(self.cursor, REG["IND_ADDR"][0], value, nbytes=11)
         return stop + 100
+
+    def indirect_read(self, target, index, settle=1000):
+        """Indirect read of one target and index, then IND_DATA, IND_CMD and IND_STATUS over I2C."""
+        stop = self.writer.write(self.cursor, "IND_ADDR", (target << 12) | index) + 20
+        stop = self.writer.write(stop, "IND_CMD", 1) + settle
+        self.cursor = self.writer.read(stop, REG["IND_DATA"][0], 10) + 100
+        return self.cursor
+
+    def indirect_write_at(self, target, index, data, settle=1000):
+        self.cursor = self.indirect_write((target << 12) | index, data) + settle
+        return self.cursor
 
     def hit(self, bunch, channels, charges=None, times=None):
         """Discriminator pulses on some channels and their stored values."""

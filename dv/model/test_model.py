@@ -196,5 +196,111 @@ class FrameTest(unittest.TestCase):
         self.assertTrue(words[68] & (1 << 18))
 
 
+class IndirectTest(unittest.TestCase):
+    def statistics_scenario(self, events, gains=None):
+        scenario = Scenario("statistics", "test_model.py", 1)
+        scenario.resolution = 12
+        start = scenario.prologue([("LATENCY", 4)])
+        scenario.cursor = start
+        scenario.indirect_write_at(gr_model.TARGET_STATS, 1, 0b111)
+        scenario.indirect_write_at(gr_model.TARGET_STATS, 0, 4 | 1 << 8)
+        t0 = scenario.cursor
+        for index in range(events):
+            bunch = t0 + 200 * index
+            if gains:
+                scenario.writer.gain(bunch, gains(index))
+                scenario.writer.gain(bunch + 1, 0)
+            for channel in range(3):
+                code = 1000 + 100 * channel + (index % 4) * (channel + 1)
+                scenario.writer.amem(bunch, channel, (code + 0.3, 0.2), 500)
+            scenario.writer.pulse(bunch, 10 + index % 2 * 5)
+            scenario.accept(bunch + 4)
+        scenario.cursor = t0 + 200 * events + 2000
+        return scenario
+
+    def test_statistics_run_fills_the_table(self):
+        print("test: a statistics run over 16 events finalizes the enabled entries")
+        scenario = self.statistics_scenario(18)
+        scenario.indirect_read(gr_model.TARGET_STATS, 0)
+        scenario.writer.end(scenario.cursor, 10)
+        model = run_scenario(scenario)
+        for channel in range(3):
+            samples = [1000 + 100 * channel + (index % 4) * (channel + 1) for index in range(16)]
+            self.assertEqual(model.stats.samples[channel], samples)
+            fields = gr_model.pedestal_finalize(samples, 4)
+            entry = model.ped[channel]
+            self.assertEqual(entry >> 61, 4)
+            self.assertEqual((entry >> 48) & 0x1F, 12)
+            self.assertEqual((entry >> 32) & 0xFFFF, fields["ped"])
+            self.assertEqual((entry >> 16) & 0xFFFF, fields["rms"])
+            self.assertEqual(entry & 0xFFFF, fields["thr"])
+        self.assertEqual(model.ped[3], gr_model.PED_RESET)
+        self.assertEqual(model.read_results[0][3] & 0x1FF, 0x042)
+        self.assertEqual(model.core_counters["columns"], 18)
+        self.assertEqual(model.core_counters["events"], 18)
+
+    def test_resolution_change_aborts(self):
+        print("test: a resolution change aborts the run and lists the unfilled buckets")
+        scenario = self.statistics_scenario(16, gains=lambda index: 0b100 if index < 8 else 0)
+        stop = scenario.writer.write(scenario.cursor, "RESOLUTION", 10)
+        scenario.writer.command(stop + 100, "RESYNC")
+        scenario.cursor = stop + 300
+        scenario.indirect_read(gr_model.TARGET_STATS, 0)
+        scenario.indirect_read(gr_model.TARGET_STATS, 2)
+        scenario.writer.end(scenario.cursor, 10)
+        model = run_scenario(scenario)
+        control, unfilled = model.read_results[0][3], model.read_results[1][3]
+        self.assertEqual(control & 0xF, 0b1110)
+        self.assertEqual(unfilled & 0xFFFF_FFFF_FFFF_FFFF, 0b100)
+        self.assertEqual(model.ped[0] >> 61, 4)
+        self.assertEqual(model.ped[2], gr_model.PED_RESET)
+
+    def test_unknown_target_answers_error(self):
+        print("test: an unknown indirect target answers ERROR and leaves IND_DATA")
+        scenario = Scenario("indirect", "test_model.py", 1)
+        scenario.cursor = scenario.prologue([])
+        scenario.indirect_read(gr_model.TARGET_PED, 5)
+        scenario.indirect_read(7, 1)
+        scenario.indirect_read(gr_model.TARGET_STATS, 2)
+        scenario.indirect_write_at(gr_model.TARGET_STATS, 2, 1)
+        scenario.indirect_read(gr_model.TARGET_COUNTERS, 6)
+        scenario.writer.end(scenario.cursor, 10)
+        model = run_scenario(scenario)
+        results = [value for _start, _address, _count, value, _mask in model.read_results]
+        self.assertEqual(results[0] & (1 << 64) - 1, gr_model.PED_RESET)
+        self.assertEqual(results[1] & (1 << 64) - 1, gr_model.PED_RESET)
+        self.assertEqual(results[1] >> 72, gr_model.STATUS_ERROR)
+        self.assertEqual(results[2] >> 72, 0)
+        self.assertEqual(results[3] >> 72, gr_model.STATUS_ERROR)
+
+
+class ResetTest(unittest.TestCase):
+    def test_first_bunches_in_reset(self):
+        print("test: commands of the bunches in reset are ignored")
+        scenario = Scenario("reset", "test_model.py", 1)
+        scenario.writer.command(1, "BC0", flips=(0,))
+        scenario.writer.command(2, "BC0", flips=(1,))
+        scenario.prologue([])
+        scenario.writer.end(scenario.cursor + 10, 10)
+        model = run_scenario(scenario)
+        self.assertEqual(model.counters["CNT_FCMD_SEC"], 1)
+        self.assertEqual(model.orbit, 2)
+
+    def test_core_soft_reset_blocks_accepts(self):
+        print("test: an accept during a core soft-reset handshake is numbered and lost")
+        scenario = Scenario("core reset", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4)])
+        stop = scenario.writer.write(start, "SOFT_RESET", 2)
+        scenario.hit(stop + 2, [1])
+        scenario.accept(stop + 6)
+        scenario.hit(stop + 40, [1])
+        scenario.accept(stop + 44)
+        scenario.writer.end(stop + 200, 10)
+        model = run_scenario(scenario)
+        self.assertEqual([event.evnum for event in model.events], [1])
+        self.assertTrue(model.events[0].flags & FLAG["soft_reset"])
+        self.assertEqual(model.counters["CNT_SRESET_LOST"], 1)
+
+
 if __name__ == "__main__":
     unittest.main()

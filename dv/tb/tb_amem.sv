@@ -2,7 +2,10 @@
 
 module tb_amem
   import tb_cont_pkg::*;
-(
+#(
+    parameter int CHANNELS = tb_cont_pkg::CHANNELS,
+    parameter int COLUMNS  = tb_cont_pkg::COLUMNS
+) (
     input  logic                      i_clk_bx,
     input  logic                      i_clk_core,
     input  logic                      i_rst_n,

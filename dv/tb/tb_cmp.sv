@@ -2,9 +2,13 @@
 
 module tb_cmp
   import tb_cont_pkg::*;
-(
+#(
+    parameter int CHANNELS = tb_cont_pkg::CHANNELS,
+    parameter int COLUMNS  = tb_cont_pkg::COLUMNS
+) (
     input  logic                i_ramp_reset,
     input  logic                i_ramp_start,
+    input  logic [2:0]          i_ramp_range,
     input  logic                i_rd_col_en,
     input  var real             i_value       [CHANNELS],
     input  var real             i_delay       [CHANNELS],
@@ -14,12 +18,17 @@ module tb_cmp
     output int                  o_errors
 );
 
+  localparam int RANGE_OFFSET = 8;
+
   // Resolution of each capture bunch the model expects to be converted
   int resolution_at[int];
+  bit loaded = 1'b0;
   bit exact = 1'b1;
   int run_id = 0;
   int runs = 0;
   int unknown_bunches = 0;
+  int range_mismatches = 0;
+  int resolutions_seen[int];
 
   initial begin
     o_cmp = '0;
@@ -36,6 +45,7 @@ module tb_cmp
     exact = exact_mode;
     resolution_at.delete();
     file = $fopen(path, "r");
+    loaded = file != 0;
     if (file == 0) return -1;
     while ($fgets(line, file) != 0) begin
       if ($sscanf(line, "%d %d %d", frame, bunch, resolution) == 3) resolution_at[bunch] = resolution;
@@ -44,9 +54,8 @@ module tb_cmp
     return resolution_at.size();
   endfunction
 
-  // Resolution of a capture, from the nearest earlier listed capture when it is not listed
-  function automatic int resolution_of(int bunch);
-    int nearest = bunch;
+  // Resolution the model expects for a capture, or -1 when the capture is not listed
+  function automatic int expected_resolution(int bunch);
     if (resolution_at.exists(bunch)) return resolution_at[bunch];
     unknown_bunches++;
     if (exact) begin
@@ -54,8 +63,28 @@ module tb_cmp
       $display("ERROR %0t: the converter reads the capture of bunch %0d, which no expected frame holds",
                $realtime, bunch);
     end
-    if (resolution_at.prev(nearest) != 0) return resolution_at[nearest];
-    return CODE_BITS;
+    return -1;
+  endfunction
+
+  // Resolution of the starting run, from the range pin
+  function automatic int pin_resolution(int bunch);
+    int resolution = int'(i_ramp_range) + RANGE_OFFSET;
+    int expected;
+    if ($isunknown(i_ramp_range) || resolution > CODE_BITS) begin
+      o_errors++;
+      $display("ERROR %0t: o_ramp_range is %b at the ramp start, not a resolution code", $realtime, i_ramp_range);
+      return CODE_BITS;
+    end
+    resolutions_seen[resolution] = resolutions_seen.exists(resolution) ? resolutions_seen[resolution] + 1 : 1;
+    if (!loaded) return resolution;
+    expected = expected_resolution(bunch);
+    if (expected >= 0 && expected != resolution) begin
+      o_errors++;
+      range_mismatches++;
+      $display("ERROR %0t: o_ramp_range gives %0d bits for the capture of bunch %0d, the model expects %0d",
+               $realtime, resolution, bunch, expected);
+    end
+    return resolution;
   endfunction
 
   // Fire the scheduled comparators in time order until the run ends
@@ -70,7 +99,7 @@ module tb_cmp
 
   // Schedule each channel of a starting ramp at (v + d) core periods
   task automatic start_ramp(int id, realtime start);
-    int resolution = resolution_of(i_read_bunch);
+    int resolution = pin_resolution(i_read_bunch);
     real scale = real'(1 << (CODE_BITS - resolution));
     realtime when[CHANNELS];
     int order[$];

@@ -39,6 +39,7 @@ module tb_cont_top;
   logic rd_time;
   logic ramp_reset;
   logic ramp_start;
+  logic [2:0] ramp_range;
   logic [CHANNELS-1:0] cmp;
   logic [31:0] up_data;
   logic up_throttle;
@@ -145,6 +146,7 @@ module tb_cont_top;
       .o_rd_time    (rd_time),
       .o_ramp_reset (ramp_reset),
       .o_ramp_start (ramp_start),
+      .o_ramp_range (ramp_range),
       .i_cmp        (cmp),
       .o_up_data    (up_data),
       .i_up_throttle(up_throttle),
@@ -191,6 +193,7 @@ module tb_cont_top;
   tb_cmp u_cmp (
       .i_ramp_reset (ramp_reset),
       .i_ramp_start (ramp_start),
+      .i_ramp_range (ramp_range),
       .i_rd_col_en  (rd_col_en),
       .i_value      (cell_value),
       .i_delay      (cell_delay),
@@ -547,6 +550,9 @@ module tb_cont_top;
              accepts, corrected, dropped, u_cmp.runs);
     $display("tb_cont_top: %0d I2C writes, %0d reads, %0d bunches", u_i2c.writes_done, u_i2c.reads_done,
              bunches_run);
+    foreach (u_cmp.resolutions_seen[resolution])
+      $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
+               resolution);
     if (total_errors() == 0) begin
       $display("PASS: cont_top %s", case_name);
       $finish;
@@ -584,7 +590,8 @@ module tb_cont_top;
   // Core-domain outputs are known after the reset
   a_core_outputs_known :
   assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
-    !$isunknown({rd_col_en, ramp_reset, ramp_start}) && (rd_col_en !== 1'b1 || !$isunknown({rd_col, rd_time})))
+    !$isunknown({rd_col_en, ramp_reset, ramp_start, ramp_range})
+        && (rd_col_en !== 1'b1 || !$isunknown({rd_col, rd_time})))
   else error("unknown core-domain output");
 
   // The ramp is held or running, never both
@@ -608,6 +615,11 @@ module tb_cont_top;
   assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
     rd_col_en && $past(rd_col_en) && $changed(rd_time) |-> ramp_reset)
   else error("o_rd_time changed outside o_ramp_reset");
+
+  // The range changes only while the ramp is held at its start
+  a_ramp_range_in_reset :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(ramp_range) |-> ramp_reset)
+  else error($sformatf("o_ramp_range changed to %0d outside o_ramp_reset", ramp_range));
 
   // Power enables are high while running
   a_power_running :

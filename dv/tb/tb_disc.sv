@@ -2,7 +2,10 @@
 
 module tb_disc
   import tb_cont_pkg::*;
-(
+#(
+    parameter int CHANNELS = tb_cont_pkg::CHANNELS,
+    parameter int COLUMNS  = tb_cont_pkg::COLUMNS
+) (
     output logic [CHANNELS-1:0] o_disc,
     output logic                o_ext_trig,
     output logic [CHANNELS-1:0] o_gain,

@@ -2,7 +2,11 @@
 
 module tb_i2c_master
   import tb_cont_pkg::*;
-(
+#(
+    parameter int CHANNELS = tb_cont_pkg::CHANNELS,
+    parameter int COLUMNS  = tb_cont_pkg::COLUMNS,
+    parameter logic [6:0] ADDRESS = 7'h50
+) (
     input  logic i_clk_bx,
     input  int   i_bunch,
     input  logic i_sda_oe,
@@ -25,6 +29,7 @@ module tb_i2c_master
 
   typedef struct {
     kind_e kind;
+    int chip;
     int start;
     int span;
     int line;
@@ -45,7 +50,7 @@ module tb_i2c_master
 
   transfer_t queue[$];
   expected_read_t expected_reads[$];
-  logic [6:0] target = 7'h50;
+  logic [6:0] target = ADDRESS;
   logic master_low = 1'b0;
   logic high_phase = 1'b0;
   bit abort = 1'b0;
@@ -89,10 +94,12 @@ module tb_i2c_master
     return expected_reads.size();
   endfunction
 
+  // A chip of -1 is the one in target when the transfer starts
   function automatic void write(int start, int line, logic [7:0] address, int count,
-                                logic [8*MAX_BYTES-1:0] value, int span);
+                                logic [8*MAX_BYTES-1:0] value, int span, int chip = -1);
     transfer_t transfer;
     transfer.kind = WRITE;
+    transfer.chip = chip;
     transfer.start = start;
     transfer.span = span;
     transfer.line = line;
@@ -104,9 +111,11 @@ module tb_i2c_master
     queue.push_back(transfer);
   endfunction
 
-  function automatic void read(int start, int line, logic [7:0] address, int count, int span);
+  function automatic void read(int start, int line, logic [7:0] address, int count, int span,
+                               int chip = -1);
     transfer_t transfer;
     transfer.kind = READ;
+    transfer.chip = chip;
     transfer.start = start;
     transfer.span = span;
     transfer.line = line;
@@ -120,9 +129,10 @@ module tb_i2c_master
 
   // Read that the testbench checks itself, sent before anything queued
   function automatic void probe(string name, logic [7:0] address, int count, logic [8*MAX_BYTES-1:0] value,
-                                logic [8*MAX_BYTES-1:0] mask);
+                                logic [8*MAX_BYTES-1:0] mask, int chip = -1);
     transfer_t transfer;
     transfer.kind = PROBE;
+    transfer.chip = chip;
     transfer.start = -1;
     transfer.span = 0;
     transfer.line = 0;
@@ -150,10 +160,8 @@ module tb_i2c_master
 
   // Bus conditions
 
+  // Pull SDA at once, because the bus has already been free for T_BUS_FREE, so the START falls in its own bunch
   task automatic start_condition();
-    master_low = 1'b0;
-    o_scl = 1'b1;
-    #(T_HIGH / 2);
     master_low = 1'b1;
     #(T_HIGH / 2);
     o_scl = 1'b0;
@@ -216,11 +224,12 @@ module tb_i2c_master
   task automatic run(transfer_t transfer);
     logic nack;
     logic [8*MAX_BYTES-1:0] seen = '0;
+    logic [6:0] chip = transfer.chip < 0 ? target : 7'(transfer.chip);
     int stop_bunch;
     start_condition();
-    send_byte({target, 1'b0}, nack);
+    send_byte({chip, 1'b0}, nack);
     if (nack !== 1'b0) begin
-      error($sformatf("%s: no ACK of the chip address %02x", transfer.name, target));
+      error($sformatf("%s: no ACK of the chip address %02x", transfer.name, chip));
       stop_condition();
       return;
     end
@@ -233,7 +242,7 @@ module tb_i2c_master
       end
     end else begin
       repeated_start();
-      send_byte({target, 1'b1}, nack);
+      send_byte({chip, 1'b1}, nack);
       if (nack !== 1'b0) error($sformatf("%s: no ACK of the read address", transfer.name));
       for (int index = 0; index < transfer.count && !abort; index++) begin
         logic [7:0] data;
