@@ -190,6 +190,9 @@ a code above 4, when the pin changes while ``o_ramp_reset`` is low, and when
 ``R`` differs from the one the model expects for the column. ``columns.txt``
 gives, for every column the model expects to be converted, its capture bunch
 and ``R``. The capture bunch of ``o_rd_col`` comes from the capture record.
+The unit testbench of ``gr_wilk`` also checks that the pin holds the column's
+code in every run and changes only while ``o_ramp_reset`` is high, through
+aborts and core soft resets.
 
 The specification guarantees only ``|c - v| <= 1``. The model predicts
 ``c = floor(v + d)``, which holds when the code is taken from the counter
