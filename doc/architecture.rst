@@ -112,11 +112,17 @@ says otherwise.
      - ``gr_fcmd``
      - ``gr_cfg``, ``gr_l1m``
      - rise of ``i_start_acq``: shadows load and a CONFIG entry is queued
+   * - ``evnum``
+     - ``gr_fcmd``
+     - ``gr_l1m``, ``gr_dchain``
+     - number of the latest train, taken at its accepted fall of
+       ``i_start_conv_n``; the EVENT entry and no-map records carry it
    * - ``conv_start``
      - ``gr_fcmd``
      - ``gr_l1m``
      - one-bunch pulse ``ADC_SETTLE`` bunches after the fall of
-       ``i_start_conv_n``: stream the train event
+       ``i_start_conv_n``, and at least two bunches after ``running``
+       falls: stream the train event
    * - ``train_sat``
      - ``gr_fcmd``
      - ``gr_l1m``

@@ -990,24 +990,48 @@ Train phases
      - ``o_end_readout`` in READOUT
      - rise of ``i_start_acq``
 
+An edge acts together with the fast command of its bunch, in the phase that
+the previous bunch left. The core's end of the train event, a completed soft
+reset and the token act in the bunch clock in which they arrive.
+``CTRL.RUN`` has no effect in the train build.
+
 The rise of ``i_start_acq`` is a phase boundary (see `Shadow registers and
 phase boundaries`_). ``FE_SETTLE`` bunches after it acquisition starts with
-BCID 0 and wrap count 0, and it lasts until the fall of ``i_start_acq``.
+BCID 0 and wrap count 0, and it lasts until the fall of ``i_start_acq``. With
+``FE_SETTLE`` 0 the bunch of the rise is the first one acquired.
 Columns are opened only while acquiring. The BCID counts every bunch and
 wraps at 4,096, and the 4-bit wrap count counts those wraps modulo 16. In the
 train build BC0, RESYNC and ACCEPT change nothing, ECR sets the train number
 to 0, and CAL_PULSE works as in the continuous build.
 
 The train number is 0 for the first train after ``i_rst_n`` or an ECR and
-counts every fall of ``i_start_conv_n`` that starts a conversion. It is
-``EVENT_COUNT`` bits 13:0.
+counts every fall of ``i_start_conv_n`` that starts a conversion. A train
+takes its number at that fall and keeps it. ``EVENT_COUNT`` bits 13:0 then
+show the number of the next train, and bits 23:14 read 0. The number wraps at
+16,384. An ECR in the bunch of the fall acts after it, so that train keeps
+its number and the next one is 0.
 
 Every handshake edge that arrives in another phase than the table gives is
 ignored and counted in ``CNT_WRONG_PHASE``: a rise of ``i_start_acq`` outside
-IDLE and DONE, a fall of ``i_start_acq`` outside ACQUISITION, and a fall of
-``i_start_conv_n`` outside ACQUISITION or while ``i_start_acq`` is still
-high. The token is answered in every phase (see `Chain readout`_). A new
-train therefore starts only after the previous one has been read out.
+IDLE and DONE, a fall of ``i_start_acq`` outside ACQUISITION or after the one
+that ended acquisition, and a fall of ``i_start_conv_n`` outside ACQUISITION
+or while ``i_start_acq`` is still high. A bunch adds at most one count, even with several wrong edges or with
+a token refused because the chip already holds one (see `Chain readout`_).
+After ``i_rst_n`` the inputs read as ``i_start_acq`` low and
+``i_start_conv_n`` high, so an input already active then gives an edge in the
+first bunch. The token is answered in every phase. A new train therefore
+starts only after the previous one has been read out.
+
+Only ``i_rst_n`` resets the sequencer. A soft reset completed in CONVERSION
+or CONVERTED loses the map: the phase becomes CONVERTED without a map,
+``o_chip_sat`` and ``o_pwr_adc`` fall, a conversion still waiting for
+``ADC_SETTLE`` never starts, and every record sent until the next rise of
+``i_start_acq`` is a no-map record with the soft-reset bit. A token that
+arrives in CONVERTED in the same bunch clock as the soft reset takes the map
+first, and its record is closed as described under `Chain readout`_. In the
+other phases a soft reset changes neither the phase nor the outputs below.
+In ACQUISITION the train goes on without the columns that the soft reset
+cleared.
 
 .. list-table:: Train outputs
    :header-rows: 1
@@ -1021,18 +1045,28 @@ train therefore starts only after the previous one has been read out.
      - from the accepted fall of ``i_start_conv_n`` to the end of
        CONVERSION
    * - ``o_pwr_link``
-     - from the token to this chip's ``o_end_readout``
+     - from a token, in any phase, to this chip's ``o_end_readout``
    * - ``o_chip_sat``
-     - while acquiring, from the first bunch edge with fewer than two free
-       columns; and from ``ADC_SETTLE`` bunches after the accepted fall of
+     - in ACQUISITION, from one bunch clock after the column manager first
+       reports fewer than two free columns; and from the start of the
+       conversion, ``ADC_SETTLE`` bunches after the accepted fall of
        ``i_start_conv_n``; in both cases until the end of CONVERSION
    * - ``o_busy``
-     - from the first bunch with a valid hit in a train to the next
-       ``o_end_readout``
+     - from the first acquired bunch with a valid hit to the
+       ``o_end_readout`` that ends READOUT
 
 ``CTRL.PWR_FORCE`` keeps the three power enables high. ``FE_SETTLE``,
 ``ADC_SETTLE`` and ``HOLD_LIMIT`` are shadow registers loaded at the rise of
-``i_start_acq``.
+``i_start_acq``. They are in force from the second bunch after the rise
+(after the STOP when an I2C transaction is open then). Every bunch compares
+its count of bunches since the rise with the value in force, so the first two
+bunches of a train still compare with the previous ``FE_SETTLE``.
+``ADC_SETTLE`` counts from the accepted fall of ``i_start_conv_n`` in the
+same way, and 0 starts the conversion in the bunch of that fall. The
+conversion also waits until the last acquired bunch has been decided, which
+is two bunches after acquisition ends, so that no column is committed after
+the train event has been counted. With an ``ADC_SETTLE`` below 2 it can
+therefore start up to two bunches later than the count gives.
 
 Train capture
 ~~~~~~~~~~~~~

@@ -10,6 +10,7 @@ rtl/xdom/gr_afifo.sv
 rtl/xdom/gr_mailbox.sv
 rtl/xdom/gr_sreset_hs.sv
 rtl/xdom/gr_xdom.sv
+rtl/bx/gr_fcmd_train.sv
 rtl/bx/gr_fcmd.sv
 rtl/bx/gr_trig.sv
 rtl/bx/gr_colmgr.sv

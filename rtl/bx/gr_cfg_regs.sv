@@ -145,7 +145,10 @@ module gr_cfg_regs
       rate_window: 16'(FIELD_RESET[F_RATE_WINDOW]),
       rate_limit: 16'(FIELD_RESET[F_RATE_LIMIT]),
       aq_high_water: 5'(FIELD_RESET[F_AQ_HIGH_WATER]),
-      ch_mask: '0
+      ch_mask: '0,
+      fe_settle: 16'(FIELD_RESET[F_FE_SETTLE]),
+      adc_settle: 16'(FIELD_RESET[F_ADC_SETTLE]),
+      hold_limit: 16'(FIELD_RESET[F_HOLD_LIMIT])
   };
 
   typedef logic [VALUE_W-1:0] value_t;
@@ -236,6 +239,9 @@ module gr_cfg_regs
     bx_next.rate_limit = 16'(field_q[F_RATE_LIMIT]);
     bx_next.aq_high_water = 5'(field_q[F_AQ_HIGH_WATER]);
     bx_next.ch_mask = chmask_t'(field_q[F_CH_MASK]) & CHANNEL_MASK;
+    bx_next.fe_settle = 16'(field_q[F_FE_SETTLE]);
+    bx_next.adc_settle = 16'(field_q[F_ADC_SETTLE]);
+    bx_next.hold_limit = 16'(field_q[F_HOLD_LIMIT]);
   end
 
   // Clamp the core settings on their way into the snapshot
@@ -318,9 +324,6 @@ module gr_cfg_regs
     o_direct.bc0_offset = bcid_t'(field_q[F_BC0_OFFSET]);
     o_direct.uplink_gap = 8'(field_q[F_UPLINK_GAP]);
     if (o_direct.uplink_gap == '0) o_direct.uplink_gap = 8'd1;
-    o_direct.fe_settle  = 16'(field_q[F_FE_SETTLE]);
-    o_direct.adc_settle = 16'(field_q[F_ADC_SETTLE]);
-    o_direct.hold_limit = 16'(field_q[F_HOLD_LIMIT]);
   end
 
   assign o_bx_cfg   = bx_shadow;

@@ -418,6 +418,9 @@ package gr_pkg;
     logic [15:0] rate_limit;
     logic [4:0] aq_high_water;
     chmask_t ch_mask;
+    logic [15:0] fe_settle;
+    logic [15:0] adc_settle;
+    logic [15:0] hold_limit;
   } bx_cfg_t;
 
   // Direct (not shadowed) settings
@@ -427,9 +430,6 @@ package gr_pkg;
     logic pwr_force;
     bcid_t bc0_offset;
     logic [7:0] uplink_gap;
-    logic [15:0] fe_settle;
-    logic [15:0] adc_settle;
-    logic [15:0] hold_limit;
   } direct_cfg_t;
 
   // Train run phases

@@ -149,6 +149,18 @@ module gr_cont_top
   logic unused_levels_b2c;
   logic unused_status;
 
+  // Train sequencer outputs, idle in this build
+  logic col_sat;
+  wrap_t wrap;
+  logic conv_start;
+  logic train_sat;
+  logic unused_map_valid;
+  logic unused_map_lost;
+  logic unused_train_busy;
+  train_phase_e unused_phase;
+  logic cnt_wrong_phase;
+  logic status_train;
+
   // Mailbox
   logic mb_req_valid;
   logic mb_req_ready;
@@ -287,7 +299,7 @@ module gr_cont_top
       .i_status_busy     (o_busy),
       .i_status_sreset   (sreset_busy),
       .i_core_in_reset   (core_in_reset),
-      .i_status_train    (1'b0),
+      .i_status_train    (status_train),
       .i_cnt_sec         (cnt_sec),
       .i_cnt_ded         (cnt_ded),
       .i_cnt_blind       (cnt_blind),
@@ -297,7 +309,7 @@ module gr_cont_top
       .i_cnt_timeout     (cnt_timeout),
       .i_cnt_stuck       (cnt_stuck),
       .i_cnt_truncated   (cnt_trunc),
-      .i_cnt_wrong_phase (1'b0),
+      .i_cnt_wrong_phase (cnt_wrong_phase),
       .i_cnt_lost_valid  (lost_valid),
       .i_cnt_lost_count  (lost_count),
       .i_cnt_frame       (cnt_frame),
@@ -315,33 +327,54 @@ module gr_cont_top
   gr_fcmd #(
       .BUILD(BUILD)
   ) u_fcmd (
-      .i_clk           (i_clk_bx),
-      .i_rst_n         (bx_rst_n),
-      .i_fcmd          (i_fcmd),
-      .i_run           (direct_cfg.run),
-      .i_cal_en        (direct_cfg.cal_en),
-      .i_pwr_force     (direct_cfg.pwr_force),
-      .i_bc0_offset    (direct_cfg.bc0_offset),
-      .o_ts            (ts),
-      .o_bcid          (bcid),
-      .o_dec           (dec),
-      .o_evnum         (evnum),
-      .o_running       (running),
-      .o_boundary      (boundary),
-      .o_jump_valid    (jump_valid),
-      .o_jump_ts       (jump_ts),
-      .o_jump_prev_bcid(jump_prev_bcid),
-      .o_cmd_error     (cmd_error),
-      .o_cnt_sec       (cnt_sec),
-      .o_cnt_ded       (cnt_ded),
-      .o_cal_pulse     (o_cal_pulse),
-      .o_pwr_analog    (o_pwr_analog),
-      .o_pwr_adc       (o_pwr_adc),
-      .o_pwr_link      (o_pwr_link),
-      .o_status_bcid   (status_bcid),
-      .o_status_evcount(status_evcount),
-      .o_status_orbit  (status_orbit),
-      .o_status_running(status_running)
+      .i_clk            (i_clk_bx),
+      .i_rst_n          (bx_rst_n),
+      .i_fcmd           (i_fcmd),
+      .i_run            (direct_cfg.run),
+      .i_cal_en         (direct_cfg.cal_en),
+      .i_pwr_force      (direct_cfg.pwr_force),
+      .i_bc0_offset     (direct_cfg.bc0_offset),
+      .i_start_acq      (1'b0),
+      .i_start_conv_n   (1'b1),
+      .i_fe_settle      (bx_cfg.fe_settle),
+      .i_adc_settle     (bx_cfg.adc_settle),
+      .i_hit_any        (hit_any),
+      .i_col_sat        (col_sat),
+      .i_event_end      (event_end),
+      .i_sreset_done    (sreset_done),
+      .i_token          (1'b0),
+      .i_end_readout    (1'b0),
+      .i_token_wrong    (1'b0),
+      .o_ts             (ts),
+      .o_bcid           (bcid),
+      .o_dec            (dec),
+      .o_evnum          (evnum),
+      .o_running        (running),
+      .o_boundary       (boundary),
+      .o_jump_valid     (jump_valid),
+      .o_jump_ts        (jump_ts),
+      .o_jump_prev_bcid (jump_prev_bcid),
+      .o_cmd_error      (cmd_error),
+      .o_cnt_sec        (cnt_sec),
+      .o_cnt_ded        (cnt_ded),
+      .o_cal_pulse      (o_cal_pulse),
+      .o_pwr_analog     (o_pwr_analog),
+      .o_pwr_adc        (o_pwr_adc),
+      .o_pwr_link       (o_pwr_link),
+      .o_status_bcid    (status_bcid),
+      .o_status_evcount (status_evcount),
+      .o_status_orbit   (status_orbit),
+      .o_status_running (status_running),
+      .o_wrap           (wrap),
+      .o_conv_start     (conv_start),
+      .o_train_sat      (train_sat),
+      .o_map_valid      (unused_map_valid),
+      .o_map_lost       (unused_map_lost),
+      .o_chip_sat       (o_chip_sat),
+      .o_busy           (unused_train_busy),
+      .o_phase          (unused_phase),
+      .o_cnt_wrong_phase(cnt_wrong_phase),
+      .o_status_train   (status_train)
   );
 
   // Discriminator capture
@@ -383,7 +416,7 @@ module gr_cont_top
       .i_noise_veto    (i_noise_veto),
       .i_ts            (ts),
       .i_bcid          (bcid),
-      .i_wrap          ('0),
+      .i_wrap          (wrap),
       .i_running       (running),
       .i_depth         (bx_cfg.depth),
       .i_release       (release_mask),
@@ -402,7 +435,7 @@ module gr_cont_top
       .o_col_sel_en    (o_col_sel_en),
       .o_col_sel       (col_sel),
       .o_col_erase     (col_erase),
-      .o_chip_sat      (o_chip_sat),
+      .o_chip_sat      (col_sat),
       .o_commit_valid  (commit_valid),
       .o_commit_col    (commit_col),
       .o_blind_hit     (blind_hit),
@@ -458,8 +491,8 @@ module gr_cont_top
       .o_aq_busy       (aq_busy),
       .o_cnt_overflow  (cnt_overflow),
       .o_aq_level      (aq_level),
-      .i_conv_start    (1'b0),
-      .i_train_sat     (1'b0)
+      .i_conv_start    (conv_start),
+      .i_train_sat     (train_sat)
   );
 
   // Uplink
@@ -488,8 +521,8 @@ module gr_cont_top
   );
 
   // Status not read in this build
-  assign unused_status = ^{direct_cfg.fe_settle, direct_cfg.adc_settle, direct_cfg.hold_limit,
-                           aq_level, event_end, free_count};
+  assign unused_status = ^{bx_cfg.hold_limit, aq_level, free_count, unused_map_valid,
+                           unused_map_lost, unused_train_busy, unused_phase};
 
   // Busy
   always_ff @(posedge i_clk_bx) begin

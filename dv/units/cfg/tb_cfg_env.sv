@@ -407,6 +407,9 @@ module tb_cfg_env
     value.rate_limit = 16'(field("RATE_LIMIT"));
     value.aq_high_water = 5'(field("AQ_HIGH_WATER"));
     value.ch_mask = field("CH_MASK") & CHANNEL_MASK;
+    value.fe_settle = 16'(field("FE_SETTLE"));
+    value.adc_settle = 16'(field("ADC_SETTLE"));
+    value.hold_limit = 16'(field("HOLD_LIMIT"));
     return value;
   endfunction
 
@@ -443,9 +446,6 @@ module tb_cfg_env
     value.bc0_offset = bcid_t'(field("BC0_OFFSET"));
     value.uplink_gap = 8'(field("UPLINK_GAP"));
     if (value.uplink_gap == 0) value.uplink_gap = 1;
-    value.fe_settle = 16'(field("FE_SETTLE"));
-    value.adc_settle = 16'(field("ADC_SETTLE"));
-    value.hold_limit = 16'(field("HOLD_LIMIT"));
     return value;
   endfunction
 
@@ -1451,6 +1451,32 @@ module tb_cfg_env
     reg_read(GR_REG_CNT_FCMD_SEC, 8'h1E, data);
   endtask
 
+  // The train settings reach their shadows at a boundary only
+  task automatic test_settle();
+    logic [7:0] data[$];
+    bx_cfg_t shadow_before;
+    test_name = "settle";
+    for (int round = 0; round < 4; round++) begin
+      logic [15:0] values[3];
+      foreach (values[index]) values[index] = (round == 0) ? 16'hFFFF : (round == 1) ? 16'h0000 : 16'($urandom);
+      data = {};
+      foreach (values[index]) data = {data, values[index][7:0], values[index][15:8]};
+      $display("[%0t] settle: FE_SETTLE %0d, ADC_SETTLE %0d, HOLD_LIMIT %0d", $realtime, values[0], values[1],
+               values[2]);
+      shadow_before = bx_cfg;
+      reg_write(GR_REG_FE_SETTLE, data);
+      wait_cycles(8);
+      check(bx_cfg == shadow_before, "shadows changed without a boundary");
+      check({direct.run, direct.cal_en, direct.pwr_force} == ctrl_applied, "direct settings changed");
+      reg_read(GR_REG_FE_SETTLE, 6, data);
+      pulse_boundary();
+      wait_cycles(2);
+      check(bx_cfg.fe_settle == values[0] && bx_cfg.adc_settle == values[1] && bx_cfg.hold_limit == values[2],
+            $sformatf("shadows %0d %0d %0d after the boundary", bx_cfg.fe_settle, bx_cfg.adc_settle,
+                      bx_cfg.hold_limit));
+    end
+  endtask
+
   task automatic test_spikes();
     test_name = "spikes";
     $display("[%0t] spikes: SCL and SDA spikes shorter than 50 ns on every transfer", $realtime);
@@ -1506,6 +1532,7 @@ module tb_cfg_env
     if (tests == "all" || tests == "counters") test_counters(operations);
     if (tests == "all" || tests == "saturation") test_saturation();
     if (tests == "all" || tests == "spikes") test_spikes();
+    if (tests == "all" || tests == "settle") test_settle();
 
     wait_cycles(20);
     check(!boundary_owed, "boundary still owed at the end");

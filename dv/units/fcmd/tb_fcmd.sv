@@ -65,6 +65,22 @@ module tb_fcmd;
   logic o_hit_any;
   chmask_t o_automask;
   logic [CH_W:0] o_cnt_automask_n;
+  wrap_t o_wrap;
+  logic o_conv_start;
+  logic o_train_sat;
+  logic o_map_valid;
+  logic o_map_lost;
+  logic o_chip_sat;
+  logic o_busy;
+  train_phase_e o_phase;
+  logic o_cnt_wrong_phase;
+  logic o_status_train;
+
+  // Saturation from the column manager, passed through in this build.
+  // It follows the bunch count, so it draws nothing from the seeded random stream.
+  logic col_sat = 1'b0;
+
+  always @(negedge clk) col_sat = (bunches % 37) < 5;
 
   // Settings applied at the next falling edge
   logic run_drive = 1'b0;
@@ -97,33 +113,54 @@ module tb_fcmd;
   always #(PERIOD / 2) clk = ~clk;
 
   gr_fcmd u_fcmd (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_fcmd          (fcmd),
-      .i_run           (run),
-      .i_cal_en        (cal_en),
-      .i_pwr_force     (pwr_force),
-      .i_bc0_offset    (bc0_offset),
-      .o_ts            (o_ts),
-      .o_bcid          (o_bcid),
-      .o_dec           (o_dec),
-      .o_evnum         (o_evnum),
-      .o_running       (o_running),
-      .o_boundary      (o_boundary),
-      .o_jump_valid    (o_jump_valid),
-      .o_jump_ts       (o_jump_ts),
-      .o_jump_prev_bcid(o_jump_prev_bcid),
-      .o_cmd_error     (o_cmd_error),
-      .o_cnt_sec       (o_cnt_sec),
-      .o_cnt_ded       (o_cnt_ded),
-      .o_cal_pulse     (o_cal_pulse),
-      .o_pwr_analog    (o_pwr_analog),
-      .o_pwr_adc       (o_pwr_adc),
-      .o_pwr_link      (o_pwr_link),
-      .o_status_bcid   (o_status_bcid),
-      .o_status_evcount(o_status_evcount),
-      .o_status_orbit  (o_status_orbit),
-      .o_status_running(o_status_running)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_fcmd           (fcmd),
+      .i_run            (run),
+      .i_cal_en         (cal_en),
+      .i_pwr_force      (pwr_force),
+      .i_bc0_offset     (bc0_offset),
+      .i_start_acq      (1'b0),
+      .i_start_conv_n   (1'b1),
+      .i_fe_settle      (16'd0),
+      .i_adc_settle     (16'd0),
+      .i_hit_any        (o_hit_any),
+      .i_col_sat        (col_sat),
+      .i_event_end      (1'b0),
+      .i_sreset_done    (1'b0),
+      .i_token          (1'b0),
+      .i_end_readout    (1'b0),
+      .i_token_wrong    (1'b0),
+      .o_ts             (o_ts),
+      .o_bcid           (o_bcid),
+      .o_dec            (o_dec),
+      .o_evnum          (o_evnum),
+      .o_running        (o_running),
+      .o_boundary       (o_boundary),
+      .o_jump_valid     (o_jump_valid),
+      .o_jump_ts        (o_jump_ts),
+      .o_jump_prev_bcid (o_jump_prev_bcid),
+      .o_cmd_error      (o_cmd_error),
+      .o_cnt_sec        (o_cnt_sec),
+      .o_cnt_ded        (o_cnt_ded),
+      .o_cal_pulse      (o_cal_pulse),
+      .o_pwr_analog     (o_pwr_analog),
+      .o_pwr_adc        (o_pwr_adc),
+      .o_pwr_link       (o_pwr_link),
+      .o_status_bcid    (o_status_bcid),
+      .o_status_evcount (o_status_evcount),
+      .o_status_orbit   (o_status_orbit),
+      .o_status_running (o_status_running),
+      .o_wrap           (o_wrap),
+      .o_conv_start     (o_conv_start),
+      .o_train_sat      (o_train_sat),
+      .o_map_valid      (o_map_valid),
+      .o_map_lost       (o_map_lost),
+      .o_chip_sat       (o_chip_sat),
+      .o_busy           (o_busy),
+      .o_phase          (o_phase),
+      .o_cnt_wrong_phase(o_cnt_wrong_phase),
+      .o_status_train   (o_status_train)
   );
 
   // Capture path for the alignment check
@@ -317,6 +354,18 @@ module tb_fcmd;
     compare("o_status_evcount", o_status_evcount, expected.evnum);
     compare("o_status_orbit", o_status_orbit, expected.orbit);
     compare("o_status_running", o_status_running, expected.running);
+    compare("o_chip_sat", o_chip_sat, col_sat);
+    compare("train outputs", {
+            o_wrap,
+            o_conv_start,
+            o_train_sat,
+            o_map_valid,
+            o_map_lost,
+            o_busy,
+            o_phase,
+            o_cnt_wrong_phase,
+            o_status_train
+            }, 0);
   endtask
 
   // Follow every edge in the model and check the outputs just after it
