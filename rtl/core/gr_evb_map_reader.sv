@@ -40,7 +40,6 @@ module gr_evb_map_reader
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [BUF_INDEX_W:0] count_t;
-  typedef logic [BUF_INDEX_W-1:0] slot_t;
 
   // Record words in the order they leave
   typedef enum logic [2:0] {
@@ -85,19 +84,15 @@ module gr_evb_map_reader
   upw_t s2_out;
 
   // Buffer for the FIFO
-  upw_t buffer_r[BUFFER_DEPTH];
-  slot_t head_r;
-  slot_t tail_r;
-  count_t count_r;
+  count_t count;
   count_t pending;
-  logic push;
   logic pop;
 
   // ---------------------------------------------------------------------------
   // Issue
 
   assign last_column = index_r == index_t'(i_ncol - CHAIN_NCOL_W'(1));
-  assign pending = count_r + count_t'(s1_valid_r) + count_t'(s2_valid_r);
+  assign pending = count + count_t'(s1_valid_r) + count_t'(s2_valid_r);
   assign issue = (item_r != ITEM_NONE) && !i_abort && (pending < count_t'(BUFFER_DEPTH));
   assign issue_eof = ((item_r == ITEM_EOE) && (i_ncol == '0)) ||
       ((item_r == ITEM_CHARGE) && (ch_r == LAST_CHANNEL) && last_column);
@@ -231,29 +226,21 @@ module gr_evb_map_reader
   // ---------------------------------------------------------------------------
   // Buffer the words for the FIFO
 
-  assign push = s2_valid_r;
-  assign pop  = o_u_valid && i_u_ready;
+  assign pop = o_u_valid && i_u_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      buffer_r[tail_r] <= s2_out;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
-    end else begin
-      head_r  <= head_r + slot_t'(pop);
-      tail_r  <= tail_r + slot_t'(push);
-      count_r <= count_r + count_t'(push) - count_t'(pop);
-    end
-  end
-
-  assign o_u_valid = count_r != '0;
-  assign o_u_data  = buffer_r[head_r];
+  gr_evb_obuf #(
+      .DEPTH(BUFFER_DEPTH)
+  ) u_obuf (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (i_abort),
+      .i_push   (s2_valid_r),
+      .i_data   (s2_out),
+      .o_count  (count),
+      .o_u_valid(o_u_valid),
+      .i_u_ready(i_u_ready),
+      .o_u_data (o_u_data)
+  );
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

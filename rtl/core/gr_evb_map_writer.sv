@@ -57,10 +57,6 @@ module gr_evb_map_writer
   localparam int COLUMN_W = $bits(ent_column_t);
 
   // Input queue
-  core_ent_t queue_r[2];
-  logic head_r;
-  logic [1:0] count_r;
-  logic push;
   logic pop;
   core_ent_t head;
   logic head_valid;
@@ -118,27 +114,17 @@ module gr_evb_map_writer
 
   // ---------------------------------------------------------------------------
   // Input queue
-
-  assign o_c_ready = (count_r != 2'd2) || i_abort;
-  assign push = i_c_valid && o_c_ready && !i_abort;
-  assign head = queue_r[head_r];
-  assign head_valid = count_r != 2'd0;
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      queue_r[head_r^count_r[0]] <= i_c_data;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      head_r  <= 1'b0;
-      count_r <= 2'd0;
-    end else begin
-      head_r  <= head_r ^ pop;
-      count_r <= count_r + 2'(push) - 2'(pop);
-    end
-  end
+  gr_evb_inq u_inq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (i_abort),
+      .i_c_valid   (i_c_valid),
+      .o_c_ready   (o_c_ready),
+      .i_c_data    (i_c_data),
+      .o_head_valid(head_valid),
+      .o_head      (head),
+      .i_pop       (pop)
+  );
 
   // Decode the head entry
   assign head_tag = head.tag;
@@ -340,10 +326,6 @@ module gr_evb_map_writer
     if (COLUMNS >= (1 << CHAIN_NCOL_W)) $fatal(1, "gr_evb_map_writer: too many columns");
     if (CHANNELS > CH_MAX || MAP_W > $bits(upw_t)) $fatal(1, "gr_evb_map_writer: bad map size");
   end
-
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2)
-  else $error("gr_evb_map_writer: input queue above two entries");
 
   // Stream order of a train event
   a_event_fits :

@@ -27,19 +27,13 @@ module gr_evb_reader
 
   typedef logic [ADDR_W:0] ptr_t;
   typedef logic [INDEX_W:0] count_t;
-  typedef logic [INDEX_W-1:0] index_t;
 
-  logic slot_r;
-  ptr_t rd_ptr_r;
-  logic issued_r;
-  logic returned_r;
-  upw_t buffer_r[BUFFER_DEPTH];
-  index_t head_r;
-  index_t tail_r;
-  count_t count_r;
+  logic   slot_r;
+  ptr_t   rd_ptr_r;
+  logic   issued_r;
+  logic   returned_r;
+  count_t count;
   count_t pending;
-  logic push;
-  logic pop;
 
   // Own every other cycle of the port
   always_ff @(posedge i_clk) begin
@@ -51,7 +45,7 @@ module gr_evb_reader
   end
 
   // Read a committed word when the buffer has space for it
-  assign pending = count_r + count_t'(issued_r) + count_t'(returned_r);
+  assign pending = count + count_t'(issued_r) + count_t'(returned_r);
   assign o_rd_take = slot_r && !i_abort && (rd_ptr_r != i_commit_ptr) &&
       (pending < count_t'(BUFFER_DEPTH));
   assign o_rd_addr = rd_ptr_r[ADDR_W-1:0];
@@ -70,29 +64,19 @@ module gr_evb_reader
   end
 
   // Buffer the read words for the FIFO
-  assign push = returned_r;
-  assign pop  = o_u_valid && i_u_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      buffer_r[tail_r] <= i_rd_data;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
-    end else begin
-      head_r  <= head_r + index_t'(pop);
-      tail_r  <= tail_r + index_t'(push);
-      count_r <= count_r + count_t'(push) - count_t'(pop);
-    end
-  end
-
-  assign o_u_valid = count_r != '0;
-  assign o_u_data  = buffer_r[head_r];
+  gr_evb_obuf #(
+      .DEPTH(BUFFER_DEPTH)
+  ) u_obuf (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (i_abort),
+      .i_push   (returned_r),
+      .i_data   (i_rd_data),
+      .o_count  (count),
+      .o_u_valid(o_u_valid),
+      .i_u_ready(i_u_ready),
+      .o_u_data (o_u_data)
+  );
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -116,12 +100,6 @@ module gr_evb_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_take |=> !o_rd_take)
   else $error("gr_evb_reader: port taken in two cycles running");
 
-  a_fifo_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      (o_u_valid && !i_u_ready) |=> (o_u_valid && $stable(
-      o_u_data
-  )))
-  else $error("gr_evb_reader: uplink word dropped before it was taken");
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
 rtl/pkg/gr_pkg.sv
 rtl/cells/gr_ram_sp.sv
+rtl/core/gr_evb_inq.sv
 rtl/core/gr_evb_writer.sv
+rtl/core/gr_evb_obuf.sv
 rtl/core/gr_evb_reader.sv
 rtl/core/gr_evb_map_writer.sv
 rtl/core/gr_evb_map_reader.sv
