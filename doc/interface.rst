@@ -1082,6 +1082,12 @@ committed while it is pending or with the core. A vetoed bunch is counted in
 neither. The noise veto erases its bunch's column as in the continuous build.
 The train is *saturated* when ``o_chip_sat`` rose during acquisition.
 
+As in the continuous build, the column of a bunch is opened with the
+acquisition level of two bunches earlier. The first column of a train is
+therefore opened for the bunch with BCID 2, and the last one for the second
+bunch after acquisition ends. Hits in BCID 0 and 1 are not captured and not
+counted.
+
 ``ADC_SETTLE`` bunches after the accepted fall of ``i_start_conv_n``, the
 chip streams one train event to the core: the CONFIG entry in force, one
 EVENT entry with the filled column count and the train number, and every
@@ -1109,8 +1115,9 @@ Train map
 ``gr_evb`` writes the map of the SPIROC digital part (Section IV) in column
 order: for the ``k``-th filled column its BCID word, 36 time words and 36
 charge words. The BCID word holds the column's wrap count and BCID, and each
-time or charge word holds the channel's hit and gain bits with its code. The
-map holds the hit count (channel words with the hit bit set), the train
+time or charge word holds the channel's hit and gain bits with its code at
+12-bit weight, as ``gr_wilk`` delivers it. The map holds the hit count (the
+channel slots with the hit bit set, each counted once), the train
 number and the saturated and soft-reset flags for the end-of-event word. A
 channel that ``gr_ped`` suppresses is written with zero charge and time and
 its hit bit clear, and keeps its gain bit. A channel masked in the event's
