@@ -1140,11 +1140,14 @@ and drops the words that have not yet entered the FIFO.
 Chain readout
 ~~~~~~~~~~~~~
 
-The rise of ``i_start_readout`` is the token. One bunch clock later the chip
-drives ``o_dout`` with ``o_dout_oe`` and sends the record below, most
-significant bit first, one bit per bunch clock. After its last bit it
-releases ``o_dout_oe``, and one bunch clock later it pulses
-``o_end_readout`` for one bunch clock.
+The rise of ``i_start_readout`` is the token. The chip takes it at the bunch
+edge that samples the rise (edge 0). At edge 1 it drives ``o_dout`` with
+``o_dout_oe`` and sends the record below, most significant bit first, one
+bit per bunch clock, so a record of ``L`` bits occupies edges 1 to ``L``. It
+releases ``o_dout_oe`` at edge ``L + 1`` and pulses ``o_end_readout`` at edge
+``L + 2`` for one bunch clock. The chip holds the token from edge 0 to the end
+of that pulse. Connect ``o_end_readout`` of each chip to ``i_start_readout``
+of the next one.
 
 .. list-table:: Chain record
    :header-rows: 1
@@ -1167,22 +1170,62 @@ releases ``o_dout_oe``, and one bunch clock later it pulses
        reset, ``[24]`` saturated, ``[23:14]`` hit count, ``[13:0]`` train
        number
 
-A full map is 18,736 bits, 3.75 ms at 5 MHz. Only the chip holding the token
-drives the line. The hold limit ``HOLD_LIMIT`` (default 20,000 bunch clocks,
-4 ms at 5 MHz) counts from the token's arrival. A chip that would pass it
-stops sending map words early enough to send its end-of-event word with the
-truncated bit inside the limit, then releases the line and passes the token.
+A full map is 18,736 bits, 3.75 ms at 5 MHz, and its ``o_end_readout``
+comes 18,738 bunch clocks after the token. Only the chip holding the token
+drives the line.
+
+The hold limit ``HOLD_LIMIT`` (default 20,000 bunch clocks, 4 ms at 5 MHz)
+bounds the edge of ``o_end_readout``, counted from edge 0. A map word that
+starts at edge ``p`` is sent only if ``p + 49 <= HOLD_LIMIT``, which leaves
+room for the word, the end-of-event word, the released cycle and the pulse.
+The first map word starts at edge 17 and word ``k`` at ``17 + 16 k``. When a
+word does not fit, the chip sends no further map word and goes on with the
+end-of-event word. The header and the end-of-event word are always sent, so
+a ``HOLD_LIMIT`` below 50 acts as 50.
+
+The end-of-event word of a map record is the one of the map, with the
+truncated bit set when fewer map words were sent than the header's column
+count announces. If the chip closes the record before it has read that word
+from the map, it sends hit count 0, saturated 0 and the current train number
+instead.
 
 A chip answers the token in every phase. A chip without a converted map (a
 train not converted, a map already read out, or a map lost to a soft reset)
 sends a header with column count 0 and an end-of-event word with the no-map
 bit, the current train number and, for a map lost to a soft reset, the
-soft-reset bit, then passes the token. A bunch soft reset while the chip
-holds the token takes effect after the chip has closed its record (with the
-truncated and soft-reset bits) and passed the token. A core soft reset while
-the map is being sent gives the same closed record. A token that arrives
-while the chip holds the token is ignored and counted in
-``CNT_WRONG_PHASE``.
+soft-reset bit, then passes the token. The no-map record is 48 bits long and
+never carries the truncated bit. Whether the map is valid is decided at edge
+0. A token that arrives during CONVERSION therefore gets a no-map record, and
+the map converted afterwards is sent at the next token with its own train
+number. To read a train out, raise ``i_start_readout`` only after
+``o_chip_sat`` of every chip has fallen.
+
+A soft reset of either domain closes the record at once. The word on the
+line is completed, no further map word is sent, and the end-of-event word
+carries the soft-reset bit and, if map words are left out, the truncated
+bit. A soft reset that reaches the chip once its end-of-event word has
+started changes nothing. A bunch soft reset waits until the chip has passed
+the token, so the record is complete on the line before the unit is reset.
+A token that arrives while a soft-reset handshake of either domain is in
+progress is kept, and the chip takes it one bunch clock after the handshake ends
+(two after a handshake that resets both domains). It then finds the map lost and sends a no-map record with the
+soft-reset bit. Each soft reset requested meanwhile delays the token by one
+handshake (at most 12 bunch clocks), and the hold limit counts from the edge
+at which the chip takes the token. The token is lost only to ``i_rst_n``.
+
+The chip reads the map at the rate of the line. The map's header word must
+reach the FIFO read side within two bunch clocks after edge 0, because its
+column count goes out at edge 4, and every later word at least one word time
+before it is sent. A word that is missing when it is needed closes the
+record as the hold limit does, and a header that comes too late is sent with
+column count 0. After a closed record the chip reads and drops the rest of
+the map, up to the word that carries ``eof`` and including a late header, so
+that the next map can follow. A soft reset clears the FIFO and ends the
+dropping.
+
+A token that arrives while the chip holds a token, or keeps one through a
+soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
+with the truncated bit is counted in ``CNT_TRUNCATED``.
 
 Configuration
 -------------

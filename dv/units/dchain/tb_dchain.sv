@@ -1,0 +1,574 @@
+// Chain readout testbench
+
+`timescale 1ns / 1ps
+
+module tb_dchain;
+  import gr_pkg::*;
+
+  localparam int FIFO_DEPTH = UPLINK_FIFO_DEPTH;
+  localparam int SYNC_DELAY = 2;
+  localparam int WORDS_PER_COLUMN = 1 + 2 * TRAIN_CHANNELS;
+  localparam int FULL_BITS = 18736;
+  localparam int LIMIT_4MS = 20000;
+  localparam int SHORTEST = CHAIN_WORD_W + CHAIN_EOE_W + 2;
+  localparam logic [7:0] CHIP_ID = 8'h5A;
+
+  // DUT ports
+  logic clk;
+  logic rst_n;
+  logic hard_rst_n;
+  logic start_readout;
+  logic map_valid;
+  logic map_lost;
+  train_num_t train_num;
+  logic [15:0] hold_limit;
+  logic hold;
+  logic cut;
+  logic sreset_done;
+  logic u_valid;
+  logic u_ready;
+  upw_t u_data;
+  logic dout;
+  logic dout_oe;
+  logic end_readout;
+  logic token;
+  logic token_wrong;
+  logic idle;
+  logic cnt_trunc;
+
+  gr_dchain u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_hard_rst_n   (hard_rst_n),
+      .i_chip_id      (CHIP_ID),
+      .i_start_readout(start_readout),
+      .i_map_valid    (map_valid),
+      .i_map_lost     (map_lost),
+      .i_train_num    (train_num),
+      .i_hold_limit   (hold_limit),
+      .i_hold         (hold),
+      .i_cut          (cut),
+      .i_sreset_done  (sreset_done),
+      .i_u_valid      (u_valid),
+      .o_u_ready      (u_ready),
+      .i_u_data       (u_data),
+      .o_dout         (dout),
+      .o_dout_oe      (dout_oe),
+      .o_end_readout  (end_readout),
+      .o_token        (token),
+      .o_token_wrong  (token_wrong),
+      .o_idle         (idle),
+      .o_cnt_trunc    (cnt_trunc)
+  );
+
+  // Bunch clock, 5 MHz
+  initial begin
+    clk = 1'b0;
+    forever #100 clk = !clk;
+  end
+
+  int errors;
+  int cycle;
+  string test;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("tb_dchain: cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Map written by the core, and the uplink FIFO between them
+
+  upw_t map_words[$];
+  int map_ncol;
+  chain_eoe_t map_eoe;
+  int produce_from;
+  int produced;
+  bit producing;
+  upw_t fifo[$];
+  int fifo_time[$];
+  bit quiesce;
+  int popped;
+
+  // Build a map of ncol columns in the order of the FIFO table
+  function automatic void make_map(int ncol);
+    chain_header_t header;
+    chain_bcid_t bcid;
+    chain_data_t data;
+    upw_t word;
+    int words;
+    map_words.delete();
+    map_ncol = ncol;
+    header = '{marker: CHAIN_START_MARKER, ncol: CHAIN_NCOL_W'(ncol), chip_id: 8'h00};
+    map_eoe = '{
+        marker: CHAIN_EOE_MARKER,
+        truncated: 1'b0,
+        no_map: 1'b0,
+        soft_reset: 1'b0,
+        saturated: 1'($urandom_range(0, 1)),
+        hit_count: MAP_HITCNT_W'($urandom),
+        train: train_num
+    };
+    word = '{sof: 1'b1, eof: 1'b0, data: word_t'(header)};
+    map_words.push_back(word);
+    word = '{sof: 1'b0, eof: ncol == 0, data: word_t'(map_eoe)};
+    map_words.push_back(word);
+    for (int column = 0; column < ncol; column++) begin
+      bcid = '{wrap: WRAP_W'($urandom), bcid: BCID_W'($urandom)};
+      map_words.push_back('{sof: 1'b0, eof: 1'b0, data: word_t'(bcid)});
+    end
+    words = ncol * 2 * TRAIN_CHANNELS;
+    for (int index = 0; index < words; index++) begin
+      data = '{zero: 2'b00, hit: 1'($urandom), gain: 1'($urandom), code: CODE_W'($urandom)};
+      map_words.push_back('{sof: 1'b0, eof: index == words - 1, data: word_t'(data)});
+    end
+    produced = 0;
+  endfunction
+
+  // Map word k of the record (BCIDs first, then the column data)
+  function automatic logic [CHAIN_WORD_W-1:0] map_word(int index);
+    return map_words[2+index].data[CHAIN_WORD_W-1:0];
+  endfunction
+
+  function automatic int visible_count();
+    int count = 0;
+    foreach (fifo_time[index]) if (cycle - fifo_time[index] >= SYNC_DELAY) count++;
+    return count;
+  endfunction
+
+  // Drive the FIFO read side between edges
+  always @(negedge clk) begin
+    u_valid = !quiesce && visible_count() > 0;
+    u_data  = (fifo.size() > 0) ? fifo[0] : '0;
+  end
+
+  // Pop and refill at each edge; the core fills four words per bunch clock
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (u_ready) begin
+      if (!u_valid) fail("read from an empty FIFO");
+      else begin
+        void'(fifo.pop_front());
+        void'(fifo_time.pop_front());
+        popped++;
+      end
+    end
+    if (cut) begin
+      fifo.delete();
+      fifo_time.delete();
+      producing = 1'b0;
+    end else if (producing && cycle >= produce_from) begin
+      for (int count = 0; count < 4; count++) begin
+        if (fifo.size() < FIFO_DEPTH && produced < map_words.size()) begin
+          fifo.push_back(map_words[produced]);
+          fifo_time.push_back(cycle);
+          produced++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Train sequencer: the map is valid until the token takes it or a soft
+  // reset loses it
+
+  bit map_present;
+
+  always @(posedge clk) begin
+    if (token && map_valid) map_present <= 1'b0;
+    if (sreset_done && map_present) begin
+      map_present <= 1'b0;
+      map_lost <= 1'b1;
+    end
+  end
+
+  always @(negedge clk) map_valid = map_present;
+
+  // ---------------------------------------------------------------------------
+  // Soft-reset handshake with the phases of the crossings
+
+  int hold_at;
+
+  task automatic soft_reset(bit bunch, bit now);
+    if (!now) @(negedge clk);
+    hold = 1'b1;
+    hold_at = cycle;
+    if (bunch) begin
+      do @(negedge clk); while (!idle);
+    end
+    quiesce = 1'b1;
+    repeat (2) @(negedge clk);
+    cut = 1'b1;
+    if (bunch) rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    cut = 1'b0;
+    quiesce = 1'b0;
+    rst_n = 1'b1;
+    hold = 1'b0;
+    sreset_done = 1'b1;
+    @(negedge clk);
+    sreset_done = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line monitor
+
+  bit line_bits[$];
+  int token_edge;
+  int end_edge;
+  int release_edge;
+  int records;
+  int wrong_tokens;
+  int trunc_pulses;
+  bit last_oe;
+
+  always @(posedge clk) begin
+    #1;
+    if (dout_oe) line_bits.push_back(dout);
+    if (last_oe && !dout_oe) release_edge = cycle;
+    if (end_readout) begin
+      if (end_edge >= 0) fail("second end-readout for one token");
+      end_edge = cycle;
+      if (dout_oe) fail("end-readout while driving");
+      if (release_edge != cycle - 1) fail("end-readout not one bunch clock after the release");
+    end
+    if (token_wrong) wrong_tokens++;
+    if (cnt_trunc) trunc_pulses++;
+    last_oe = dout_oe;
+  end
+
+  // The token pulse is seen before the edge that ends its cycle
+  always @(posedge clk) begin
+    if (token && token_edge < 0) token_edge = cycle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected record from the specification
+
+  bit expect_bits[$];
+
+  task automatic push_word(logic [31:0] word, int width);
+    for (int index = width - 1; index >= 0; index--) expect_bits.push_back(word[index]);
+  endtask
+
+  // sent map words, header read in time, end of event read, flags
+  task automatic expect_record(bit nomap, bit head_ok, int sent, bit eoe_ok, bit soft_flag);
+    chain_header_t header;
+    chain_eoe_t eoe;
+    int total;
+    expect_bits.delete();
+    total = nomap ? 0 : map_ncol * WORDS_PER_COLUMN;
+    header = '{
+        marker: CHAIN_START_MARKER,
+        ncol: (nomap || !head_ok) ? '0 : CHAIN_NCOL_W'(map_ncol),
+        chip_id: CHIP_ID
+    };
+    push_word(32'(header), CHAIN_WORD_W);
+    for (int index = 0; index < sent; index++) push_word(32'(map_word(index)), CHAIN_WORD_W);
+    if (!nomap && eoe_ok) eoe = map_eoe;
+    else
+      eoe = '{
+          marker: CHAIN_EOE_MARKER,
+          truncated: 1'b0,
+          no_map: nomap,
+          soft_reset: 1'b0,
+          saturated: 1'b0,
+          hit_count: '0,
+          train: train_num
+      };
+    eoe.truncated  = !nomap && (!head_ok || sent < total);
+    eoe.soft_reset = eoe.soft_reset || soft_flag;
+    push_word(32'(eoe), CHAIN_EOE_W);
+  endtask
+
+  // Map words that the hold limit lets out: word k starts at 17 + 16 k and
+  // needs 49 more bunch clocks to the end-readout pulse
+  function automatic int fit_words(int limit, int total);
+    int count = 0;
+    if (limit < SHORTEST) limit = SHORTEST;
+    while (count < total && 17 + CHAIN_WORD_W * count + 49 <= limit) count++;
+    return count;
+  endfunction
+
+  // Map words sent before a soft reset seen H bunch clocks after the token
+  function automatic int words_before(int seen, int total);
+    int count = 0;
+    while (count < total && seen >= CHAIN_WORD_W + CHAIN_WORD_W * count) count++;
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One readout
+
+  task automatic give_token();
+    token_edge = -1;
+    end_edge = -1;
+    release_edge = -1;
+    line_bits.delete();
+    @(negedge clk);
+    start_readout = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    start_readout = 1'b0;
+  endtask
+
+  task automatic wait_end(int timeout);
+    int waited = 0;
+    while (end_edge < 0 && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    #2;
+    if (end_edge < 0) fail($sformatf("no end-readout within %0d bunch clocks", timeout));
+  endtask
+
+  task automatic compare(string what);
+    int length;
+    length = line_bits.size();
+    if (length != expect_bits.size())
+      fail($sformatf("%s: record of %0d bits, expected %0d", what, length, expect_bits.size()));
+    for (int index = 0; index < length && index < expect_bits.size(); index++) begin
+      if (line_bits[index] !== expect_bits[index]) begin
+        fail($sformatf(
+             "%s: bit %0d is %b, expected %b", what, index, line_bits[index], expect_bits[index]));
+        break;
+      end
+    end
+    records++;
+    $display("tb_dchain: %s: %0d bits, end-readout %0d bunch clocks after the token", what, length,
+             end_edge - token_edge);
+  endtask
+
+  // Let the unit drop what is left of a cut map, then check the FIFO is empty
+  task automatic check_drained(string what);
+    int waited = 0;
+    while ((fifo.size() != 0 || (producing && produced < map_words.size())) &&
+           waited < map_words.size() + 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    #2;
+    if (producing && produced < map_words.size())
+      fail($sformatf("%s: the core could not finish writing the map", what));
+    if (fifo.size() != 0) fail($sformatf("%s: %0d words left in the FIFO", what, fifo.size()));
+  endtask
+
+  task automatic load_map(int ncol, int late);
+    make_map(ncol);
+    fifo.delete();
+    fifo_time.delete();
+    producing = 1'b1;
+    produce_from = cycle + late;
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    if (late == 0) repeat (4) @(negedge clk);
+  endtask
+
+  // Map record with an optional hold limit and soft reset
+  task automatic map_case(string what, int ncol, int limit, int reset_kind, int reset_at);
+    int total;
+    int sent;
+    int seen;
+    bit soft_flag;
+    total = ncol * WORDS_PER_COLUMN;
+    hold_limit = 16'(limit);
+    load_map(ncol, 0);
+    seen = 1 << 30;
+    fork
+      give_token();
+      if (reset_kind != 0) begin
+        wait (token_edge >= 0);
+        @(negedge clk);
+        while (cycle < token_edge + reset_at) @(negedge clk);
+        soft_reset(reset_kind == 1, 1'b1);
+        seen = hold_at - token_edge;
+      end
+    join
+    wait_end(LIMIT_4MS + 100);
+    sent = fit_words(limit, total);
+    if (words_before(seen, total) < sent) sent = words_before(seen, total);
+    soft_flag = seen < 17 + CHAIN_WORD_W * sent;
+    expect_record(1'b0, 1'b1, sent, seen > 1, soft_flag);
+    compare(what);
+    if (end_edge - token_edge > ((limit < SHORTEST) ? SHORTEST : limit))
+      fail($sformatf("%s: end-readout after the hold limit", what));
+    check_drained(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+
+  task automatic full_map();
+    int length;
+    map_case("full map", TRAIN_COLUMNS, LIMIT_4MS, 0, 0);
+    length = line_bits.size();
+    if (length != FULL_BITS)
+      fail($sformatf("full map is %0d bits, expected %0d", length, FULL_BITS));
+    if (end_edge - token_edge > LIMIT_4MS)
+      fail($sformatf("full map takes %0d bunch clocks, above 4 ms", end_edge - token_edge));
+    $display(
+        "tb_dchain: full map %0d bits, token to end-readout %0d bunch clocks (%0.3f ms at 5 MHz)",
+        length, end_edge - token_edge, (end_edge - token_edge) / 5000.0);
+  endtask
+
+  task automatic no_map_case(string what, bit lost);
+    load_map(0, 0);
+    producing = 1'b0;
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b0;
+    map_lost = lost;
+    give_token();
+    wait_end(200);
+    expect_record(1'b1, 1'b0, 0, 1'b0, lost);
+    compare(what);
+  endtask
+
+  // Soft reset raised with the token: the token waits for the handshake and
+  // finds the map lost
+  task automatic reset_at_token(string what, bit bunch);
+    load_map(2, 0);
+    fork
+      give_token();
+      soft_reset(bunch, 1'b0);
+    join
+    wait_end(400);
+    expect_record(1'b1, 1'b0, 0, 1'b0, 1'b1);
+    compare(what);
+    if (popped != 0)
+      fail($sformatf("%s: %0d words read from a map lost to the reset", what, popped));
+  endtask
+
+  // The map reaches the FIFO read side a few bunch clocks after the token
+  task automatic late_case(string what, int late, bit head_ok);
+    int sent;
+    hold_limit = 16'(LIMIT_4MS);
+    make_map(1);
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    producing = 1'b1;
+    produce_from = cycle + late - 1;
+    give_token();
+    wait_end(3000);
+    sent = head_ok ? WORDS_PER_COLUMN : 0;
+    expect_record(1'b0, head_ok, sent, head_ok, 1'b0);
+    compare(what);
+    check_drained(what);
+  endtask
+
+  // A second rise of the token while the record goes out
+  task automatic token_while_holding();
+    int wrong_before;
+    wrong_before = wrong_tokens;
+    hold_limit   = 16'(LIMIT_4MS);
+    load_map(1, 0);
+    fork
+      give_token();
+      begin
+        repeat (40) @(negedge clk);
+        start_readout = 1'b1;
+        repeat (2) @(negedge clk);
+        start_readout = 1'b0;
+      end
+    join
+    wait_end(3000);
+    expect_record(1'b0, 1'b1, WORDS_PER_COLUMN, 1'b1, 1'b0);
+    compare("token while holding");
+    if (wrong_tokens != wrong_before + 1)
+      fail($sformatf("%0d wrong tokens counted, expected 1", wrong_tokens - wrong_before));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+
+  int watchdog;
+
+  initial begin
+    errors = 0;
+    records = 0;
+    wrong_tokens = 0;
+    trunc_pulses = 0;
+    popped = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    hard_rst_n = 1'b0;
+    start_readout = 1'b0;
+    map_present = 1'b0;
+    map_lost = 1'b0;
+    train_num = TRAIN_NUM_W'(14'h2A5);
+    hold_limit = 16'(LIMIT_4MS);
+    hold = 1'b0;
+    cut = 1'b0;
+    sreset_done = 1'b0;
+    quiesce = 1'b0;
+    producing = 1'b0;
+    last_oe = 1'b0;
+    if (!$value$plusargs("case=%s", test)) test = "smoke";
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    hard_rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    $display("tb_dchain: case %s", test);
+
+    case (test)
+      "full_map": full_map();
+      "empty_train": map_case("empty train", 0, LIMIT_4MS, 0, 0);
+      "no_map": begin
+        no_map_case("no map", 1'b0);
+        no_map_case("map lost", 1'b1);
+      end
+      "hold_limit": begin
+        map_case("hold limit 300", TRAIN_COLUMNS, 300, 0, 0);
+        map_case("hold limit 20", 1, 20, 0, 0);
+        map_case("hold limit at one word", 1, 17 + CHAIN_WORD_W + 49, 0, 0);
+        map_case("hold limit one short of a word", 1, 17 + CHAIN_WORD_W + 48, 0, 0);
+      end
+      "reset_token": begin
+        reset_at_token("bunch reset at the token", 1'b1);
+        reset_at_token("core reset at the token", 1'b0);
+      end
+      "reset_mid": begin
+        map_case("bunch reset mid-record", 2, LIMIT_4MS, 1, 700);
+        map_case("core reset mid-record", 2, LIMIT_4MS, 2, 700);
+        map_case("bunch reset in the header", 2, LIMIT_4MS, 1, 1);
+        map_case("core reset in the header", 2, LIMIT_4MS, 2, 5);
+      end
+      "reset_last": begin
+        map_case("bunch reset in the last word", 1, LIMIT_4MS, 1, 17 + 16 * 72 + 3);
+        map_case("core reset in the last word", 1, LIMIT_4MS, 2, 17 + 16 * 72 + 3);
+        map_case("core reset in the end of event", 1, LIMIT_4MS, 2, 17 + 16 * 73 + 5);
+      end
+      "token_phases": begin
+        no_map_case("token wrong_before conversion", 1'b0);
+        map_case("token with a map", 1, LIMIT_4MS, 0, 0);
+        map_present = 1'b0;
+        no_map_case("token after readout", 1'b0);
+        token_while_holding();
+      end
+      "late_words": begin
+        late_case("header one bunch clock late", 1, 1'b1);
+        late_case("header two bunch clocks late", 2, 1'b1);
+        late_case("header three bunch clocks late", 3, 1'b0);
+      end
+      default: fail($sformatf("unknown case %s", test));
+    endcase
+
+    repeat (10) @(negedge clk);
+    if (records == 0) fail("no record checked");
+    if (errors == 0) $display("PASS: tb_dchain %s (%0d records)", test, records);
+    else $display("FAIL: tb_dchain %s (%0d errors)", test, errors);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    watchdog = 200000;
+    repeat (watchdog) @(posedge clk);
+    $display("FAIL: tb_dchain watchdog expired");
+    $finish;
+  end
+
+endmodule
