@@ -143,11 +143,13 @@ says otherwise.
    * - ``sreset_done``
      - ``gr_xdom``
      - ``gr_fcmd``, ``gr_l1m``, ``gr_dchain``
-     - a soft-reset handshake of either domain has completed; the map is lost
+     - a soft-reset handshake of either domain has completed; the map is
+       lost, and no token is taken in that bunch clock
    * - ``token``
      - ``gr_dchain``
      - ``gr_fcmd``
-     - one-bunch pulse: the chip took the token (any phase)
+     - one-bunch pulse, combinational: the chip takes the token (any phase),
+       so both units see the same ``map_valid``
    * - ``map_valid``
      - ``gr_fcmd``
      - ``gr_dchain``
@@ -184,7 +186,9 @@ says otherwise.
      - one pulse per bunch counted in ``CNT_DROPPED_HITS``
 
 ``gr_fcmd`` drives ``o_chip_sat``, ``o_busy`` and the power enables in the
-train build from these signals. The map crosses to the bunch domain through
+train build from these signals. ``gr_dchain`` samples ``i_start_readout``
+and keeps a token that arrives during a soft-reset handshake on the bunch
+hard reset, so that a soft reset never swallows the token. The map crosses to the bunch domain through
 the uplink FIFO as soon as it is complete, in the order below, and
 ``gr_dchain`` reads it at the rate of the line. Each FIFO word carries one
 line word in its low bits.

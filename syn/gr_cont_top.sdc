@@ -66,7 +66,7 @@ set bx_inputs [get_ports {i_fcmd[*] i_up_throttle i_chip_id[*]}]
 set bx_fall_inputs [get_ports i_noise_veto]
 set bx_outputs [get_ports {o_sda_oe o_col_sel_en o_col_sel[*] o_col_erase[*] o_chip_sat o_cal_pulse
   o_pwr_analog o_pwr_adc o_pwr_link o_up_data[*] o_busy}]
-set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start}]
+set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]}]
 
 # Asynchronous inputs are timed against the clock of their synchronizer, which
 # keeps the wire to its first flop short.

@@ -491,16 +491,16 @@ module gr_l1m
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
     else $error("gr_l1m: overflow record in the train build");
   end else begin : g_cont_checks
-    a_event_consecutive :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (event_write && seen_event) |-> (written.evnum == evnum_t'(prev_evnum + 1'b1) || written.evnum == '0
-            || expect_gap || prev_unknown || written.flags.soft_reset))
-    else $error("gr_l1m: event numbers not consecutive");
-
     a_no_train :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_conv_start)
     else $error("gr_l1m: conversion start in the continuous build");
   end
+
+  a_event_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (event_write && seen_event) |-> (written.evnum == evnum_t'(prev_evnum + 1'b1) || written.evnum == '0
+          || expect_gap || prev_unknown || written.flags.soft_reset))
+  else $error("gr_l1m: event numbers not consecutive");
 
   a_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= level_t'(AQ_DEPTH))

@@ -104,8 +104,14 @@ module gr_l1m_stream
   // Pick the column being sent. A train event takes its columns from the
   // head of the pending list, in capture order.
   if (TRAIN) begin : g_train_column
+    logic [MAX_MATCH-1:0] unused_offsets;
+
     assign column = i_list_col;
     assign offset = '0;
+
+    for (genvar index = 0; index < MAX_MATCH; index++) begin : g_unused_offsets
+      assign unused_offsets[index] = ^i_head_offsets[index];
+    end
   end else begin : g_event_column
     assign column = i_head_cols[index_r];
     assign offset = i_head_offsets[index_r];
