@@ -19,19 +19,20 @@ EQY_JOBS = Path("dv/mutants/eqy")
 WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
-# Share of the 30 mutants per unit, and how many of them come from control logic
+# Share of the mutants per unit, and how many of them come from control logic:
+# the first 30, and eight more for the units that hold the train build's logic
 SHARES = {
     "gr_xdom": (3, 2),
-    "gr_fcmd": (2, 1),
+    "gr_fcmd": (2 + 2, 1 + 1),
     "gr_trig": (2, 0),
-    "gr_colmgr": (4, 2),
-    "gr_l1m": (4, 2),
+    "gr_colmgr": (4 + 1, 2 + 1),
+    "gr_l1m": (4 + 1, 2 + 1),
     "gr_wilk": (3, 2),
     "gr_ped": (3, 1),
-    "gr_evb": (3, 2),
+    "gr_evb": (3 + 2, 2 + 1),
     "gr_uplink": (2, 1),
     "gr_cfg": (3, 2),
-    "gr_dchain": (1, 0),
+    "gr_dchain": (1 + 2, 0 + 2),
 }
 
 MAX_WAIVED = 2
