@@ -37,7 +37,7 @@ LINT_FILELISTS ?= $(wildcard $(foreach top,$(TOPS),rtl/$(top).f))
 LINT_TOPS ?= $(or $(ready_tops),$(strip $(foreach module,$(UNIT_MODULES),$(if $(call defines,$(module),$(unit_sources)),$(module)))))
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg
+MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg dchain
 
 # ASAP7 slow corner with the RAM macros
 FLOW_HOME ?= /opt/orfs/flow
@@ -87,7 +87,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  stats-k10 synth tmr-check pnr coverage formal versions clean loss mutants-eqy
+  stats-k10 train-full synth tmr-check pnr coverage formal versions clean loss mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab, formal and the mutants of MUTANT_UNITS"
@@ -101,6 +101,7 @@ help:
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
 	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
+	@echo "make train-full              full-memory train conversion and readout targets (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
 	@echo "make formal                  proofs of the crossings, column states and soft-reset handshake"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
@@ -271,6 +272,19 @@ stats-k10:
 	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(STATS_DIR)/sim 30 +case=stats_k10 \
 	  +stim=$(STATS_DIR)/stats_k10.stim +model_dir=$(STATS_DIR)/model | tee $(STATS_DIR)/stats.log
 	@grep -q "PASS" $(STATS_DIR)/stats.log && ! grep -q "FAIL" $(STATS_DIR)/stats.log
+
+# Train targets at the top: a full memory in each of four chips at 12 bits
+# converts within 139,000 core cycles, and each record leaves within
+# 20,000 bunch clocks (4 ms at 5 MHz) (outside CI)
+TRAIN_FULL_DIR := $(BUILD)/train_full
+train-full:
+	@mkdir -p $(TRAIN_FULL_DIR)/model
+	$(PYTHON) dv/model/gr_train_model.py --stim dv/tests/cases/train_full.stim \
+	  --out $(TRAIN_FULL_DIR)/model/train_full
+	$(SIM_RUN) dv/units/train_top/files.f tb_train_top $(TRAIN_FULL_DIR)/sim 2 +case=train_full \
+	  +model_dir=$(TRAIN_FULL_DIR)/model +conv_limit=139000 +readout_limit=20000 \
+	  | tee $(TRAIN_FULL_DIR)/train_full.log
+	@grep -q "PASS" $(TRAIN_FULL_DIR)/train_full.log && ! grep -q "FAIL" $(TRAIN_FULL_DIR)/train_full.log
 
 # Synthesis
 
