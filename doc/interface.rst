@@ -1053,7 +1053,9 @@ cleared.
        ``i_start_conv_n``; in both cases until the end of CONVERSION
    * - ``o_busy``
      - from the first acquired bunch with a valid hit to the
-       ``o_end_readout`` that ends READOUT
+       ``o_end_readout`` that ends READOUT; BCID 0 and 1 and a vetoed
+       bunch raise it, and the two bunches after acquisition, whose columns
+       are still opened, do not
 
 ``CTRL.PWR_FORCE`` keeps the three power enables high. ``FE_SETTLE``,
 ``ADC_SETTLE`` and ``HOLD_LIMIT`` are shadow registers loaded at the rise of
@@ -1105,9 +1107,9 @@ column's BCID, wrap count, hit and gain bits, bunch offset 0, and ``last`` on
 the last column. The event holds every column committed up to the bunch of
 the conversion start, so the conversion start must come at least two bunches
 after acquisition ends. A soft reset during the stream follows the rules of
-`Column ownership`_: once the EVENT entry has been sent, the columns not yet
-sent are erased and freed and the train event is lost, and before that the
-event is sent after the handshake.
+`Column ownership`_: the columns not yet sent are erased and freed. A soft
+reset completed in CONVERSION loses the train event whether or not its EVENT
+entry has been sent (see `Train phases`_).
 
 Train map
 ~~~~~~~~~
@@ -1200,7 +1202,9 @@ the map converted afterwards is sent at the next token with its own train
 number. To read a train out, raise ``i_start_readout`` only after
 ``o_chip_sat`` of every chip has fallen.
 
-A soft reset of either domain closes the record at once. The word on the
+A soft reset reaches the chip at most 20 bunch clocks after the STOP of its
+write (see `Clocks and resets`_). A soft reset of either domain closes the
+record at once. The word on the
 line is completed, no further map word is sent, and the end-of-event word
 carries the soft-reset bit and, if map words are left out, the truncated
 bit. A soft reset that reaches the chip once its end-of-event word has

@@ -207,7 +207,9 @@ Bus-functional models
 
 The models in ``dv/tb`` serve both builds. ``tb_amem``, ``tb_cmp``,
 ``tb_disc`` and ``tb_i2c_master`` take the parameters ``CHANNELS`` and
-``COLUMNS``, which default to the continuous build (64 and 32).
+``COLUMNS``, which default to the continuous build (64 and 32), and
+``tb_i2c_master`` also takes ``BIT_NS``. The train build's testbench is
+described in ``doc/verification_train.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -219,9 +221,13 @@ The models in ``dv/tb`` serve both builds. ``tb_amem``, ``tb_cmp``,
      - connect ``i_ramp_range`` to the chip's ``o_ramp_range``; without a
        loaded ``columns.txt`` it scales each run by the pin alone
    * - ``tb_i2c_master``
-     - ``ADDRESS`` (7 bits) is the default target; ``write``, ``read`` and
-       ``probe`` take a last argument ``chip``, the 7-bit address of that
-       transfer, so several chips can share one bus
+     - ``ADDRESS`` (7 bits) is the default target and ``BIT_NS`` the bit
+       period in ns (2,500 for 400 kHz, 10,000 for 100 kHz). ``write``,
+       ``read`` and ``probe`` take a last argument ``chip``, the 7-bit
+       address of that transfer, so several chips can share one bus. With
+       its third argument set, ``load`` reads a chip index before each line
+       of ``reads.txt``, and ``write`` and ``read`` take that index after
+       ``chip``.
 
 First bunches after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

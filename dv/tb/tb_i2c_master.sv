@@ -1,11 +1,12 @@
-// I2C master at 400 kHz
+// I2C master
 
 module tb_i2c_master
   import tb_cont_pkg::*;
 #(
     parameter int CHANNELS = tb_cont_pkg::CHANNELS,
     parameter int COLUMNS  = tb_cont_pkg::COLUMNS,
-    parameter logic [6:0] ADDRESS = 7'h50
+    parameter logic [6:0] ADDRESS = 7'h50,
+    parameter int BIT_NS = 2500
 ) (
     input  logic i_clk_bx,
     input  int   i_bunch,
@@ -16,10 +17,12 @@ module tb_i2c_master
 );
 
   localparam int MAX_BYTES = 64;
-  localparam realtime T_LOW = 1300ns;
-  localparam realtime T_HIGH = 1200ns;
-  localparam realtime T_DATA = 300ns;
-  localparam realtime T_BUS_FREE = 1300ns;
+
+  // Split each bit period as at 400 kHz: 1,300 ns low, 1,200 ns high, data 300 ns after the fall of SCL
+  localparam realtime T_LOW = BIT_NS * 0.52 * 1ns;
+  localparam realtime T_HIGH = BIT_NS * 0.48 * 1ns;
+  localparam realtime T_DATA = BIT_NS * 0.12 * 1ns;
+  localparam realtime T_BUS_FREE = T_LOW;
 
   typedef enum int {
     WRITE,
@@ -30,6 +33,7 @@ module tb_i2c_master
   typedef struct {
     kind_e kind;
     int chip;
+    int index;
     int start;
     int span;
     int line;
@@ -41,6 +45,7 @@ module tb_i2c_master
   } transfer_t;
 
   typedef struct {
+    int index;
     int start;
     logic [7:0] address;
     int count;
@@ -77,8 +82,8 @@ module tb_i2c_master
     $display("ERROR %0t bunch %0d: I2C %s", $realtime, i_bunch, text);
   endfunction
 
-  // Read the start bunch, address, byte count, value and mask of each rd line
-  function automatic int load(string path, string stimulus_path);
+  // Read the start bunch, address, byte count, value and mask of each rd line, after a chip index with indexed
+  function automatic int load(string path, string stimulus_path, bit indexed = 1'b0);
     int file;
     string line;
     expected_read_t read;
@@ -86,20 +91,26 @@ module tb_i2c_master
     expected_reads.delete();
     file = $fopen(path, "r");
     if (file == 0) return -1;
+    read.index = -1;
     while ($fgets(line, file) != 0) begin
-      if ($sscanf(line, "%d %h %d %s %s", read.start, read.address, read.count, read.value, read.mask) == 5)
+      if (indexed) begin
+        if ($sscanf(line, "%d %d %h %d %s %s", read.index, read.start, read.address, read.count, read.value, read.mask)
+            == 6)
+          expected_reads.push_back(read);
+      end else if ($sscanf(line, "%d %h %d %s %s", read.start, read.address, read.count, read.value, read.mask) == 5)
         expected_reads.push_back(read);
     end
     $fclose(file);
     return expected_reads.size();
   endfunction
 
-  // A chip of -1 is the one in target when the transfer starts
+  // A chip of -1 is the one in target when the transfer starts; index is the chip field of an indexed reads.txt
   function automatic void write(int start, int line, logic [7:0] address, int count,
-                                logic [8*MAX_BYTES-1:0] value, int span, int chip = -1);
+                                logic [8*MAX_BYTES-1:0] value, int span, int chip = -1, int index = -1);
     transfer_t transfer;
     transfer.kind = WRITE;
     transfer.chip = chip;
+    transfer.index = index;
     transfer.start = start;
     transfer.span = span;
     transfer.line = line;
@@ -107,15 +118,16 @@ module tb_i2c_master
     transfer.count = count;
     transfer.value = value;
     transfer.mask = '0;
-    transfer.name = $sformatf("wr %02x", address);
+    transfer.name = index >= 0 ? $sformatf("wr chip %0d %02x", index, address) : $sformatf("wr %02x", address);
     queue.push_back(transfer);
   endfunction
 
   function automatic void read(int start, int line, logic [7:0] address, int count, int span,
-                               int chip = -1);
+                               int chip = -1, int index = -1);
     transfer_t transfer;
     transfer.kind = READ;
     transfer.chip = chip;
+    transfer.index = index;
     transfer.start = start;
     transfer.span = span;
     transfer.line = line;
@@ -123,7 +135,7 @@ module tb_i2c_master
     transfer.count = count;
     transfer.value = '0;
     transfer.mask = '0;
-    transfer.name = $sformatf("rd %02x", address);
+    transfer.name = index >= 0 ? $sformatf("rd chip %0d %02x", index, address) : $sformatf("rd %02x", address);
     queue.push_back(transfer);
   endfunction
 
@@ -133,6 +145,7 @@ module tb_i2c_master
     transfer_t transfer;
     transfer.kind = PROBE;
     transfer.chip = chip;
+    transfer.index = -1;
     transfer.start = -1;
     transfer.span = 0;
     transfer.line = 0;
@@ -296,8 +309,8 @@ module tb_i2c_master
     end
     expected = expected_reads[reads_checked];
     reads_checked++;
-    if (expected.start != transfer.start || expected.address != transfer.address || expected.count != transfer.count)
-    begin
+    if (expected.start != transfer.start || expected.address != transfer.address || expected.count != transfer.count
+        || expected.index != transfer.index) begin
       error($sformatf("%s (stimulus line %0d): reads.txt lists bunch %0d address %02x instead", transfer.name,
                       transfer.line, expected.start, expected.address));
       return;
@@ -306,17 +319,18 @@ module tb_i2c_master
     hex_bytes(expected.mask, transfer.count, mask_bytes);
     for (int index = 0; index < transfer.count; index++) begin
       if (((seen_bytes[index] ^ value_bytes[index]) & mask_bytes[index]) != 0) begin
-        error($sformatf("read mismatch at register %02x\n  stimulus: %s:%0d: %0d rd %02x %0d\n  expected: %s (mask %s)\n  seen:     %s",
+        error($sformatf("read mismatch%s at register %02x\n  stimulus: %s:%0d: %0d rd %02x %0d\n  expected: %s (mask %s)\n  seen:     %s",
+                        transfer.index >= 0 ? $sformatf(" of chip %0d", transfer.index) : "",
                         8'(transfer.address + index), stimulus, transfer.line, transfer.start, transfer.address,
                         transfer.count, bytes_hex(value_bytes), bytes_hex(mask_bytes), bytes_hex(seen_bytes)));
         return;
       end
     end
     if (mask_bytes.or() == 0)
-      $display("%0t bunch %0d: rd %02x of %0d bytes not compared, the case is lossy", $realtime, i_bunch,
-               transfer.address, transfer.count);
+      $display("%0t bunch %0d: %s of %0d bytes not compared, the case is lossy", $realtime, i_bunch,
+               transfer.name, transfer.count);
     else
-      $display("%0t bunch %0d: rd %02x of %0d bytes matches the model", $realtime, i_bunch, transfer.address,
+      $display("%0t bunch %0d: %s of %0d bytes matches the model", $realtime, i_bunch, transfer.name,
                transfer.count);
   endfunction
 

@@ -1,0 +1,312 @@
+Train build
+===========
+
+The train testbench ``tb_train_top`` puts four ``gr_train_top`` on one chain,
+as on a readout board. A DAQ model (``tb_daq``) drives start-acquisition and
+start-conversion into every chip and the token into the first chip. Each
+chip's ``o_end_readout`` is the next chip's ``i_start_readout``, and the DAQ
+samples the shared line with each chip's ``o_dout_oe``, watches every
+``o_chip_sat`` and waits for end-readout of the last chip. Each chip has its
+own chip ID (0x31 to 0x34, so I2C addresses 0x51 to 0x54), discriminators,
+analog memory and comparators. The four chips share one I2C bus, on which SDA
+is low while the master or any chip pulls it down. The master is the
+``tb_i2c_master`` of the continuous testbench with ``BIT_NS`` set to 10,000,
+which gives 100 kHz.
+
+The Python model ``dv/model/gr_train_model.py`` reads the same stimulus file
+and writes the records each chip must send. The testbench decodes every
+record from the line, bit by bit, and compares it word by word. Both are built
+from ``doc/interface.rst`` alone.
+
+Running the model
+-----------------
+
+To generate the train cases and check each against its intent, run from the
+repository root:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_train_cases.py --out dv/tests/cases --model-out build/model
+
+The generator fails a case whose outcome would depend on timing the model
+cannot know, such as a soft reset close to a token. To run the model on one
+file:
+
+.. code-block:: sh
+
+   python3 dv/model/gr_train_model.py --stim dv/tests/cases/train_smoke.stim --out build/model/train_smoke
+
+The model's own tests run with ``python3 -m unittest discover dv/model``.
+
+Stimulus file
+-------------
+
+The file follows the format of the continuous stimulus, with a bunch of
+200 ns. Bunch numbers count stimulus
+bunches. A ``wait`` line holds the count until the chips reach the stated
+point, so the file does not depend on conversion and readout times. Nothing
+else happens on the inputs during a wait. Per-chip lines name the chip
+(0 to 3) in their first field.
+
+.. list-table:: Train keywords
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Keyword
+     - Fields
+     - Meaning
+   * - ``build``
+     - ``%s``
+     - ``train``. Bunch 0 only.
+   * - ``chips``
+     - ``%d``
+     - number of chips on the chain (4).
+   * - ``chipid``
+     - ``%d %h``
+     - chip, value of its ``i_chip_id`` pins.
+   * - ``acq``
+     - ``%d``
+     - ``i_start_acq`` level, stable at the edge that starts the bunch.
+   * - ``conv``
+     - ``%d``
+     - ``i_start_conv_n`` level, set like ``acq``.
+   * - ``token``
+     - (none)
+     - the DAQ raises the token into the first chip for four bunch clocks.
+   * - ``wait``
+     - ``conv``, ``readout`` or ``token %d``
+     - hold the stimulus until every ``o_chip_sat`` is low, until the last
+       chip pulses end-readout, or until the given chip drives the line.
+   * - ``fcmd``
+     - ``%h``
+     - code on ``i_fcmd`` of every chip.
+   * - ``disc``
+     - ``%d %d %f %f``
+     - chip, channel, start offset and width in ns.
+   * - ``gain``
+     - ``%d %h``
+     - chip, 36-bit ``i_gain`` from 1 ns after the edge, held.
+   * - ``veto``
+     - ``%d``
+     - chip: ``i_noise_veto`` high across the falling edge in this bunch.
+   * - ``amdef``, ``amem``
+     - ``%d %d %f %f %f %f``
+     - chip, then as in the continuous build.
+   * - ``wr``
+     - ``%d %h %d %h %d``
+     - chip, register address, byte count, value and span of an I2C write.
+   * - ``rd``
+     - ``%d %h %d %d``
+     - chip, register address, byte count and span of a checked I2C read.
+   * - ``end``
+     - ``%d``
+     - the last line, with the drain in bunches.
+
+The master sends a START in the bunch of its line, and a bit takes 10 µs
+(50 bunches). The STOP of a write of ``n`` bytes comes ``50 (9 (n + 2) + 1)``
+bunches after its START, and the next START at least 26 bunches after that.
+The generators give a write a span of ``50 (9 (n + 2) + 4)`` bunches and a
+read ``50 (9 (n + 3) + 6)``. The model applies a write at the end of its
+span, except a ``SOFT_RESET`` write, which it applies at the STOP.
+Discriminator pulses start 20 ns after the edge and are 40 ns wide.
+
+Model outputs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - File
+     - Content
+   * - ``records.txt``
+     - every record in line order: a line ``record chip words cut_low
+       cut_high R header end_of_event``, then one 16-bit map word per line
+       (BCID words, then 36 time and 36 charge words per column)
+   * - ``columns_<chip>.txt``
+     - ``train capture_bunch R`` for every converted column of the chip
+   * - ``reads.txt``
+     - ``chip bunch address bytes value mask`` per ``rd`` line
+   * - ``pins.txt``
+     - ``chip pin bunch level``: the level (0, 1 or ``x`` for unknown) that
+       the output holds from two bunch clocks after the stimulus bunch on
+   * - ``check.txt``
+     - ``records``, ``readouts``, ``end`` and ``drain``
+   * - ``summary.txt``
+     - each record with its token bunch and a note, the expected counters,
+       and every note about the stimulus
+
+Comparing records
+~~~~~~~~~~~~~~~~~
+
+A record is the bits a chip sends while its ``o_dout_oe`` is high. It must
+hold a 16-bit header, whole 16-bit words and a 32-bit end-of-event word.
+Records are compared in line order:
+
+* the chip, the header and the end-of-event word must be equal to the model's;
+* the number of map words must lie between ``cut_low`` and ``cut_high``,
+  which equal the full count unless the hold limit or a soft reset cuts the
+  record;
+* BCID words must be equal, and in every data word the hit and gain bits must
+  be equal and the code within ``2^(12 - R)`` of the model's.
+
+The comparator model takes ``R`` from ``o_ramp_range`` at each ramp start and
+checks it against ``columns_<chip>.txt``.
+
+Output levels
+~~~~~~~~~~~~~
+
+The model gives the level of each power enable, ``o_chip_sat`` and
+``o_busy`` after every edge that the "Train outputs" table names, and the
+testbench compares it in every bunch clock from two bunch clocks after that
+edge. While the stimulus waits, its bunch count holds, so an output that
+changes during a wait is unknown until the wait has ended. The model also
+leaves a level unknown where the specification does not fix it, such as
+``o_chip_sat`` during conversion. ``o_busy`` rises for the first acquired
+bunch with a valid hit, which includes BCID 0 and 1 and a vetoed bunch but
+not the two bunches after acquisition whose columns are still opened.
+
+Checks in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - one driver
+     - at most one ``o_dout_oe`` is high in every bunch clock, and the line
+       is never unknown while driven
+   * - end-readout
+     - ``o_end_readout`` is high only after the chip has released the line
+   * - link power
+     - ``o_pwr_link`` is high while the chip drives the line
+   * - token passed
+     - every ``wait readout`` ends with end-readout of the last chip within
+       ``+wait_limit`` bunch clocks (100,000 by default)
+   * - conversion time
+     - core cycles from the fall of ``i_start_conv_n`` to the fall of each
+       chip's ``o_chip_sat``, printed, and failed above ``+conv_limit``
+   * - readout time
+     - bunch clocks from the edge that takes each chip's token to the edge
+       that drives its end-readout, printed, failed above ``+readout_limit``,
+       and equal to the record's length plus two
+   * - conversion end
+     - ``o_chip_sat`` and ``o_pwr_adc`` fall within one bunch clock of each
+       other
+   * - outputs
+     - ``o_pwr_analog``, ``o_pwr_adc``, ``o_pwr_link``, ``o_chip_sat`` and
+       ``o_busy`` of every chip hold the level of ``pins.txt`` at every
+       bunch clock
+
+Model assumptions
+~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, the model takes the one below, and
+the cases avoid the situations in which it matters.
+
+* A train's number is the train counter at its accepted fall of
+  ``i_start_conv_n``, after which the counter (``EVENT_COUNT``) counts up.
+* A no-map record carries the number of the last train that started a
+  conversion, or 0 if none has since ``i_rst_n`` or an ECR.
+* The hit count counts channels, once per channel with the hit bit set, not
+  time and charge words separately.
+* The first train streamed after any soft reset carries the soft-reset bit,
+  as the first event after a soft reset does in the continuous build.
+* A soft reset reaches a chip that sends its map between the STOP of the
+  write and the end of the handshake (20 bunches later), so the record holds
+  the map words started before some bunch of that window.
+* The handshake pins are first sampled at the edge that starts bunch 2,
+  once the reset synchronizer has passed ``i_rst_n``.
+* A blind bunch with a valid hit counts in ``CNT_DROPPED_HITS`` when every
+  column within ``DEPTH`` is committed at the edge that decides it.
+
+Runs
+----
+
+Every run uses four chips and a fixed seed. The CI runs take trains of 200 to
+300 bunches at the default 12 bits, with one to four columns per chip, so the
+readout stays short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Run
+     - What it covers
+   * - ``smoke``
+     - two trains with random hits, empty maps, train number read back; hits
+       in BCID 1 and 2 and in the three bunches from the fall of
+       start-acquisition
+   * - ``saturation``
+     - depth 4 in two chips: saturation mid-train, blind and dropped hits,
+       a veto in the same bunch as a new hit, counters read back
+   * - ``cmp_faults``
+     - comparators that never fire and comparators stuck high, on charge and
+       time
+   * - ``resolution``
+     - 12 bits, then 8 bits in every chip, then 10 bits in one chip
+   * - ``suppression``
+     - thresholds per gain written through the indirect window, suppression
+       of both gains and subtraction of the low gain in one chip
+   * - ``hold_limit``
+     - a hold limit of 2,000 bunch clocks cuts a three-column record after
+       121 map words, ``CNT_TRUNCATED`` read back
+   * - ``wrong_phase``
+     - every wrong-phase handshake edge and a token while the first chip
+       holds it, ``CNT_WRONG_PHASE`` read back
+   * - ``no_map``
+     - a token before any train, a token after the maps were read out, and a
+       token that passes every chip while its conversion waits for
+       ``ADC_SETTLE``, after which the next token reads the maps
+   * - ``sreset_bunch``
+     - a bunch soft reset of chip 2 while chip 0 holds the token, and of
+       chip 1 while it holds the token; the next train carries the soft-reset
+       bit, and ``CNT_TRUNCATED`` counts the closed record
+   * - ``sreset_core``
+     - the same with core soft resets
+   * - ``first_access``
+     - start-acquisition, a discriminator pulse and an I2C START in the first
+       bunch clock after ``i_rst_n``; ``o_busy`` raised by a hit in BCID 0 and
+       by a vetoed hit, and not by a hit captured after acquisition
+   * - ``sreset_acq``
+     - a bunch soft reset in IDLE followed by the rise of start-acquisition
+       in the first bunch after it, a bunch soft reset during acquisition
+       (its columns lost) and a core soft reset during acquisition (its
+       columns kept), each followed by a hit in the first bunch after it and
+       by the next I2C START as early as the bus allows
+   * - ``sreset_conv``
+     - a core soft reset during conversion and a bunch soft reset while the
+       conversion waits for ``ADC_SETTLE``: ``STATUS.TRAIN_PHASE`` still
+       high, no-map records with the soft-reset bit for two tokens, and the
+       bit on the next train
+   * - ``reset_traffic``
+     - ``i_rst_n`` pulled in the first train of ``smoke``; every column must
+       be erased, the line released, and the whole case replayed
+   * - ``random_start``
+     - ``smoke`` with the chips started from a random register state
+
+The run ``full`` fills all 16 columns of every chip at 12 bits, with every
+stored value near full scale (4,093.2 LSB) so that every run lasts as long as
+a run can, and reads the four maps out. It runs in CI, and ``make
+train-full`` runs it alone. It fails when a chip takes more than 139,000 core
+cycles from the fall of ``i_start_conv_n`` to the fall of its
+``o_chip_sat``, or more than 20,000 bunch clocks (4 ms) from its token to its
+end-readout, and prints both figures. The measured figures are in the
+README.
+
+Scope and limits
+----------------
+
+The model covers the train phases and their wrong-phase edges, capture with
+speculation, saturation, blind and dropped hits, the noise veto, the map with
+suppression and subtraction per gain, masked channels, the chain record, the
+hold limit, no-map records, the power enables, saturation and busy, and soft
+resets of either domain in every phase, including while another chip or the
+same chip holds the token. It does not cover:
+
+* a soft reset in the few bunches in which the train event starts streaming;
+* a token that arrives during a soft-reset handshake;
+* ``CTRL.PWR_FORCE``, the statistics run and the core counters of the
+  indirect window.

@@ -1,0 +1,580 @@
+#!/usr/bin/env python3
+# Train-build stimulus cases
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gr_model import REG, ped_entry  # noqa: E402
+from gr_stim import StimWriter, number  # noqa: E402
+from gr_train_model import (  # noqa: E402
+    CHANNELS,
+    CHIPS,
+    SRESET_BUNCHES,
+    TOKEN_BUNCHES,
+    column_cycles,
+    i2c_read_span,
+    i2c_write_span,
+    i2c_write_stop,
+    run_model,
+    write_outputs,
+)
+
+PULSE_OFFSET = 20.0
+PULSE_WIDTH = 40.0
+FE_SETTLE = 10
+ADC_SETTLE = 6
+CASES = {}
+
+# Bunches from a STOP to the next START of the testbench's master
+I2C_BUS_FREE_BUNCHES = 26
+
+
+def case(seed):
+    def register(function):
+        CASES[function.__name__.removeprefix("case_")] = (function, seed)
+        return function
+
+    return register
+
+
+def stored_value(amplitude):
+    """Value 9.2 LSB above a multiple of 16 with delay 0.2, so the code is exact at 8 to 12 bits."""
+    amplitude = max(0, min(4095 - 32, int(amplitude)))
+    return 16 * (amplitude // 16) + 9.2, 0.2
+
+
+class TrainScenario:
+    def __init__(self, name, seed):
+        self.writer = StimWriter(f"train case {name}", f"dv/model/gen_train_cases.py --case {name}")
+        self.rng = random.Random(seed)
+        self.cursor = 20
+        self.last_pulse = set()
+        self.expect = {}
+
+    def add(self, bunch, text):
+        self.writer.add(bunch, text)
+
+    def prologue(self):
+        self.add(0, "build train")
+        self.add(0, "mode exact")
+        self.add(0, f"chips {CHIPS}")
+        for chip in range(CHIPS):
+            self.add(0, f"chipid {chip} {0x31 + chip:02x}")
+            self.add(0, f"gain {chip} 0")
+            for channel in range(CHANNELS):
+                self.amdef(0, chip, channel, 300 + 60 * channel + 20 * chip, 500 + 50 * channel)
+        self.add(0, "acq 0")
+        self.add(0, "conv 1")
+
+    def cell(self, charge, time):
+        values = []
+        for amplitude in (charge, time):
+            values.extend(amplitude if isinstance(amplitude, tuple) else stored_value(amplitude))
+        return " ".join(number(value) for value in values)
+
+    def amdef(self, bunch, chip, channel, charge, time):
+        self.add(bunch, f"amdef {chip} {channel} {self.cell(charge, time)}")
+
+    def amem(self, bunch, chip, channel, charge, time):
+        self.add(bunch, f"amem {chip} {channel} {self.cell(charge, time)}")
+
+    # Register access over the shared bus, one transaction at a time
+
+    def write(self, chip, register, value, nbytes=None, at=None):
+        address = REG[register][0] if isinstance(register, str) else register
+        nbytes = nbytes or REG[register][1]
+        start = self.cursor if at is None else at
+        span = i2c_write_span(nbytes)
+        self.add(start, f"wr {chip} {address:02x} {nbytes} {value:0{2 * nbytes}x} {span}")
+        self.cursor = max(self.cursor, start + span + 10)
+        return start + span
+
+    def read(self, chip, register, nbytes=None, at=None):
+        address = REG[register][0] if isinstance(register, str) else register
+        nbytes = nbytes or REG[register][1]
+        start = self.cursor if at is None else at
+        span = i2c_read_span(nbytes)
+        self.add(start, f"rd {chip} {address:02x} {nbytes} {span}")
+        self.cursor = max(self.cursor, start + span + 10)
+        return start + span
+
+    def soft_reset(self, chip, kind, at):
+        """SOFT_RESET write of one domain; returns the first bunch after its handshake at the latest."""
+        self.write(chip, "SOFT_RESET", 1 if kind == "bunch" else 2, at=at)
+        return at + i2c_write_stop(1) + SRESET_BUNCHES + 1
+
+    def indirect_write(self, chip, index, data):
+        # Address, data and command in one transaction: IND_CMD acts after the STOP
+        return self.write(chip, REG["IND_ADDR"][0], index | (data << 16) | (2 << 80), nbytes=11)
+
+    # Hits
+
+    def hit(self, bunch, chip, channels, charges=None, times=None):
+        for index, channel in enumerate(channels):
+            for neighbour in (bunch - 1, bunch + 1):
+                if (chip, channel, neighbour) in self.last_pulse:
+                    raise ValueError(f"chip {chip} channel {channel} pulsed in adjacent bunches")
+            self.last_pulse.add((chip, channel, bunch))
+            self.add(bunch, f"disc {chip} {channel} {number(PULSE_OFFSET)} {number(PULSE_WIDTH)}")
+            charge = charges[index] if charges else self.rng.randint(400, 3600)
+            time = times[index] if times else self.rng.randint(100, 3000)
+            self.amem(bunch, chip, channel, charge, time)
+
+    def random_hits(self, chip, first, last, count, spacing=3, channels=(1, 4)):
+        """Hits in count bunches between first and last, at least spacing bunches apart."""
+        bunches = set()
+        while len(bunches) < count:
+            bunch = self.rng.randint(first, last)
+            if all(abs(bunch - other) >= spacing for other in bunches):
+                bunches.add(bunch)
+        for bunch in sorted(bunches):
+            self.hit(bunch, chip, self.rng.sample(range(CHANNELS), self.rng.randint(*channels)))
+        return sorted(bunches)
+
+    # DAQ handshake
+
+    def acquisition(self, start, length):
+        """Start-acquisition high from start for length bunches; hits go between the returned bounds."""
+        self.add(start, "acq 1")
+        self.add(start + length, "acq 0")
+        self.cursor = max(self.cursor, start + length + 10)
+        return start + FE_SETTLE + 4, start + length - 4
+
+    def conversion(self, bunch, columns=16, resolution=12):
+        """Fall of start-conversion, and a wait for the end of conversion in every chip."""
+        self.add(bunch, "conv 0")
+        self.add(bunch + 4, "conv 1")
+        bound = ADC_SETTLE + 4 + columns * column_cycles(resolution) // 77
+        self.add(bunch + ADC_SETTLE + 3, "wait conv")
+        self.cursor = max(self.cursor, bunch + ADC_SETTLE + 10)
+        return bunch + ADC_SETTLE + 10, bound
+
+    def readout(self, bunch, hold=None):
+        """Token into the first chip; with hold the stimulus waits for that chip to take the token."""
+        self.add(bunch, "token")
+        if hold is None:
+            self.add(bunch + 1, "wait readout")
+            self.cursor = max(self.cursor, bunch + 2 + TOKEN_BUNCHES)
+            return bunch + 2 + TOKEN_BUNCHES
+        self.add(bunch + 1, f"wait token {hold}")
+        return bunch + 2
+
+    def wait_readout(self, bunch):
+        self.add(bunch, "wait readout")
+        self.cursor = max(self.cursor, bunch + 1 + TOKEN_BUNCHES)
+        return bunch + 1 + TOKEN_BUNCHES
+
+    def train(self, start, length, hits, spacing=3, channels=(1, 4)):
+        """One train with hits per chip (a count or a list of bunches offset from the first usable bunch)."""
+        first, last = self.acquisition(start, length)
+        for chip, count in enumerate(hits):
+            if isinstance(count, int):
+                if count:
+                    self.random_hits(chip, first, last, count, spacing, channels)
+            else:
+                for bunch in count:
+                    self.hit(first + bunch, chip, self.rng.sample(range(CHANNELS), self.rng.randint(*channels)))
+        bunch, _bound = self.conversion(start + length + 12)
+        return self.readout(bunch)
+
+    def counters(self, chip, at=None):
+        stop = self.read(chip, "CNT_BLIND", 16, at=at)
+        return self.read(chip, "CNT_DROPPED_HITS", 2, at=stop + 10)
+
+    def end(self, drain=200000):
+        self.add(self.cursor + 20, f"end {drain}")
+
+
+# Cases
+
+
+@case(seed=1)
+def case_train_smoke(scenario):
+    scenario.prologue()
+    bunch = scenario.train(40, 300, [2, 3, 1, 2])
+
+    # Hits in BCID 1 and 2 and in the three bunches from the fall of start-acquisition: the
+    # columns of BCID 2 and of the first two bunches after acquisition are captured
+    start = bunch + 20
+    fall = start + 250
+    for offset, channel in ((FE_SETTLE + 1, 30), (FE_SETTLE + 2, 31), (250, 32), (251, 33), (252, 34)):
+        scenario.hit(start + offset, 0, [channel])
+    bunch = scenario.train(start, 250, [1, 0, 2, 3])
+    scenario.cursor = bunch + 20
+    scenario.read(0, "EVENT_COUNT", 3)
+    scenario.read(3, "CHIP_ID", 2)
+    scenario.end()
+    return {"records": 8, "readouts": 2}
+
+
+@case(seed=2)
+def case_train_full(scenario):
+    """Every chip fills its 16 columns at 12 bits, every comparator near full scale."""
+    scenario.prologue()
+    for chip in range(CHIPS):
+        for channel in range(CHANNELS):
+            scenario.amdef(0, chip, channel, (4093.2, 0.2), (4093.2, 0.2))
+    first, last = scenario.acquisition(40, 200)
+    for chip in range(CHIPS):
+        for index in range(16):
+            scenario.hit(first + 3 * index + chip % 2, chip, scenario.rng.sample(range(CHANNELS), 5))
+    bunch, _bound = scenario.conversion(260)
+    scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.counters(0)
+    scenario.end(400000)
+    return {"records": 4, "readouts": 1, "columns": 64}
+
+
+@case(seed=3)
+def case_train_saturation(scenario):
+    """Depth 4 in chips 1 and 2: saturation mid-train, blind and dropped hits, a veto on a new hit."""
+    scenario.prologue()
+    scenario.write(1, "DEPTH", 4)
+    scenario.write(2, "DEPTH", 4)
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
+    for chip in (1, 2):
+        bunch = first
+        for index in range(10):
+            scenario.hit(bunch, chip, [index, index + 20])
+            if index == 1 and chip == 1:
+                # The veto of the next bunch cancels this column and keeps the new hit
+                scenario.hit(bunch + 1, chip, [30])
+                scenario.add(bunch + 1, f"veto {chip}")
+            bunch += 2 if index < 5 else 3
+    scenario.random_hits(0, first, last, 2)
+    scenario.random_hits(3, first, last, 1)
+    bunch, _bound = scenario.conversion(start + 212)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.counters(1)
+    scenario.counters(2)
+    scenario.end()
+    return {"records": 4, "saturated": [1, 2]}
+
+
+@case(seed=4)
+def case_train_cmp_faults(scenario):
+    """A comparator that never fires and one stuck high, on charge and on time."""
+    scenario.prologue()
+    first, last = scenario.acquisition(40, 200)
+    scenario.hit(first + 10, 1, [3, 4, 5])
+    scenario.amem(first + 10, 1, 3, (4200.0, 0.3), 700)
+    scenario.amem(first + 10, 1, 4, (-1.0, 0.3), 900)
+    scenario.amem(first + 10, 1, 7, 1200, (5000.0, 0.5))
+    scenario.amem(first + 10, 1, 8, 1300, (-1.0, 0.5))
+    scenario.hit(first + 40, 2, [10])
+    scenario.amem(first + 40, 2, 10, (4200.0, 0.3), (-1.0, 0.5))
+    bunch, _bound = scenario.conversion(260)
+    scenario.readout(bunch)
+    scenario.end()
+    return {"records": 4}
+
+
+@case(seed=5)
+def case_train_resolution(scenario):
+    """12 bits, then 8 bits in every chip, then 10 bits in chip 2 only."""
+    scenario.prologue()
+    bunch = scenario.train(40, 200, [1, 1, 1, 1])
+    scenario.cursor = bunch + 20
+    for chip in range(CHIPS):
+        scenario.write(chip, "RESOLUTION", 8)
+    bunch = scenario.train(scenario.cursor + 20, 200, [2, 1, 1, 2])
+    scenario.cursor = bunch + 20
+    scenario.write(2, "RESOLUTION", 10)
+    scenario.train(scenario.cursor + 20, 200, [1, 1, 2, 1])
+    scenario.end()
+    return {"records": 12}
+
+
+@case(seed=6)
+def case_train_suppression(scenario):
+    """Chip 2 suppresses both gains with thresholds per gain, and subtracts the low gain pedestal."""
+    scenario.prologue()
+    thresholds = {(0, 5): 1000, (1, 5): 2000, (0, 6): 1500, (1, 6): 500}
+    for (gain, channel), threshold in thresholds.items():
+        scenario.indirect_write(2, gain * CHANNELS + channel, ped_entry(ped=16 * 100, thr=16 * threshold))
+    scenario.write(2, "PED_CTRL", 0b1101)
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
+    # Channel 5 at low gain kept, channel 6 at low gain dropped; both flip with the gain bits
+    scenario.hit(first + 10, 2, [5, 6], charges=[1300, 1200])
+    scenario.add(first + 60, "gain 2 60")
+    scenario.hit(first + 70, 2, [5, 6], charges=[1300, 1200])
+    scenario.add(first + 120, "gain 2 0")
+    scenario.hit(first + 40, 0, [5, 6], charges=[1300, 1200])
+    bunch, _bound = scenario.conversion(start + 212)
+    scenario.readout(bunch)
+    scenario.end()
+    return {"records": 4}
+
+
+@case(seed=7)
+def case_train_hold_limit(scenario):
+    """A hold limit of 2,000 bunch clocks cuts the three-column record of chip 1."""
+    scenario.prologue()
+    scenario.write(1, "HOLD_LIMIT", 2000)
+    bunch = scenario.train(scenario.cursor + 20, 200, [1, 3, 1, 0])
+    scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_TRUNCATED", 2)
+    scenario.end()
+    return {"records": 4, "cut": [1]}
+
+
+@case(seed=8)
+def case_train_wrong_phase(scenario):
+    """Handshake edges in the wrong phase, and a token while the first chip holds it."""
+    scenario.prologue()
+    first, last = scenario.acquisition(40, 200)
+    scenario.random_hits(0, first, last, 2)
+    scenario.random_hits(2, first, last, 1)
+    # Start-conversion falls while start-acquisition is high: ignored
+    scenario.add(100, "conv 0")
+    scenario.add(104, "conv 1")
+    bunch, _bound = scenario.conversion(260)
+    # A rise and a fall of start-acquisition during conversion and while converted
+    scenario.add(bunch + 20, "acq 1")
+    scenario.add(bunch + 30, "acq 0")
+    scenario.add(bunch + 40, "conv 0")
+    scenario.add(bunch + 44, "conv 1")
+    bunch = scenario.readout(bunch + 60, hold=0)
+    scenario.add(bunch + 200, "token")
+    scenario.wait_readout(bunch + 400)
+    scenario.cursor = bunch + 420
+    scenario.read(0, "CNT_WRONG_PHASE", 2)
+    scenario.read(3, "CNT_WRONG_PHASE", 2)
+    scenario.end()
+    return {"records": 4}
+
+
+@case(seed=9)
+def case_train_no_map(scenario):
+    """A token before any train, a train, a token for maps already read out, and a token in CONVERSION."""
+    scenario.prologue()
+    bunch = scenario.readout(40)
+    bunch = scenario.train(bunch + 20, 200, [1, 2, 0, 1])
+    bunch = scenario.readout(bunch + 20)
+    scenario.cursor = bunch + 20
+    scenario.read(1, "EVENT_COUNT", 3)
+
+    # The token passes every chip while its conversion waits for ADC_SETTLE; the maps follow at the
+    # next token
+    settle = 400
+    for chip in range(CHIPS):
+        scenario.write(chip, "ADC_SETTLE", settle)
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
+    for chip in range(CHIPS):
+        scenario.random_hits(chip, first, last, 1)
+    fall = start + 212
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+    scenario.add(fall + 10, "token")
+    scenario.add(fall + settle + 3, "wait conv")
+    scenario.readout(fall + settle + 20)
+    scenario.end()
+    return {"records": 20}
+
+
+def sreset_case(scenario, value):
+    scenario.prologue()
+    # Chip 2 is reset while chip 0 holds the token: its map is lost
+    first, last = scenario.acquisition(40, 200)
+    for chip, count in enumerate((3, 2, 2, 1)):
+        scenario.random_hits(chip, first, last, count)
+    bunch, _bound = scenario.conversion(260)
+    bunch = scenario.readout(bunch, hold=0)
+    stop = scenario.write(2, "SOFT_RESET", value, at=bunch + 40)
+    bunch = scenario.wait_readout(stop + 200)
+
+    # Chip 1 is reset while it holds the token: its record is closed
+    scenario.cursor = bunch + 20
+    bunch = scenario.train(bunch + 20, 200, [1, 3, 1, 1])
+    first, last = scenario.acquisition(bunch + 20, 200)
+    for chip, count in enumerate((1, 3, 2, 1)):
+        scenario.random_hits(chip, first, last, count)
+    bunch, _bound = scenario.conversion(bunch + 232)
+    bunch = scenario.readout(bunch, hold=1)
+    stop = scenario.write(1, "SOFT_RESET", value, at=bunch + 40)
+    bunch = scenario.wait_readout(stop + 200)
+
+    # The next train of both chips carries the soft-reset bit
+    scenario.cursor = bunch + 20
+    bunch = scenario.train(bunch + 20, 200, [1, 1, 1, 1])
+    scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_TRUNCATED", 2)
+    scenario.end()
+    return {"records": 16}
+
+
+@case(seed=10)
+def case_train_sreset_bunch(scenario):
+    return sreset_case(scenario, 1)
+
+
+@case(seed=11)
+def case_train_sreset_core(scenario):
+    return sreset_case(scenario, 2)
+
+
+@case(seed=12)
+def case_train_first_access(scenario):
+    """Start-acquisition, a hit and an I2C START in the first bunch clock after the reset."""
+    scenario.prologue()
+    scenario.add(0, "acq 1")
+    scenario.add(0, "disc 0 3 20 40")
+    scenario.read(0, "CHIP_ID", 2, at=0)
+    scenario.add(200, "acq 0")
+    scenario.hit(40, 1, [7, 8])
+
+    # o_busy rises for a hit in BCID 0 and for a vetoed hit, but not for the captured bunch after
+    # acquisition
+    acquired = 2 + FE_SETTLE
+    scenario.hit(acquired, 2, [11])
+    scenario.hit(acquired + 30, 3, [12])
+    scenario.add(acquired + 31, "veto 3")
+    scenario.hit(201, 0, [13])
+    bunch, _bound = scenario.conversion(scenario.cursor + 10)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 4}
+
+
+@case(seed=15)
+def case_train_sreset_acq(scenario):
+    """Soft resets in IDLE and during acquisition, each followed by an access in the first bunch after it."""
+    scenario.prologue()
+
+    # A bunch soft reset of chip 0 in IDLE; start-acquisition rises in the first bunch after it
+    first = scenario.soft_reset(0, "bunch", at=40)
+    rise = first
+    scenario.add(rise, "acq 1")
+    usable = rise + FE_SETTLE + 2
+
+    # A bunch soft reset of chip 1 in acquisition loses its columns, and the next I2C START is the
+    # first the bus allows
+    write = first - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    scenario.hit(usable + 20, 1, [2, 3])
+    scenario.hit(usable + 60, 2, [4])
+    scenario.hit(usable + 100, 0, [5])
+    first = scenario.soft_reset(1, "bunch", at=write)
+    scenario.hit(first, 1, [6])
+    scenario.hit(first + 40, 1, [7, 8])
+
+    # A core soft reset of chip 2 in acquisition keeps its columns; start-acquisition falls in the
+    # first bunch after it, which chip 2 still captures
+    write = first - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    first = scenario.soft_reset(2, "core", at=write)
+    scenario.hit(first - 60, 3, [9])
+    scenario.hit(first, 2, [10])
+    scenario.add(first, "acq 0")
+    bunch, _bound = scenario.conversion(first + 12)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_BLIND", 2)
+    scenario.end()
+    return {"records": 4, "columns": 6, "soft_reset": [0, 1, 2]}
+
+
+@case(seed=16)
+def case_train_sreset_conv(scenario):
+    """Soft resets during conversion: chip 2 converting, chip 1 waiting for ADC_SETTLE."""
+    scenario.prologue()
+    scenario.write(1, "ADC_SETTLE", 2500)
+    start = scenario.cursor + 20
+    length = 1400
+    scenario.add(start, "acq 1")
+    scenario.add(start + length, "acq 0")
+    first = start + FE_SETTLE + 4
+    for chip, count in enumerate((2, 3, 4, 1)):
+        scenario.random_hits(chip, first, first + 300, count)
+    fall = start + length + 12
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+
+    # Core soft reset of chip 2 inside its four 12-bit columns, then a bunch soft reset of chip 1
+    scenario.soft_reset(2, "core", at=fall + 200 - i2c_write_stop(1))
+    scenario.soft_reset(1, "bunch", at=scenario.cursor)
+    done = fall + 2500 - 400
+    scenario.add(done, "wait conv")
+
+    # Both chips stay in CONVERTED without a map, and both tokens give no-map records with the
+    # soft-reset bit
+    scenario.cursor = done + 10
+    stop = scenario.read(2, "STATUS", 1)
+    bunch = scenario.readout(stop + 10)
+    bunch = scenario.readout(bunch + 20)
+    scenario.cursor = bunch + 20
+    scenario.write(1, "ADC_SETTLE", ADC_SETTLE)
+    scenario.train(scenario.cursor + 20, 200, [1, 1, 1, 1])
+    scenario.end()
+    return {"records": 12, "soft_reset": [1, 2]}
+
+
+# Checks of each case against its intent
+
+
+def check_case(name, model, intent):
+    problems = []
+    if model.ambiguous:
+        problems.extend(f"ambiguous: {text}" for text in model.ambiguous)
+    if model.stim.warnings:
+        problems.extend(f"warning: {text}" for text in model.stim.warnings)
+    if "records" in intent and len(model.records) != intent["records"]:
+        problems.append(f"{len(model.records)} records, intended {intent['records']}")
+    if "readouts" in intent and model.readouts != intent["readouts"]:
+        problems.append(f"{model.readouts} readouts, intended {intent['readouts']}")
+    if "columns" in intent:
+        columns = sum(len(record.columns) for record in model.records)
+        if columns != intent["columns"]:
+            problems.append(f"{columns} columns, intended {intent['columns']}")
+    for chip in intent.get("saturated", []):
+        if not any(record.chip == chip and record.eoe >> 24 & 1 for record in model.records):
+            problems.append(f"chip {chip} not saturated")
+    for chip in intent.get("soft_reset", []):
+        if not any(record.chip == chip and record.eoe >> 25 & 1 for record in model.records):
+            problems.append(f"chip {chip} has no record with the soft-reset bit")
+    for chip in intent.get("cut", []):
+        if not any(record.chip == chip and record.eoe >> 27 & 1 for record in model.records):
+            problems.append(f"chip {chip} record not cut")
+    return problems
+
+
+def generate(name, out, model_out=None):
+    function, seed = CASES[name]
+    scenario = TrainScenario(name, seed)
+    intent = function(scenario)
+    path = os.path.join(out, f"{name}.stim")
+    scenario.writer.save(path)
+    model = run_model(path)
+    problems = check_case(name, model, intent)
+    if model_out:
+        write_outputs(os.path.join(model_out, name), path, model)
+    bits = max((record.bits() for record in model.records), default=0)
+    print(f"  case {name}: {len(model.records)} records, longest {bits} bits, "
+          f"{'FAIL' if problems else 'ok'}")
+    for problem in problems:
+        print(f"    {problem}")
+    return not problems
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Train-build stimulus cases")
+    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
+    parser.add_argument("--model-out", help="folder of the model outputs")
+    parser.add_argument("--case", action="append", help="case name (default: all)")
+    args = parser.parse_args(argv)
+    names = args.case or sorted(CASES)
+    failed = [name for name in names if not generate(name, args.out, args.model_out)]
+    print(f"{'FAIL' if failed else 'PASS'}: {len(names) - len(failed)} of {len(names)} train cases")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

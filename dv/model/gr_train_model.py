@@ -1,0 +1,962 @@
+#!/usr/bin/env python3
+# Gustavia-ROC train-build reference model
+
+import argparse
+import collections
+import math
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gr_model import CMD_ECR, PED_RESET, REG, REG_AT, REGISTERS, StimulusError, convert, fcmd_decode  # noqa: E402
+
+BUNCH_NS = 200.0
+CORE_PER_BUNCH = 76.8
+CHANNELS = 36
+COLUMNS = 16
+CHIPS = 4
+I2C_BIT_BUNCHES = 50
+TOKEN_BUNCHES = 4
+WRAP_MOD = 16
+BCID_MOD = 4096
+TRAIN_MOD = 1 << 14
+COUNT_MOD = 1 << 24
+HEADER_BITS = 16
+WORD_BITS = 16
+EOE_BITS = 32
+COLUMN_WORDS = 2 * CHANNELS
+
+# Chain timing: a record of L bits takes edges 1 to L after the token's edge 0, the line is
+# released at edge L + 1 and end-readout pulses at edge L + 2, which the next chip samples at
+# edge L + 3.
+TOKEN_TO_FIRST_BIT = 1
+LAST_BIT_TO_NEXT_TOKEN = 2
+
+# A map word starting at edge p is sent only if p + HOLD_ROOM <= HOLD_LIMIT, and HOLD_LIMIT acts
+# as HOLD_MIN at least
+HOLD_ROOM = 49
+HOLD_MIN = 50
+
+# Bunches from the acquisition level to the column it opens, the capture pipeline depth
+CAPTURE_DELAY = 2
+
+# Edges of the bunch-domain reset synchronizer, during which the handshake pins are not sampled
+RESET_SYNC_BUNCHES = 2
+
+# Events closer than this to a predicted chain or conversion boundary make a case ambiguous
+MARGIN = 24
+
+# Bunches from a STOP on the pins to the end of its soft-reset handshake at the latest: 8 to see the
+# STOP and 12 for the handshake
+STOP_DETECT_BUNCHES = 8
+HANDSHAKE_BUNCHES = 12
+SRESET_BUNCHES = STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES
+
+# Bunch clocks of the testbench's master before the first bit and after the last one up to the STOP
+I2C_START_BUNCHES = 12
+I2C_STOP_BUNCHES = 38
+
+# Bunch clocks after an edge that a registered output may take to follow it
+PIN_SLACK = 2
+PINS = ["pwr_analog", "pwr_adc", "pwr_link", "chip_sat", "busy"]
+
+# Phases of the train sequencer
+IDLE, ACQUISITION, CONVERSION, CONVERTED, READOUT, DONE = range(6)
+PHASE_NAMES = ["IDLE", "ACQUISITION", "CONVERSION", "CONVERTED", "READOUT", "DONE"]
+
+# Registers of the train build: physical depth 16 and the train bit of BUILD_INFO
+TRAIN_RESET = {"DEPTH": COLUMNS, "BUILD_INFO": 0x81}
+SHADOWED = ["DEPTH", "TRIG_CTRL", "CH_MASK", "FE_SETTLE", "ADC_SETTLE", "HOLD_LIMIT"]
+
+# Counters whose train-build meaning the specification gives
+TRAIN_COUNTERS = ["CNT_FCMD_SEC", "CNT_FCMD_DED", "CNT_BLIND", "CNT_VETO", "CNT_AUTOMASK", "CNT_TRUNCATED",
+                  "CNT_WRONG_PHASE", "CNT_DROPPED_HITS"]
+
+# End-of-event bits
+TRUNCATED = 1 << 27
+NO_MAP = 1 << 26
+SOFT_RESET = 1 << 25
+
+
+def i2c_write_span(nbytes):
+    return I2C_BIT_BUNCHES * (9 * (nbytes + 2) + 4)
+
+
+def i2c_read_span(nbytes):
+    return I2C_BIT_BUNCHES * (9 * (nbytes + 3) + 6)
+
+
+def i2c_write_stop(nbytes):
+    """Bunches from the START of a write to the bunch of its STOP."""
+    return I2C_START_BUNCHES + 9 * I2C_BIT_BUNCHES * (nbytes + 2) + I2C_STOP_BUNCHES
+
+
+def record_bits(columns):
+    return HEADER_BITS + WORD_BITS * columns * (1 + COLUMN_WORDS) + EOE_BITS
+
+
+def column_cycles(resolution, channels=CHANNELS, ramp_reset=40, ramp_settle=40):
+    """Conversion time of one column at most, in core cycles."""
+    return 2 * (ramp_reset + ramp_settle + (1 << resolution) + 2) + channels + 3
+
+
+def hold_words(limit):
+    """Map words that fit under the hold limit."""
+    first = TOKEN_TO_FIRST_BIT + HEADER_BITS
+    room = max(limit, HOLD_MIN) - HOLD_ROOM - first
+    return room // WORD_BITS + 1 if room >= 0 else 0
+
+
+# Stimulus
+
+
+class TrainStimulus:
+    def __init__(self):
+        self.mode = "exact"
+        self.chips = CHIPS
+        self.chip_id = [0x31 + chip for chip in range(CHIPS)]
+        self.lines = []
+        self.end = None
+        self.drain = 0
+        self.warnings = []
+
+    @classmethod
+    def read(cls, path):
+        stim = cls()
+        last = 0
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                text = line.strip()
+                if not text or text.startswith("#"):
+                    continue
+                fields = text.split()
+                try:
+                    bunch = int(fields[0])
+                    key = fields[1]
+                except (IndexError, ValueError):
+                    raise StimulusError(f"{path}:{number}: cannot parse '{text}'")
+                if bunch < last:
+                    raise StimulusError(f"{path}:{number}: bunch {bunch} out of order")
+                last = bunch
+                try:
+                    stim.parse(bunch, key, fields[2:], number)
+                except (IndexError, ValueError) as error:
+                    raise StimulusError(f"{path}:{number}: bad fields for '{key}' ({error})")
+        if stim.end is None:
+            raise StimulusError(f"{path}: no end line")
+        return stim
+
+    def chip(self, text):
+        chip = int(text)
+        if not 0 <= chip < self.chips:
+            raise ValueError(f"chip {chip} out of range")
+        return chip
+
+    def parse(self, bunch, key, args, number):
+        line = None
+        if key == "build":
+            if args[0] != "train":
+                raise StimulusError(f"line {number}: the train model reads train stimulus only")
+        elif key == "mode":
+            self.mode = args[0]
+        elif key == "chips":
+            self.chips = int(args[0])
+        elif key == "chipid":
+            self.chip_id[self.chip(args[0])] = int(args[1], 16)
+        elif key in ("acq", "conv"):
+            line = (key, int(args[0]) & 1)
+        elif key == "fcmd":
+            line = (key, int(args[0], 16) & 0xFF)
+        elif key == "token":
+            line = (key,)
+        elif key == "wait":
+            what = args[0]
+            if what not in ("conv", "readout", "token"):
+                raise ValueError(f"unknown wait '{what}'")
+            line = (key, what, self.chip(args[1]) if what == "token" else None)
+        elif key == "disc":
+            chip, channel = self.chip(args[0]), int(args[1])
+            offset, width = float(args[2]), float(args[3])
+            if not 0 <= channel < CHANNELS:
+                raise ValueError("channel out of range")
+            start, stop = offset, offset + width
+            if width < 1.0 or start < 1.0 or stop > BUNCH_NS - 1.0:
+                self.warnings.append(f"line {number}: pulse not inside its bunch with 1 ns to spare")
+            line = (key, chip, channel)
+        elif key == "gain":
+            line = (key, self.chip(args[0]), int(args[1], 16))
+        elif key == "veto":
+            line = (key, self.chip(args[0]))
+        elif key in ("amdef", "amem"):
+            values = tuple(float(value) for value in args[2:6])
+            for delay in (values[1], values[3]):
+                if not 0.0 <= delay < 1.0:
+                    raise ValueError("delay outside [0, 1)")
+            line = (key, self.chip(args[0]), int(args[1]), values)
+        elif key == "wr":
+            line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3], 16), int(args[4]))
+        elif key == "rd":
+            line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3]))
+        elif key == "end":
+            self.end = bunch
+            self.drain = int(args[0])
+        else:
+            raise StimulusError(f"line {number}: unknown keyword '{key}'")
+        if line is not None:
+            self.lines.append((bunch, line))
+
+
+# Model of one chip
+
+
+class Record:
+    """One chain record as the line carries it."""
+
+    def __init__(self, chip, chip_id, columns, words, eoe, resolution, note):
+        self.chip = chip
+        self.header = (0b101 << 13) | (len(columns) << 8) | chip_id
+        self.columns = columns
+        self.words = words
+        self.eoe = eoe
+        self.resolution = resolution
+        self.cut_low = len(words)
+        self.cut_high = len(words)
+        self.note = note
+        self.token = None
+        self.first_bit = None
+        self.readout = False
+
+    def bits(self):
+        return HEADER_BITS + WORD_BITS * self.cut_high + EOE_BITS
+
+    def cut(self, low, high, flags):
+        """Keep low to high map words; the truncated bit goes with any word left out."""
+        self.cut_low = min(low, len(self.words))
+        self.cut_high = min(high, len(self.words))
+        self.eoe |= flags
+        if self.cut_high < len(self.words):
+            self.eoe |= TRUNCATED
+        return self.cut_high < len(self.words)
+
+
+class Chip:
+    def __init__(self, model, index, chip_id):
+        self.model = model
+        self.index = index
+        self.chip_id = chip_id
+        self.regs = bytearray(256)
+        for name, _addr, _nbytes, _width, reset, _access in REGISTERS:
+            self.set_reg(name, TRAIN_RESET.get(name, reset))
+        self.set_reg("CHIP_ID", chip_id)
+        self.counters = {name: 0 for name, *_rest, access in REGISTERS if access == "WC"}
+        self.ped = [PED_RESET] * (2 * CHANNELS)
+        self.load_shadows()
+        self.core_cfg = self.snapshot()
+        self.phase = IDLE
+        self.train_counter = 0
+        self.last_train = 0
+        self.rise = None
+        self.acquiring_from = None
+        self.acq_fall = None
+        self.free = (1 << COLUMNS) - 1
+        self.selected = {}
+        self.committed = []
+        self.saturated = False
+        self.saturated_other = False
+        self.conv_fall = None
+        self.conv_end = None
+        self.map = None
+        self.map_lost = False
+        self.sreset_flag = False
+        self.gain_level = 0
+        self.gain_at = {}
+        self.hits = collections.defaultdict(int)
+        self.vetoes = set()
+        self.amdef = collections.defaultdict(list)
+        self.amem = collections.defaultdict(dict)
+        self.columns_file = []
+        self.trains = []
+        self.committed_at = {}
+        self.deferred = None
+        self.handshake = None
+        self.busy = 0
+        self.conv_start = None
+        self.pins = {name: [(RESET_SYNC_BUNCHES, 0)] for name in PINS}
+
+    def pin(self, name, bunch, level):
+        """From this bunch on, after PIN_SLACK bunch clocks, the output holds this level (None: unknown)."""
+        self.pins[name].append((bunch, level))
+
+    # Registers
+
+    def get_reg(self, name):
+        addr, nbytes, width, _reset, _access = REG[name]
+        return int.from_bytes(self.regs[addr:addr + nbytes], "little") & ((1 << width) - 1)
+
+    def set_reg(self, name, value):
+        addr, nbytes, width, _reset, _access = REG[name]
+        self.regs[addr:addr + nbytes] = (value & ((1 << width) - 1)).to_bytes(nbytes, "little")
+
+    def load_shadows(self):
+        self.shadow = {name: self.get_reg(name) for name in SHADOWED}
+        self.shadow["DEPTH"] = min(COLUMNS, max(4, self.shadow["DEPTH"]))
+        self.shadow["CH_MASK"] &= (1 << CHANNELS) - 1
+
+    def snapshot(self):
+        return {
+            "ch_mask": self.get_reg("CH_MASK") & ((1 << CHANNELS) - 1),
+            "res": min(12, max(8, self.get_reg("RESOLUTION"))),
+            "ramp_reset": max(1, self.get_reg("RAMP_RESET")),
+            "ramp_settle": self.get_reg("RAMP_SETTLE"),
+            "ped_sub": self.get_reg("PED_CTRL") & 3,
+            "ped_sup": (self.get_reg("PED_CTRL") >> 2) & 3,
+        }
+
+    def count(self, name, amount=1):
+        width = REG[name][2]
+        self.counters[name] = min((1 << width) - 1, self.counters[name] + amount)
+
+    def write(self, bunch, address, nbytes, value):
+        soft_reset = 0
+        indirect = 0
+        for index in range(nbytes):
+            byte = (value >> (8 * index)) & 0xFF
+            addr = (address + index) & 0xFF
+            name = REG_AT.get(addr)
+            if name is None:
+                continue
+            reg_addr, _nbytes, width, _reset, access = REG[name]
+            shift = 8 * (addr - reg_addr)
+            if access == "RW":
+                self.regs[addr] = byte & (((1 << width) - 1) >> shift & 0xFF)
+            elif name == "SOFT_RESET":
+                soft_reset |= byte & 3
+            elif name == "IND_CMD":
+                indirect |= byte & 3
+            elif access == "WC":
+                self.counters[name] = 0
+        if indirect == 2:
+            target, index = self.get_reg("IND_ADDR") >> 12, self.get_reg("IND_ADDR") & 0xFFF
+            if target == 0 and index < 2 * CHANNELS:
+                self.ped[index] = self.get_reg("IND_DATA")
+            else:
+                self.model.note(f"bunch {bunch}: chip {self.index} indirect write to target {target} not modelled")
+        elif indirect:
+            self.model.note(f"bunch {bunch}: chip {self.index} indirect read not modelled")
+        if soft_reset:
+            self.soft_reset(bunch, "bunch" if soft_reset & 1 else "core")
+
+    def read(self, address, nbytes):
+        value = mask = 0
+        for index in range(nbytes):
+            addr = (address + index) & 0xFF
+            name = REG_AT.get(addr)
+            byte, known = 0, 0xFF
+            if name == "STATUS":
+                # TRAIN_PHASE, with SRESET and CORE_RESET low outside a handshake
+                byte, known = int(self.phase not in (IDLE, DONE)) << 4, 0x1C
+            elif name is not None:
+                field = self.read_value(name)
+                if field is None:
+                    known = 0
+                else:
+                    byte = (field >> (8 * (addr - REG[name][0]))) & 0xFF
+            value |= byte << (8 * index)
+            mask |= known << (8 * index)
+        return value, mask
+
+    def read_value(self, name):
+        if name in self.counters:
+            return self.counters[name] if name in TRAIN_COUNTERS else None
+        if name == "EVENT_COUNT":
+            return self.train_counter
+        if name in ("SOFT_RESET", "IND_CMD", "AUTOMASK", "ORBIT"):
+            return 0
+        if name in ("BCID", "STATUS", "IND_STATUS", "IND_DATA"):
+            return None
+        return self.get_reg(name)
+
+    # Stored values
+
+    def stored(self, bunch, channel):
+        values = self.amem.get(bunch)
+        if values and channel in values:
+            return values[channel]
+        for start, cell in reversed(self.amdef[channel]):
+            if start <= bunch:
+                return cell
+        return (0.0, 0.5, 0.0, 0.5)
+
+    # Handshake edges
+
+    def wrong(self, bunch, what):
+        self.count("CNT_WRONG_PHASE")
+        self.model.note(f"bunch {bunch}: chip {self.index} {what} in {PHASE_NAMES[self.phase]}, counted")
+
+    def acq_edge(self, bunch, level):
+        if level:
+            if self.phase not in (IDLE, DONE):
+                self.wrong(bunch, "rise of start-acquisition")
+                return
+            stop = self.model.open_transaction(bunch)
+            if stop is None:
+                self.load_shadows()
+                self.core_cfg = self.snapshot()
+            else:
+                self.deferred = stop
+                self.model.note(f"bunch {bunch}: chip {self.index} boundary inside an I2C transaction, "
+                                f"applied after its STOP at bunch {stop}")
+            self.phase = ACQUISITION
+            self.pin("pwr_analog", bunch, 1)
+            self.rise = bunch
+            self.acquiring_from = bunch + self.shadow["FE_SETTLE"]
+            self.acq_fall = None
+            self.free = (1 << COLUMNS) - 1
+            self.selected = {}
+            self.committed = []
+            self.saturated = False
+            self.saturated_other = False
+            self.map = None
+            self.map_lost = False
+        else:
+            if self.phase != ACQUISITION or self.acq_fall is not None:
+                self.wrong(bunch, "fall of start-acquisition")
+                return
+            self.acq_fall = bunch
+            self.pin("pwr_analog", bunch, 0)
+
+    def conv_edge(self, bunch, acq_level):
+        if self.phase != ACQUISITION or acq_level:
+            self.wrong(bunch, "fall of start-conversion")
+            return
+        if self.acq_fall is not None and bunch < self.acq_fall + 4:
+            self.model.note(f"bunch {bunch}: chip {self.index} conversion starts within 4 bunches of the "
+                            "fall of start-acquisition", ambiguous=True)
+        self.phase = CONVERSION
+        self.conv_fall = bunch
+        self.pin("pwr_adc", bunch, 1)
+        number = self.train_counter
+        self.train_counter = (self.train_counter + 1) % COUNT_MOD
+        self.last_train = number % TRAIN_MOD
+        start = bunch + self.shadow["ADC_SETTLE"]
+        self.conv_start = start
+        self.pin("pwr_adc", start + 1, None)
+        self.pin("chip_sat", start, None)
+        cycles = sum(column_cycles(self.core_cfg["res"], CHANNELS - bin(self.core_cfg["ch_mask"]).count("1"),
+                                   self.core_cfg["ramp_reset"], self.core_cfg["ramp_settle"])
+                     for _column in self.committed)
+        self.conv_end = start + 4 + int(math.ceil(cycles / CORE_PER_BUNCH))
+        self.map = self.build_map(number % TRAIN_MOD)
+        self.sreset_flag = False
+        self.trains.append(self.map)
+
+    def end_conversion(self, bunch):
+        """The core has reported the end of the train event by this bunch."""
+        self.phase = CONVERTED
+        self.pin("pwr_adc", bunch, 0)
+        self.pin("chip_sat", bunch, 0)
+
+    def ecr(self):
+        self.train_counter = 0
+
+    # Capture
+
+    def acquiring(self, bunch):
+        return (self.phase == ACQUISITION and self.acquiring_from is not None and bunch >= self.acquiring_from
+                and (self.acq_fall is None or bunch < self.acq_fall))
+
+    def opened(self, bunch):
+        """A bunch gets a column with the acquisition level of two bunches earlier."""
+        return self.acquiring(bunch - CAPTURE_DELAY)
+
+    def capture_edge(self, bunch):
+        """Edge that starts this bunch: decide bunch - 2, then select a column for this bunch."""
+        depth = self.shadow["DEPTH"]
+        depth_mask = (1 << depth) - 1
+        decided = bunch - 2
+        self.busy_edge(decided)
+        if self.handshake and self.handshake[0] - 2 <= decided <= self.handshake[1] and self.hits.get(decided):
+            self.model.note(f"bunch {decided}: chip {self.index} hit during a soft-reset handshake", ambiguous=True)
+        if self.opened(decided) or decided in self.selected:
+            valid = self.hits.pop(decided, 0) & ~self.shadow["CH_MASK"] & ((1 << CHANNELS) - 1)
+            vetoed = decided + 1 in self.vetoes
+            col = self.selected.pop(decided, None)
+            if col is not None:
+                if valid and not vetoed:
+                    self.commit(decided, col, valid)
+                else:
+                    self.free |= 1 << col
+            elif valid and not vetoed:
+                if len(self.committed) >= depth:
+                    self.count("CNT_DROPPED_HITS")
+                else:
+                    self.count("CNT_BLIND")
+                if self.all_committed_at(decided) != (len(self.committed) >= depth):
+                    self.model.note(f"bunch {decided}: chip {self.index} blind or dropped depends on the edge",
+                                    ambiguous=True)
+        before = bin(self.free & depth_mask).count("1")
+        if self.opened(bunch):
+            available = self.free & depth_mask
+            if available:
+                col = (available & -available).bit_length() - 1
+                self.free &= ~(1 << col)
+                self.selected[bunch] = col
+        after = bin(self.free & depth_mask).count("1")
+        if self.opened(bunch):
+            self.committed_at[bunch] = len(self.committed) >= depth
+            if after < 2 and not self.saturated:
+                self.pin("chip_sat", bunch + 1, 1)
+            self.saturated |= after < 2
+            self.saturated_other |= before < 2
+        self.hits.pop(bunch - 8, None)
+        self.gain_at.pop(bunch - 8, None)
+
+    def busy_edge(self, decided):
+        """o_busy rises for the first acquired bunch with a valid hit, captured or not, vetoed or not."""
+        if self.busy or not self.acquiring(decided):
+            return
+        if self.hits.get(decided, 0) & ~self.shadow["CH_MASK"] & ((1 << CHANNELS) - 1):
+            self.pin("busy", decided, 1)
+            self.busy = 1
+
+    def all_committed_at(self, bunch):
+        return self.committed_at.get(bunch, False)
+
+    def commit(self, bunch, col, valid):
+        offset = bunch - self.acquiring_from
+        bcid = offset % BCID_MOD
+        wrap = (offset // BCID_MOD) % WRAP_MOD
+        gain = self.gain_at.get(bunch, self.gain_level)
+        self.committed.append({"bunch": bunch, "col": col, "bcid": bcid, "wrap": wrap, "hit": valid, "gain": gain})
+
+    # Map
+
+    def build_map(self, number):
+        cfg = self.core_cfg
+        res = cfg["res"]
+        if self.saturated != self.saturated_other:
+            self.model.note(f"chip {self.index} train {number}: saturation depends on the edge", ambiguous=True)
+        words = [(column["wrap"] << 12) | column["bcid"] for column in self.committed]
+        hits = 0
+        for column in self.committed:
+            times, charges = [], []
+            for channel in range(CHANNELS):
+                if (cfg["ch_mask"] >> channel) & 1:
+                    times.append(0)
+                    charges.append(0)
+                    continue
+                q, dq, t, dt = self.stored(column["bunch"], channel)
+                charge, _flag = convert(q, dq, res)
+                time_code, _flag = convert(t, dt, res)
+                gain = (column["gain"] >> channel) & 1
+                hit = (column["hit"] >> channel) & 1
+                written = charge
+                subtract = (cfg["ped_sub"] >> gain) & 1
+                suppress = (cfg["ped_sup"] >> gain) & 1
+                if subtract or suppress:
+                    entry = self.ped[gain * CHANNELS + channel]
+                    ped = (entry >> 32) & 0xFFFF
+                    thr = entry & 0xFFFF
+                    if suppress and abs(16 * charge - thr) < 32:
+                        self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: "
+                                        "charge within two LSB of its threshold", ambiguous=True)
+                    if subtract:
+                        written = (max(0, 16 * charge - ped) + 8) >> 4
+                    if suppress and 16 * charge <= thr:
+                        times.append(gain << 12)
+                        charges.append(gain << 12)
+                        continue
+                hits += hit
+                times.append((hit << 13) | (gain << 12) | time_code)
+                charges.append((hit << 13) | (gain << 12) | written)
+            words.extend(times)
+            words.extend(charges)
+            self.columns_file.append((number, column["bunch"], res))
+        eoe = ((0xE << 28) | (int(self.sreset_flag) << 25) | (int(self.saturated) << 24) | (hits << 14)
+               | number)
+        return {"number": number, "columns": list(self.committed), "words": words, "eoe": eoe, "res": res,
+                "hits": hits, "saturated": self.saturated}
+
+    # Resets
+
+    def soft_reset(self, bunch, kind):
+        """Soft reset whose STOP is in this bunch; its handshake ends SRESET_BUNCHES later at the latest."""
+        last = bunch + SRESET_BUNCHES
+        self.model.note(f"bunch {bunch}: chip {self.index} {kind} soft reset in {PHASE_NAMES[self.phase]}, "
+                        f"handshake over by bunch {last}")
+        self.sreset_flag = True
+        self.handshake = (bunch, last)
+        if self.phase == ACQUISITION and kind == "bunch":
+            # The column manager frees every column, and the train goes on without them
+            self.free = (1 << COLUMNS) - 1
+            self.selected = {}
+            self.committed = []
+        if self.phase == CONVERSION and bunch - 2 <= self.conv_start + 4 and last >= self.conv_start - 1:
+            self.model.note(f"bunch {bunch}: chip {self.index} soft reset near the start of the train event",
+                            ambiguous=True)
+        if self.phase in (CONVERSION, CONVERTED):
+            self.phase = CONVERTED
+            self.map_lost = True
+            self.map = None
+            for name in ("pwr_adc", "chip_sat"):
+                self.pins[name] = [(at, level) for at, level in self.pins[name] if at < bunch]
+                self.pin(name, bunch, None)
+                self.pin(name, last + 1, 0)
+        elif self.phase == READOUT:
+            self.model.cut_record(self, bunch, last)
+
+    # Chain
+
+    def take_token(self, bunch):
+        """Record sent for a token arriving in this bunch; the map counts only once converted."""
+        if self.handshake and self.handshake[0] <= bunch <= self.handshake[1] + 2:
+            self.model.note(f"bunch {bunch}: chip {self.index} token during a soft-reset handshake", ambiguous=True)
+        if self.phase == CONVERSION and self.conv_start < bunch < self.conv_end + MARGIN:
+            self.model.note(f"bunch {bunch}: chip {self.index} token near the end of conversion", ambiguous=True)
+        if self.phase == CONVERSION and bunch >= self.conv_end + MARGIN:
+            self.end_conversion(bunch)
+        if self.phase == CONVERTED and self.map is not None:
+            record = Record(self.index, self.chip_id, self.map["columns"], self.map["words"], self.map["eoe"],
+                            self.map["res"], f"train {self.map['number']}")
+            record.readout = True
+            self.phase = READOUT
+            self.map = None
+            limit = self.shadow["HOLD_LIMIT"]
+            fit = hold_words(limit)
+            if record.cut(fit, fit, 0):
+                self.count("CNT_TRUNCATED")
+                record.note += f", cut by the hold limit {limit}"
+            return record
+        eoe = (0xE << 28) | NO_MAP | (int(self.map_lost) * SOFT_RESET) | self.last_train
+        record = Record(self.index, self.chip_id, [], [], eoe, 12, f"no map in {PHASE_NAMES[self.phase]}")
+        if self.phase == CONVERTED:
+            self.phase = READOUT
+            record.readout = True
+        return record
+
+
+# Model of the chain
+
+
+class TrainModel:
+    def __init__(self, stim):
+        self.stim = stim
+        self.chips = [Chip(self, index, stim.chip_id[index]) for index in range(stim.chips)]
+        self.notes = []
+        self.ambiguous = []
+        self.records = []
+        self.read_results = []
+        self.acq_level = 0
+        self.conv_level = 1
+        self.chain = None
+        self.holder = None
+        self.open_writes = []
+        self.pin_levels = (0, 1)
+        self.readouts = 0
+
+    def note(self, text, ambiguous=False):
+        self.notes.append(text)
+        if ambiguous:
+            self.ambiguous.append(text)
+
+    def open_transaction(self, bunch):
+        """STOP bunch of the I2C transaction open at this bunch, if any."""
+        stops = [stop for start, stop in self.open_writes if start <= bunch <= stop]
+        if stops and min(abs(bunch - stops[0]), abs(bunch - self.open_start(bunch))) < 4:
+            self.note(f"bunch {bunch}: phase boundary at the edge of an I2C transaction", ambiguous=True)
+        return max(stops) if stops else None
+
+    def open_start(self, bunch):
+        return max(start for start, stop in self.open_writes if start <= bunch <= stop)
+
+    # Chain progress
+
+    def start_chain(self, bunch):
+        if self.chain is not None:
+            self.note(f"bunch {bunch}: token while the chain is busy", ambiguous=True)
+            return
+        self.chain = {"next": 0, "at": bunch, "exact": True}
+
+    def step_chain(self, bunch, force_to=None):
+        """Pass the token along the chain up to this bunch (or up to a chip, or to the end)."""
+        chain = self.chain
+        while chain is not None:
+            holder = self.holder
+            if holder is not None:
+                chip, record, end = holder
+                if force_to is None and (end is None or bunch < end):
+                    return
+                if force_to == chip.index:
+                    return
+                chip.phase = DONE if chip.phase == READOUT else chip.phase
+                names = ["pwr_link", "busy"] if record.readout else ["pwr_link"]
+                for name in names:
+                    if force_to is None:
+                        chip.pin(name, end - 1, 0)
+                    else:
+                        # The stimulus holds at the bunch before its wait line meanwhile
+                        chip.pin(name, bunch - 1, None)
+                        chip.pin(name, bunch, 0)
+                if record.readout:
+                    chip.busy = 0
+                self.holder = None
+                chain["at"] = end if end is not None else bunch
+                chain["next"] = chip.index + 1
+                if chain["next"] >= len(self.chips):
+                    self.chain = None
+                    self.readouts += 1
+                    return
+                continue
+            index = chain["next"]
+            if force_to is not None and force_to != "all" and index > force_to:
+                return
+            if force_to is None and bunch < chain["at"]:
+                return
+            chip = self.chips[index]
+            at = chain["at"] if force_to is None else bunch
+            record = chip.take_token(at)
+            record.token = at
+            timed = force_to is None and chain["exact"]
+            record.first_bit = at + TOKEN_TO_FIRST_BIT if timed else None
+            chip.pin("pwr_link", at if timed else bunch - 1, 1 if timed else None)
+            self.records.append(record)
+            end = record.first_bit + record.bits() + LAST_BIT_TO_NEXT_TOKEN if timed else None
+            self.holder = [chip, record, end if chain["exact"] else None]
+            if force_to is not None and force_to != "all" and index == force_to:
+                return
+
+    def cut_record(self, chip, bunch, last):
+        """Close the record after the word in progress when the soft reset of bunch to last reaches the chip."""
+        holder = self.holder
+        if holder is None or holder[0] is not chip:
+            self.note(f"bunch {bunch}: chip {chip.index} in READOUT without the token", ambiguous=True)
+            return
+        record = holder[1]
+        if record.first_bit is None:
+            self.note(f"bunch {bunch}: chip {chip.index} record cut at a place the model cannot time", ambiguous=True)
+            return
+        eoe_start = record.first_bit + HEADER_BITS + WORD_BITS * record.cut_high
+        if bunch >= eoe_start:
+            self.note(f"bunch {bunch}: soft reset after chip {chip.index}'s end-of-event word started, no effect")
+            return
+        if last + 1 + MARGIN > eoe_start:
+            self.note(f"bunch {bunch}: soft reset near the end of chip {chip.index}'s map words", ambiguous=True)
+
+        def sent(edge):
+            started = -(-(edge - record.first_bit - HEADER_BITS) // WORD_BITS)
+            return min(record.cut_high, max(0, started))
+
+        truncated = record.eoe & TRUNCATED
+        if record.cut(sent(bunch), sent(last + 1), SOFT_RESET) and not truncated:
+            chip.count("CNT_TRUNCATED")
+        record.note += ", closed by a soft reset"
+
+        # The token then moves on at a time the model does not know
+        for later in self.chips[chip.index:]:
+            later.pin("pwr_link", bunch, None)
+            later.pin("busy", bunch, None)
+        holder[2] = None
+        self.chain["exact"] = False
+
+    def check_chain_margin(self, bunch, what):
+        holder = self.holder
+        if holder is None:
+            return
+        if holder[2] is None:
+            self.note(f"bunch {bunch}: {what} while the chain timing is unknown", ambiguous=True)
+        elif abs(bunch - holder[2]) < MARGIN or abs(bunch - holder[1].token) < MARGIN:
+            self.note(f"bunch {bunch}: {what} within {MARGIN} bunches of a token", ambiguous=True)
+
+    # Main loop
+
+    def run(self):
+        stim = self.stim
+        lines = collections.defaultdict(list)
+        for bunch, line in stim.lines:
+            lines[bunch].append(line)
+        writes_at = collections.defaultdict(list)
+        reads_at = collections.defaultdict(list)
+        for bunch, line in stim.lines:
+            if line[0] == "wr":
+                # A soft reset acts at the STOP, every other write is taken at the end of its span
+                soft_reset = line[2] <= REG["SOFT_RESET"][0] < line[2] + line[3]
+                writes_at[bunch + (i2c_write_stop(line[3]) if soft_reset else line[5])].append((bunch, line))
+                self.open_writes.append((bunch, bunch + i2c_write_stop(line[3]) + STOP_DETECT_BUNCHES))
+            elif line[0] == "rd":
+                reads_at[bunch + line[4]].append((bunch, line))
+
+        for bunch in range(stim.end + 1):
+            # Register accesses end at their span
+            for start, line in writes_at.get(bunch, []):
+                _key, chip, address, nbytes, value, _span = line
+                self.check_chain_margin(bunch, f"write to chip {chip}")
+                self.chips[chip].write(bunch, address, nbytes, value)
+            for chip in self.chips:
+                if chip.deferred == bunch:
+                    chip.deferred = None
+                    chip.load_shadows()
+                    chip.core_cfg = chip.snapshot()
+            for start, line in reads_at.get(bunch, []):
+                _key, chip, address, nbytes, _span = line
+                value, mask = self.chips[chip].read(address, nbytes)
+                self.read_results.append((chip, start, address, nbytes, value, mask))
+
+            # Inputs of this bunch
+            acq, conv = self.pin_levels
+            token = False
+            command = 0
+            for line in lines.get(bunch, []):
+                key = line[0]
+                if key == "acq":
+                    acq = line[1]
+                elif key == "conv":
+                    conv = line[1]
+                elif key == "fcmd":
+                    command = fcmd_decode(line[1])[0]
+                elif key == "token":
+                    token = True
+                elif key == "disc":
+                    self.chips[line[1]].hits[bunch] |= 1 << line[2]
+                elif key == "gain":
+                    chip = self.chips[line[1]]
+                    chip.gain_level = line[2]
+                elif key == "veto":
+                    self.chips[line[1]].vetoes.add(bunch)
+                    self.chips[line[1]].count("CNT_VETO")
+                elif key == "amdef":
+                    self.chips[line[1]].amdef[line[2]].append((bunch, line[3]))
+                elif key == "amem":
+                    self.chips[line[1]].amem[bunch][line[2]] = line[3]
+            for chip in self.chips:
+                chip.gain_at[bunch] = chip.gain_level
+
+            # Handshake edges, sampled at the edge that starts the bunch once the reset has passed
+            self.pin_levels = (acq, conv)
+            if bunch < RESET_SYNC_BUNCHES:
+                continue
+            for chip in self.chips:
+                if acq != self.acq_level:
+                    chip.acq_edge(bunch, acq)
+                if conv != self.conv_level and not conv:
+                    chip.conv_edge(bunch, acq)
+                if command == CMD_ECR:
+                    chip.ecr()
+                chip.capture_edge(bunch)
+            self.acq_level, self.conv_level = acq, conv
+
+            # The token and the DAQ's waits
+            if token:
+                if self.holder is not None and self.holder[0].index == 0:
+                    self.chips[0].wrong(bunch, "token while holding the token")
+                else:
+                    self.start_chain(bunch)
+            for line in lines.get(bunch, []):
+                if line[0] == "wait":
+                    self.wait(bunch, line[1], line[2])
+            self.step_chain(bunch)
+            for chip in self.chips:
+                if chip.phase == CONVERSION and bunch >= chip.conv_end + MARGIN:
+                    chip.end_conversion(bunch)
+        if self.chain is not None:
+            self.note("the chain had not finished at the end line", ambiguous=True)
+
+    def wait(self, bunch, what, chip_index):
+        if what == "conv":
+            for chip in self.chips:
+                if chip.phase == CONVERSION:
+                    chip.end_conversion(bunch)
+        elif what == "token":
+            if self.chain is None:
+                self.note(f"bunch {bunch}: wait for a token that is not on its way", ambiguous=True)
+                return
+            self.step_chain(bunch, force_to=chip_index)
+            self.chain["exact"] = True
+            if self.holder is not None:
+                record = self.holder[1]
+                record.first_bit = bunch - 1
+                self.holder[0].pin("pwr_link", bunch, 1)
+                self.holder[2] = record.first_bit + record.bits() + LAST_BIT_TO_NEXT_TOKEN
+        elif what == "readout":
+            if self.chain is not None:
+                self.step_chain(bunch, force_to="all")
+
+
+# Outputs
+
+
+def run_model(stim_path):
+    stim = TrainStimulus.read(stim_path)
+    model = TrainModel(stim)
+    model.run()
+    return model
+
+
+def write_outputs(directory, stim_path, model):
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, "records.txt"), "w") as handle:
+        handle.write("# record chip words cut_low cut_high resolution end_of_event, then one map word per line\n")
+        for record in model.records:
+            handle.write(f"record {record.chip} {len(record.words)} {record.cut_low} {record.cut_high} "
+                         f"{record.resolution} {record.header:04x} {record.eoe:08x}\n")
+            for word in record.words:
+                handle.write(f"{word:04x}\n")
+    for chip in model.chips:
+        with open(os.path.join(directory, f"columns_{chip.index}.txt"), "w") as handle:
+            for number, bunch, res in chip.columns_file:
+                handle.write(f"{number} {bunch} {res}\n")
+    with open(os.path.join(directory, "pins.txt"), "w") as handle:
+        handle.write(f"# chip pin bunch level: the level holds from PIN_SLACK ({PIN_SLACK}) bunch clocks after the "
+                     "bunch, x unknown\n")
+        for chip in model.chips:
+            for name in PINS:
+                for bunch, level in sorted(chip.pins[name], key=lambda item: item[0]):
+                    handle.write(f"{chip.index} {name} {bunch} {'x' if level is None else level}\n")
+    with open(os.path.join(directory, "reads.txt"), "w") as handle:
+        for chip, start, address, nbytes, value, mask in model.read_results:
+            handle.write(f"{chip} {start} {address:02x} {nbytes} {value:0{2 * nbytes}x} {mask:0{2 * nbytes}x}\n")
+    with open(os.path.join(directory, "check.txt"), "w") as handle:
+        handle.write(f"records {len(model.records)}\n")
+        handle.write(f"readouts {model.readouts}\n")
+        handle.write(f"end {model.stim.end}\n")
+        handle.write(f"drain {model.stim.drain}\n")
+    with open(os.path.join(directory, "summary.txt"), "w") as handle:
+        handle.write(f"stimulus {stim_path}\n")
+        handle.write(f"records {len(model.records)}\n")
+        for record in model.records:
+            handle.write(f"record chip {record.chip} token {record.token} columns {len(record.columns)} "
+                         f"words {record.cut_low}..{record.cut_high} of {len(record.words)} eoe {record.eoe:08x} "
+                         f"({record.note})\n")
+        for chip in model.chips:
+            for name in TRAIN_COUNTERS:
+                handle.write(f"counter chip {chip.index} {name} {chip.counters[name]}\n")
+            handle.write(f"train_counter chip {chip.index} {chip.train_counter}\n")
+        for warning in model.stim.warnings:
+            handle.write(f"warning {warning}\n")
+        for note in model.notes:
+            handle.write(f"note {note}\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Gustavia-ROC train-build reference model")
+    parser.add_argument("--stim", required=True, help="stimulus file")
+    parser.add_argument("--out", required=True, help="output folder")
+    args = parser.parse_args(argv)
+    print(f"train model: reading {args.stim}")
+    try:
+        model = run_model(args.stim)
+    except StimulusError as error:
+        print(f"train model: FAIL {error}")
+        return 1
+    write_outputs(args.out, args.stim, model)
+    print(f"train model: {len(model.records)} records, {model.readouts} readouts")
+    for warning in model.stim.warnings:
+        print(f"train model: warning {warning}")
+    for text in model.ambiguous:
+        print(f"train model: ambiguous {text}")
+    print(f"train model: wrote {args.out}")
+    return 1 if model.ambiguous or model.stim.warnings else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,136 @@
+# Train-build reference model self-checks
+
+import os
+import sys
+import tempfile
+import unittest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gen_train_cases import CASES, TrainScenario, check_case  # noqa: E402
+from gr_train_model import (  # noqa: E402
+    CHANNELS,
+    TrainStimulus,
+    TrainModel,
+    column_cycles,
+    hold_words,
+    record_bits,
+)
+
+
+def run_lines(lines):
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.stim")
+        with open(path, "w") as handle:
+            handle.write("# test\n# test\n")
+            handle.write("0 build train\n0 chips 2\n")
+            handle.write("\n".join(lines) + "\n")
+        model = TrainModel(TrainStimulus.read(path))
+        model.run()
+    return model
+
+
+def one_train(hit_lines, extra=()):
+    lines = ["0 acq 0", "0 conv 1", "10 acq 1"] + list(hit_lines) + ["200 acq 0", "220 conv 0", "224 conv 1",
+                                                                      "240 wait conv", "250 token",
+                                                                      "251 wait readout"]
+    lines += list(extra)
+    lines.append("400 end 1000")
+    return run_lines(sorted(lines, key=lambda line: int(line.split()[0])))
+
+
+class RecordTest(unittest.TestCase):
+    def test_full_map_length(self):
+        print("test: a full map is 18,736 bits, 3.75 ms at 5 MHz")
+        self.assertEqual(record_bits(16), 18736)
+        self.assertLess(record_bits(16) + 5, 20000)
+
+    def test_full_conversion_bound(self):
+        print("test: 16 columns at 12 bits convert within 139,000 core cycles")
+        self.assertLessEqual(16 * column_cycles(12), 139000)
+
+    def test_hold_words(self):
+        print("test: a map word starting at edge p is sent only if p + 49 <= HOLD_LIMIT")
+        for limit in (10, 50, 65, 66, 81, 82, 2000, 20000):
+            words = hold_words(limit)
+            self.assertLessEqual(17 + 16 * (words - 1) + 49, max(limit, 50))
+            self.assertGreater(17 + 16 * words + 49, max(limit, 50))
+        self.assertEqual(hold_words(2000), 121)
+        self.assertGreaterEqual(hold_words(20000), 16 * 73)
+
+
+class TrainTest(unittest.TestCase):
+    def test_one_column(self):
+        print("test: one hit gives one column with BCID, 36 time and 36 charge words")
+        model = one_train(["50 disc 0 3 20 40", "50 amem 0 3 1609.2 0.2 809.2 0.2", "52 gain 0 8"])
+        first = model.records[0]
+        self.assertEqual(first.header, (0b101 << 13) | (1 << 8) | 0x31)
+        self.assertEqual(first.words[0], 50 - 10 - 10)
+        self.assertEqual(len(first.words), 1 + 2 * CHANNELS)
+        self.assertEqual(first.words[1 + 3], (1 << 13) | 809)
+        self.assertEqual(first.words[1 + CHANNELS + 3], (1 << 13) | 1609)
+        self.assertEqual(first.eoe, (0xE << 28) | (1 << 14))
+        self.assertEqual(model.records[1].eoe, 0xE << 28)
+        self.assertEqual(len(model.records[1].words), 0)
+
+    def test_veto_keeps_new_hit(self):
+        print("test: a veto in the bunch of a new hit cancels only the previous bunch")
+        model = one_train(["60 disc 0 1 20 40", "61 disc 0 2 20 40", "61 veto 0"])
+        record = model.records[0]
+        self.assertEqual(len(record.columns), 1)
+        self.assertEqual(record.columns[0]["bunch"], 61)
+        self.assertEqual(model.chips[0].counters["CNT_VETO"], 1)
+
+    def test_token_before_train(self):
+        print("test: a token before any train gives no-map records")
+        model = run_lines(["0 acq 0", "0 conv 1", "20 token", "21 wait readout", "100 end 10"])
+        self.assertEqual([record.eoe for record in model.records], [(0xE << 28) | (1 << 26)] * 2)
+
+    def test_soft_reset_loses_map(self):
+        print("test: a soft reset while converted loses the map and flags the next train")
+        model = run_lines(["0 acq 0", "0 conv 1", "10 acq 1", "50 disc 1 3 20 40", "200 acq 0", "220 conv 0",
+                           "224 conv 1", "230 wait conv", "240 wr 1 03 1 01 1550", "1700 token",
+                           "1701 wait readout", "1800 end 1000"])
+        self.assertEqual(model.records[1].eoe, (0xE << 28) | (1 << 26) | (1 << 25))
+        self.assertTrue(model.chips[1].sreset_flag)
+
+    def test_capture_edges(self):
+        print("test: columns open from BCID 2 to the second bunch after acquisition ends")
+        hits = [f"{bunch} disc 0 {channel} 20 40" for bunch, channel in ((21, 1), (22, 2), (200, 3), (201, 4),
+                                                                         (202, 5))]
+        model = one_train(hits)
+        self.assertEqual([column["bcid"] for column in model.records[0].columns], [2, 180, 181])
+
+    def test_cut_by_soft_reset(self):
+        print("test: a soft reset closes a record after the word in progress")
+        lines = ["0 acq 0", "0 conv 1", "10 acq 1", "200 acq 0", "220 conv 0", "224 conv 1", "230 wait conv",
+                 "250 token", "251 wait token 0", "260 wr 0 03 1 02 1550", "2000 wait readout", "2100 end 1000"]
+        lines += [f"{30 + 3 * index} disc 0 {index} 20 40" for index in range(10)]
+        model = run_lines(sorted(lines, key=lambda line: int(line.split()[0])))
+        record = model.records[0]
+        stop = 260 + 1400 - (251 - 1) - 16
+        self.assertEqual((record.cut_low, record.cut_high), (-(-stop // 16), -(-(stop + 21) // 16)))
+        self.assertEqual(record.eoe >> 25 & 0b101, 0b101)
+
+    def test_wrong_phase(self):
+        print("test: wrong-phase edges are counted")
+        model = one_train(["100 conv 0", "104 conv 1"], ["300 acq 1", "310 acq 0"])
+        self.assertEqual(model.chips[0].counters["CNT_WRONG_PHASE"], 1)
+
+
+class CaseTest(unittest.TestCase):
+    def test_cases_meet_their_intent(self):
+        print("test: every generated case meets its intent and is unambiguous")
+        with tempfile.TemporaryDirectory() as folder:
+            for name, (function, seed) in CASES.items():
+                scenario = TrainScenario(name, seed)
+                intent = function(scenario)
+                path = os.path.join(folder, f"{name}.stim")
+                scenario.writer.save(path)
+                model = TrainModel(TrainStimulus.read(path))
+                model.run()
+                self.assertEqual(check_case(name, model, intent), [], name)
+
+
+if __name__ == "__main__":
+    unittest.main()
