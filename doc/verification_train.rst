@@ -286,6 +286,9 @@ readout stays short.
        be erased, the line released, and the whole case replayed
    * - ``random_start``
      - ``smoke`` with the chips started from a random register state
+   * - ``long``
+     - a 1 ms train of 5,000 bunches with columns on both sides of the
+       BCID wrap, whose BCID words must carry wrap counts 0 and 1
 
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as

@@ -230,6 +230,16 @@ def case_train_full(scenario):
     return {"records": 4, "readouts": 1, "columns": 64}
 
 
+@case(seed=17)
+def case_train_long(scenario):
+    """A 1 ms train of 5,000 bunches: columns on both sides of the BCID wrap keep their order."""
+    scenario.prologue()
+    bunch = scenario.train(40, 5000, [[100, 2000, 4040, 4077, 4086, 4090, 4200, 4900], 5, 3, 0])
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 4, "readouts": 1}
+
+
 @case(seed=3)
 def case_train_saturation(scenario):
     """Depth 4 in chips 1 and 2: saturation mid-train, blind and dropped hits, a veto on a new hit."""
