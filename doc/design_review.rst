@@ -82,7 +82,8 @@ First review
        lost before saturation is signalled.
      - Decision at the second bunch edge and immediate reuse, so two columns
        are speculative.
-     - ``colmgr/basic``, ``colmgr/train_basic``
+     - ``colmgr/basic``, ``colmgr/train_basic``, ``colmgr/train_saturation``,
+       ``train_top/saturation``
    * - DR-10
      - high
      - An unsuppressed column needs about 145 cycles through one converter,
@@ -95,13 +96,14 @@ First review
      - A 1 ms train at 5 MHz is 5,000 bunches, so two columns read the same
        BCID.
      - A wrap count in the spare bits of the BCID word.
-     - open (train build not built)
+     - ``l1m/train_full``, ``train_top/long``
    * - DR-12
      - medium
      - The chain readout in the bunch domain has no path to the train map in
        the core.
      - The core reader walks the map into the core-to-bunch FIFO.
-     - open (train build not built)
+     - ``evb/basic_train``, ``evb/slow_train``, ``dchain/late_words``,
+       ``train_top/*``
    * - DR-13
      - medium
      - A statistics run needs two RAM accesses and a multiply per drained
@@ -114,12 +116,13 @@ First review
      - A suppressed channel in the train map keeps the previous train's
        value.
      - A suppressed channel is written as zero with its hit bit clear.
-     - ``ped/stream_train``
+     - ``ped/stream_train``, ``evb/masked_train``, ``train_top/suppression``
    * - DR-15
      - medium
      - An empty train writes no last column, so saturation never falls.
      - Saturation falls when the core reports the end of the train event.
-     - open (train build not built)
+     - ``evb/basic_train`` (0 columns), ``l1m/train_empty``,
+       ``fcmd/train_directed``, ``train_top/smoke`` (chip without hits)
    * - DR-16
      - medium
      - An accept followed by a resync one bunch later is matched with the
@@ -139,7 +142,8 @@ First review
        ramp overhead per run.
      - Reset and settle at most 120 cycles per run; ADC settling default at
        most 500 cycles.
-     - ``wilk/measure_cont``, ``wilk/measure_train`` (82 cycles per run)
+     - ``wilk/measure_cont``, ``wilk/measure_train`` (82 cycles per run),
+       ``train_top/full`` (135,523 core cycles)
    * - DR-19
      - medium
      - I2C at 400 kHz on a 5 MHz bunch clock misses the data valid time.
@@ -187,7 +191,8 @@ A second review of the plan and requirements found the cases below.
        as a wrong-phase edge and hangs the chain.
      - A chip answers the token in every phase, with an empty flagged record
        if it has no map, and closes its record before a soft reset.
-     - open (train build not built)
+     - ``make model`` (``gr_chain.m``), ``dchain/reset_token``,
+       ``train_top/sreset_bunch``, ``train_top/sreset_core``
    * - DR-24
      - high
      - After a core soft reset the core runs with reset defaults until the
@@ -215,3 +220,50 @@ A second review of the plan and requirements found the cases below.
      - An 8-entry FIFO keeps each overflow record's number, BCID and flags;
        beyond it the record carries ``bcid_unknown``.
      - ``l1m/overflow``
+
+Train build
+-----------
+
+The cases below were found while the train build's unit signals were fixed
+and the chain protocol was model-checked (``doc/chain_protocol.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-28
+     - high
+     - With ``ADC_SETTLE`` 0 and start-conversion right after the fall of
+       start-acquisition, the train event is counted before the last two
+       acquired bunches are decided, and a column committed after it is
+       never converted.
+     - The conversion waits until two bunches after acquisition ends.
+     - ``fcmd/train_directed``, ``l1m/train_stream`` (assertion on late
+       commits), ``train_top/smoke``
+   * - DR-29
+     - high
+     - A token taken in the bunch clock in which a soft-reset handshake ends
+       starts a map record after the clear has emptied the uplink FIFO.
+     - No token is taken during a handshake or in its last bunch clock; it
+       is kept and taken after.
+     - ``make model`` (``gr_chain.m``), ``dchain/reset_token``
+   * - DR-30
+     - high
+     - The token input is reset by a bunch soft reset, so a token that
+       arrives during the handshake is lost and the chain hangs.
+     - The pin samples and the kept token are reset by ``i_rst_n`` only.
+     - ``make model`` (``gr_chain.m``), ``dchain/reset_token``,
+       ``train_top/sreset_bunch``
+   * - DR-31
+     - medium
+     - A chip whose conversion ends after the token has passed sends a
+       no-map record, and its map goes out at the next token, after the
+       next train was refused.
+     - None in the design. The specification tells the DAQ to raise
+       start-readout only after ``o_chip_sat`` of every chip has fallen.
+     - ``train_top/no_map``
