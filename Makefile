@@ -90,7 +90,7 @@ require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
   stats-k10 train-full synth tmr-check pnr coverage formal versions clean loss mutants-eqy
 
 help:
-	@echo "make ci                      lint, test, elab, formal and the mutants of MUTANT_UNITS"
+	@echo "make ci                      lint, test, elab, formal, coverage and the mutants of MUTANT_UNITS"
 	@echo "make test                    every unit in the simulator and in Verilator"
 	@echo "make test-unit UNIT=name     one unit in the simulator (RUNS=a,b for some runs)"
 	@echo "make verilate-unit UNIT=name one unit's first run in Verilator"
@@ -111,7 +111,7 @@ help:
 # Run every step even after a failure, so one CI run reports them all
 ci:
 	@status=0; failed=""; \
-	for step in lint test elab formal $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
+	for step in lint test elab formal coverage $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
 	  target=$${step%@*}; unit=$${step#*@}; \
 	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
 	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \
