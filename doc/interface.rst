@@ -1555,21 +1555,22 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - frames with ``conv_timeout``
+     - frames with ``conv_timeout``; 0 in the train build
    * - 0x5E
      - CNT_CONV_STUCK
      - 15:0
      - 0
      - WC
      - now
-     - frames with ``conv_stuck``
+     - frames with ``conv_stuck``; 0 in the train build
    * - 0x60
      - CNT_TRUNCATED
      - 15:0
      - 0
      - WC
      - now
-     - frames with ``truncated``
+     - frames with ``truncated``; in the train build, records with the
+       truncated bit
    * - 0x62
      - CNT_WRONG_PHASE
      - 15:0
@@ -1591,14 +1592,14 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - frames sent
+     - frames sent; in the train build, chain records sent
    * - 0x6A
      - CNT_PED_STALE
      - 15:0
      - 0
      - WC
      - now
-     - frames with ``ped_stale``
+     - frames with ``ped_stale``; 0 in the train build
    * - 0x6C
      - CNT_DROPPED_HITS
      - 15:0

@@ -1,12 +1,15 @@
 # Gustavia-ROC
 
 Gustavia-ROC is the digital back end of a SiPM readout chip for a scintillator
-calorimeter, written in SystemVerilog. It captures discriminator hits into an
-analog column memory used as a latency buffer, matches accepts against the
-stored columns, converts the matched columns with a Wilkinson ADC, subtracts
-pedestals and suppresses empty channels, and sends framed events on a 32-bit
-uplink. A second build with 36 channels and 16 columns keeps a whole bunch
-train and reads it out over a daisy-chained single line.
+calorimeter, written in SystemVerilog. It is built twice from one set of
+units. The continuous build captures discriminator hits into an analog column
+memory used as a latency buffer, matches accepts against the stored columns,
+converts the matched columns with a Wilkinson ADC, subtracts pedestals and
+suppresses empty channels, and sends framed events on a 32-bit uplink. The
+train build keeps every column of a bunch train, converts them all after the
+train and reads the map out over a daisy-chained single line.
+
+Continuous build (`gr_cont_top`):
 
 ```
             bunch clock (40 MHz)                           core clock (384 MHz)
@@ -21,10 +24,26 @@ train and reads it out over a daisy-chained single line.
                                           gr_xdom
 ```
 
+Train build (`gr_train_top`):
+
+```
+            bunch clock (5 MHz)                            core clock (384 MHz)
+  i_start_acq, i_start_conv_n --> gr_fcmd (train phases, power pulsing)
+                                    |  ^  conv_start, train number
+  i_disc --> gr_trig --> gr_colmgr -+--+--> gr_l1m ---- stream FIFO --> gr_wilk --> gr_ped --> gr_evb
+                            ^                                                                 |
+                            +------------------------- return FIFO (columns, end of train) <--+
+  I2C <--> gr_cfg ------------------------------------- mailbox ------------^          train map
+  i_start_readout --> gr_dchain <-------------------- uplink FIFO <---------------- map reader
+  o_dout, o_dout_oe, o_end_readout <--+                gr_xdom
+```
+
 ## Features
 
 - Continuous build `gr_cont_top`: 64 channels, 32 columns, 40 MHz bunch
   clock, 384 MHz core clock.
+- Train build `gr_train_top`: 36 channels, 16 columns, 5 MHz bunch clock,
+  384 MHz core clock, DAQ handshake of the SPIROC digital part.
 - 8-bit extended Hamming fast commands with single-error correction and
   double-error detection: BC0, accept, calibration pulse, resync, event-counter
   reset.
@@ -35,20 +54,32 @@ train and reads it out over a daisy-chained single line.
 - 16-entry accept queue with empty records, overflow records kept in order, and
   settings carried with the events through CONFIG entries.
 - 8 to 12-bit Gray-counter Wilkinson conversion, comparator timeout and
-  stuck flags, codes scaled to 12-bit weight.
+  stuck flags, codes scaled to 12-bit weight, and a ramp range output that
+  gives the ramp the resolution of each column.
 - Pedestal subtraction and N-sigma suppression per channel and gain, with an
   on-chip statistics run (exact integer variance, integer square root).
 - Framed uplink: two header words, column words, channel words, end-of-event
   word and zlib CRC-32; throttle, idle gap, busy at a high-water mark.
+- Train sequencer with the phases IDLE, ACQUISITION, CONVERSION, CONVERTED,
+  READOUT and DONE, wrong-phase edges ignored and counted, power pulsing of
+  the front end, the ADC and the line driver with programmable settling.
+- Train capture that keeps every column, saturation with blind and dropped
+  hits counted, a BCID wrap count per column, and a column-major train map.
+- Chain readout: the token is answered in every phase, one record per token,
+  a programmable hold limit, and soft resets that close the record and pass
+  the token before they act.
 - I2C configuration with a triplicated, majority-voted register file,
   shadows loaded at phase boundaries, status counters and an indirect window
   to the core.
 - A soft reset of either clock domain alone, through a handshake that clears
-  both sides of every crossing together.
+  both sides of every crossing together. Every asynchronous FIFO ends in a
+  registered read side.
 
 The interface is specified in `doc/interface.rst`, the architecture in
-`doc/architecture.rst`, the crossings in `doc/crossings.rst`, the
-verification plan in `doc/verification.rst` and the design review in
+`doc/architecture.rst`, the crossings in `doc/crossings.rst`, the column
+ownership protocol in `doc/column_protocol.rst`, the chain protocol in
+`doc/chain_protocol.rst`, the verification in `doc/verification.rst` and
+`doc/verification_train.rst`, and the design review in
 `doc/design_review.rst`. The C register header is `sw/gr_regs.h`.
 
 ## Running the tests
@@ -59,10 +90,13 @@ Run every check that CI runs from the repository root:
 make ci
 ```
 
-This lints the RTL, runs every unit test in the simulator and in Verilator,
-checks the design for latches, loops and undriven or multiply driven nets, and
-runs the mutants of the units listed in `MUTANT_UNITS`. `make help` lists the
-other targets, and `tools/README.rst` names the tool behind each step.
+This lints both tops, runs every unit test and both top-level testbenches in
+the simulator and in Verilator, checks the design for latches, loops and
+undriven or multiply driven nets, runs the formal proofs, measures line and
+branch coverage, and runs the mutants of the units listed in `MUTANT_UNITS`.
+It takes about half an hour on eight cores. `make help` lists the other
+targets, and `tools/README.rst` names the tool behind each step. The Murphi
+models need the Debian package `rumur` (`make model`, outside CI).
 
 To run one unit, give its folder under `dv/units/`:
 
@@ -81,7 +115,8 @@ as its argument, to generate files that the testbench includes.
 
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
-a unit whose Verilator build or run is known to fail.
+a unit whose Verilator build or run is known to fail. No run is listed there
+at present.
 
 ## Measured results
 
@@ -91,55 +126,76 @@ a unit whose Verilator build or run is known to fail.
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
+| Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
 | Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
-| Worst setup slack, core clock 384 MHz, ASAP7 slow corner with RAM macros | +445.6 ps | 0 or more | `make synth` (outside CI) |
-| Worst setup slack, bunch clock 40 MHz, same run | +219.3 ps | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 80,084 (19,902 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
-| Triplicated registers kept after synthesis | 541 bits in three copies each | three copies | `make tmr-check` after `make synth` |
-| RTL line coverage over every unit run in Verilator | 99.0 % (2,037 of 2,057) | 90 % | `make coverage` (about 10 minutes, outside CI) |
-| RTL branch coverage, same runs | 97.3 % (758 of 779) | 90 % | `make coverage` |
+| Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
+| Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +384.2 ps | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,233.5 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 84,095 (20,250 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +476.1 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.3 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 52,670 (13,871 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis, each top | 589 bits in three copies each | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| RTL line coverage over every unit run in Verilator | 98.8 % (2,530 of 2,560) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 97.0 % (930 of 959) | 90 % | `make coverage` |
+| Testbench cover points | 57 of 57 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake within 12 bunch clocks | 4 of 4 proved unbounded | all proved | `make formal` (about one minute, in CI) |
+| Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
 
 - Unit testbenches for every unit and for the crossings and cells, each with
-  its own model written from the specification (`dv/units/*`).
+  its own model written from the specification (`dv/units/*`). The units with
+  train logic test it in the train build.
 - The continuous top-level testbench (`dv/tb`, `dv/units/cont_top`) replays
   stimulus files through bus-functional models of the discriminators, the
-  analog memory, the comparators, the fast command source, the I2C master and
-  the serializer receiver, and compares every frame word by word with the
-  Python reference model (`dv/model`). Its 23 runs include throttle, fast
-  command errors, each soft reset alone in traffic, `i_rst_n` in traffic, a
-  random start state, vetoes, BCID wraps and resyncs in the window,
-  resolution changes in flight, comparator faults, window 3, truncation and
-  suppression.
-- Two Murphi models of the column ownership protocol and of the crossing
-  clear (`make model`, outside CI, about two minutes).
+  analog memory, the comparators (driven by the ramp range output), the fast
+  command source, the I2C master and the serializer receiver, and compares
+  every frame word by word with the Python reference model (`dv/model`). Its
+  29 runs include throttle, fast command errors, each soft reset alone in
+  traffic, `i_rst_n` in traffic, a random start state, an accept, a hit and an
+  I2C START in the first bunch after each reset, vetoes, BCID wraps and
+  resyncs in the window, resolution changes in flight, comparator faults,
+  window 3, truncation, suppression, and pedestal statistics runs read back
+  through the indirect window, aborted and overlapped by table writes.
+- The train top-level testbench (`dv/units/train_top`) puts four
+  `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
+  at most one chip drives the line in every bunch clock, and compares each
+  chip's record bit by bit with the train model. Its 17 runs cover random
+  trains, a full memory, saturation with a veto in the bunch of a new hit,
+  comparator faults, resolution changes between trains, suppression, the hold
+  limit, wrong-phase edges, chips without a map, each soft reset alone in
+  every phase and while a chip holds the token, `i_rst_n` in a train, a random
+  start state, first-bunch accesses, and a 5,000-bunch train across the BCID
+  wrap.
+- Three Murphi models: the column ownership protocol, the crossing clear and
+  the token chain (`make model`).
 - Formal proofs at small sizes (`dv/formal`, `make formal`) of the
   asynchronous FIFO (order, nothing lost or duplicated, pointers), the column
   manager (each column in one state, freed once, progress) and the soft-reset
   handshake (bounded completion, clear order). The same properties run in the
   simulator as concurrent assertions (`dv/units/formal_harness`).
-- Mutants (`dv/mutants`): 29 rows drawn so far for every unit except the
-  train readout; each is killed by its recorded test or proved equivalent
-  (`make mutants-eqy`). CI runs all of them.
+- Mutants (`dv/mutants`): 38 rows across every unit; each is killed by its
+  recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
+  waived with its reason. CI runs all of them.
 
 ## Known issues
 
-- The train build (`gr_train_top`, `gr_dchain`, the train sequencer in
-  `gr_fcmd` and the train map in `gr_evb`) is not built yet. Its interface is
-  specified in `doc/interface.rst`.
 - Place and route and the equivalence check of a routed netlist are not run
   yet (`make pnr` exits with an error). The gate-level run of the synthesized
   netlist has not been done.
-- Coverage is measured by `make coverage` but is not part of CI yet. The
-  uncovered branches are mostly unreachable state-machine default arms and
-  resolution clamps above the legal range, not yet excluded.
-- Only the first run of each unit is run in Verilator in CI; `make coverage`
-  runs all of them in Verilator.
-- The worst bunch-clock path after synthesis (+219 ps) runs from the uplink
-  FIFO storage through the CRC network of `gr_uplink`; it may need a register
-  stage after layout.
-- The minimum output delays in `syn/gr_cont_top.sdc` ask the bunch-domain
-  outputs to hold 1 ns after the clock edge, which layout will have to meet
-  with delay cells; hold is not checked by synthesis.
+- The minimum output delays in `syn/gr_cont_top.sdc` and
+  `syn/gr_train_top.sdc` ask the bunch-domain outputs to hold 1 ns after the
+  clock edge, which layout will have to meet with delay cells; hold is not
+  checked by synthesis.
+- In the train build the conversion flags and `ped_stale` have no field in
+  the chain record; they are counted only in the core counters of the
+  indirect window, and `CNT_CONV_TIMEOUT`, `CNT_CONV_STUCK` and
+  `CNT_PED_STALE` stay at 0.
+- The mutant M035d (reset value of `col_keep_r` in `gr_evb_writer`) is
+  waived: it differs only in states that no legal stream reaches, which the
+  equivalence proof cannot show.
+- The uncovered lines and branches (about 1 % and 3 %) are mostly
+  unreachable state-machine default arms and clamps above the legal range,
+  not yet excluded.
