@@ -1,4 +1,4 @@
-// DAQ of the train chain: handshake, token, line receiver and record checks
+// DAQ of the train chain
 
 module tb_daq
   import tb_train_pkg::*;

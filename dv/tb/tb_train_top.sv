@@ -1,4 +1,4 @@
-// Train-build top-level testbench: four chips on one chain
+// Train-build top-level testbench
 
 module tb_train_top;
   import tb_train_pkg::*;
