@@ -11,7 +11,9 @@ uplink. The train build (``gr_train_top``) has 36 channels and 16 columns,
 keeps every column of a bunch train and reads out over a daisy-chained
 single line. Build parameters select the channel count, the column count and
 the build. A unit's logic for one build only is removed by a generate on the
-build parameter.
+build parameter. Both tops instantiate ``gr_core``, which holds every unit
+except the readout, and add their own readout unit to it (``gr_uplink`` in
+the continuous build, ``gr_dchain`` in the train build).
 
 .. code-block:: text
 
@@ -30,6 +32,7 @@ build parameter.
    o_up_data <-- gr_uplink <------------------------------- uplink FIFO <--------------------------+
    o_dout    <-- gr_dchain (train build)                     |
                                                    gr_xdom holds every crossing
+                                                   gr_core holds every unit but the readout
 
 Clock domains
 -------------

@@ -36,4 +36,5 @@ rtl/core/gr_evb_reader.sv
 rtl/core/gr_evb_map_writer.sv
 rtl/core/gr_evb_map_reader.sv
 rtl/core/gr_evb.sv
+rtl/top/gr_core.sv
 rtl/top/gr_cont_top.sv

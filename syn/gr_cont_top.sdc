@@ -26,36 +26,36 @@ proc bound_crossing {from to} {
 
 # Gray pointers into the first synchronizer flop of the other side. Each
 # pointer changes one bit at a time, so a late bit only delays the count.
-bound_crossing [get_cells u_xdom.u_*_fifo.write_gray_r*] \
-  [get_cells u_xdom.u_*_fifo.u_write_ptr_sync.*]
-bound_crossing [get_cells u_xdom.u_*_fifo.read_gray_r*] \
-  [get_cells u_xdom.u_*_fifo.u_read_ptr_sync.*]
+bound_crossing [get_cells u_core.u_xdom.u_*_fifo.write_gray_r*] \
+  [get_cells u_core.u_xdom.u_*_fifo.u_write_ptr_sync.*]
+bound_crossing [get_cells u_core.u_xdom.u_*_fifo.read_gray_r*] \
+  [get_cells u_core.u_xdom.u_*_fifo.u_read_ptr_sync.*]
 
 # FIFO storage through the read multiplexer into the head register. An entry
 # is written at least one synchronizer delay before it is fetched. Every other
 # path out of the storage into the reading clock stays timed as a synchronous
 # one and fails, so logic behind the multiplexer shows up at once.
 foreach fifo {b2c ret upf} {
-  bound_crossing [get_cells u_xdom.u_${fifo}_fifo.mem*] [get_cells u_xdom.u_${fifo}_fifo.head_data_r*]
+  bound_crossing [get_cells u_core.u_xdom.u_${fifo}_fifo.mem*] [get_cells u_core.u_xdom.u_${fifo}_fifo.head_data_r*]
 }
 
 # Mailbox data into the copy of the other side. The data is held while
 # the request or acknowledge level crosses.
-bound_crossing [get_cells u_xdom.u_mailbox.req_data_r*] [get_cells u_xdom.u_mailbox.creq_data_r*]
-bound_crossing [get_cells u_xdom.u_mailbox.crsp_data_r*] [get_cells u_xdom.u_mailbox.rsp_data_r*]
+bound_crossing [get_cells u_core.u_xdom.u_mailbox.req_data_r*] [get_cells u_core.u_xdom.u_mailbox.creq_data_r*]
+bound_crossing [get_cells u_core.u_xdom.u_mailbox.crsp_data_r*] [get_cells u_core.u_xdom.u_mailbox.rsp_data_r*]
 
 # Soft-reset target into the core side. It is set with the request level and
 # held until the acknowledge returns.
-bound_crossing [get_cells u_xdom.u_sreset_hs.target_core_r*] [get_clocks clk_core]
+bound_crossing [get_cells u_core.u_xdom.u_sreset_hs.target_core_r*] [get_clocks clk_core]
 
 # Handshake and level bits into their synchronizers
 bound_crossing [get_clocks clk_bx] \
-  [get_cells {u_xdom.u_mailbox.u_req_sync.* u_xdom.u_sreset_hs.u_req_sync.*}]
+  [get_cells {u_core.u_xdom.u_mailbox.u_req_sync.* u_core.u_xdom.u_sreset_hs.u_req_sync.*}]
 bound_crossing [get_clocks clk_core] \
-  [get_cells {u_xdom.u_mailbox.u_ack_sync.* u_xdom.u_sreset_hs.u_core_to_bx.* u_xdom.u_levels_to_bx.*}]
+  [get_cells {u_core.u_xdom.u_mailbox.u_ack_sync.* u_core.u_xdom.u_sreset_hs.u_core_to_bx.* u_core.u_xdom.u_levels_to_bx.*}]
 
 # Reset release from the bunch flops into the core flops of the reset synchronizer
-bound_crossing [get_cells u_xdom.u_rst_sync.bx_r*] [get_cells u_xdom.u_rst_sync.core_r*]
+bound_crossing [get_cells u_core.u_xdom.u_rst_sync.bx_r*] [get_cells u_core.u_xdom.u_rst_sync.core_r*]
 
 # The core flops of the reset synchronizer release while their data input is
 # still low, so the external reset has no recovery check against the core clock.

@@ -1,0 +1,646 @@
+// Gustavia-ROC core
+
+module gr_core
+  import gr_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_CONT,
+    parameter int CHANNELS = CONT_CHANNELS,
+    parameter int COLUMNS = CONT_COLUMNS
+) (
+    input  logic                       i_clk_bx,
+    input  logic                       i_clk_core,
+    input  logic                       i_rst_n,
+    input  logic [                7:0] i_chip_id,
+    input  logic                       i_scl,
+    input  logic                       i_sda,
+    output logic                       o_sda_oe,
+    input  logic [                7:0] i_fcmd,
+    input  logic                       i_start_acq,
+    input  logic                       i_start_conv_n,
+    input  logic [       CHANNELS-1:0] i_disc,
+    input  logic [       CHANNELS-1:0] i_gain,
+    input  logic                       i_ext_trig,
+    input  logic                       i_trig_valid,
+    input  logic                       i_noise_veto,
+    output logic                       o_col_sel_en,
+    output logic [$clog2(COLUMNS)-1:0] o_col_sel,
+    output logic [        COLUMNS-1:0] o_col_erase,
+    output logic                       o_chip_sat,
+    output logic                       o_cal_pulse,
+    output logic                       o_pwr_analog,
+    output logic                       o_pwr_adc,
+    output logic                       o_pwr_link,
+    output logic                       o_rd_col_en,
+    output logic [$clog2(COLUMNS)-1:0] o_rd_col,
+    output logic                       o_rd_time,
+    output logic                       o_ramp_reset,
+    output logic                       o_ramp_start,
+    output res_t                       o_ramp_range,
+    input  logic [       CHANNELS-1:0] i_cmp,
+    output logic                       o_busy,
+
+    // Readout resets and soft-reset handshake
+    output logic o_bx_rst_n,
+    output logic o_bx_srst_n,
+    output logic o_up_hold,
+    output logic o_up_cut,
+    output logic o_sreset_done,
+    input  logic i_up_idle,
+
+    // Uplink FIFO read side
+    output logic                   o_upf_valid,
+    input  logic                   i_upf_ready,
+    output upw_t                   o_upf_data,
+    output logic [UPF_LEVEL_W-1:0] o_upf_level,
+
+    // Readout settings
+    output logic [ 7:0] o_uplink_gap,
+    output logic [15:0] o_hold_limit,
+
+    // Train handshake
+    output train_num_t o_train_num,
+    output logic       o_map_valid,
+    output logic       o_map_lost,
+    input  logic       i_token,
+    input  logic       i_token_wrong,
+    input  logic       i_end_readout,
+
+    // Readout counter pulses
+    input logic        i_cnt_frame,
+    input logic        i_cnt_trunc,
+    input logic        i_cnt_timeout,
+    input logic        i_cnt_stuck,
+    input logic        i_cnt_ped_stale,
+    input logic        i_cnt_lost_valid,
+    input logic [15:0] i_cnt_lost_count
+);
+
+  // Resets
+  logic bx_rst_n;
+  logic core_rst_n;
+  logic bx_srst_n;
+  logic core_srst_n;
+
+  // Crossing controls
+  logic bx_quiesce;
+  logic bx_free_core_cols;
+  logic bx_xclr;
+  logic up_hold;
+  logic core_abort;
+  logic core_in_reset;
+  logic sreset_done;
+  logic sreset_busy;
+  logic sreq_bx;
+  logic sreq_core;
+
+  // Configuration
+  bx_cfg_t bx_cfg;
+  core_cfg_t core_cfg;
+  direct_cfg_t direct_cfg;
+  logic cfg_load;
+  chmask_t automask_clear;
+
+  // Fast commands
+  ts_t ts;
+  bcid_t bcid;
+  fcmd_dec_t dec;
+  evnum_t evnum;
+  logic running;
+  logic boundary;
+  logic jump_valid;
+  ts_t jump_ts;
+  bcid_t jump_prev_bcid;
+  logic cmd_error;
+  logic cnt_sec;
+  logic cnt_ded;
+  bcid_t status_bcid;
+  evnum_t status_evcount;
+  logic [ORBIT_W-1:0] status_orbit;
+  logic status_running;
+
+  // Trigger
+  chmask_t disc_wide;
+  chmask_t gain_wide;
+  chmask_t cmp_wide;
+  chmask_t hit;
+  chmask_t hit_gain;
+  logic hit_any;
+  chmask_t automask;
+  logic [CH_W:0] cnt_automask_n;
+
+  // Columns and matching
+  col_t col_sel;
+  col_t rd_col;
+  colmask_t col_erase;
+  colmask_t release_mask;
+  logic sent_valid;
+  col_t sent_col;
+  logic commit_valid;
+  col_t commit_col;
+  logic blind_hit;
+  col_t l1m_rd_col;
+  bcid_t l1m_rd_bcid;
+  wrap_t l1m_rd_wrap;
+  chmask_t l1m_rd_hit;
+  chmask_t l1m_rd_gain;
+  logic cnt_blind;
+  logic cnt_veto;
+  logic cnt_overflow;
+  logic aq_busy;
+  logic [4:0] unused_aq_level;
+  logic event_end;
+  logic [NCOL_W-1:0] unused_free_count;
+  logic cnt_dropped;
+
+  // Stream and return crossings
+  logic b2c_w_valid;
+  logic b2c_w_ready;
+  stream_t b2c_w_data;
+  logic b2c_r_valid;
+  logic b2c_r_ready;
+  stream_t b2c_r_data;
+  logic ret_w_valid;
+  logic ret_w_ready;
+  ret_t ret_w_data;
+  logic ret_r_valid;
+  logic ret_r_ready;
+  ret_t ret_r_data;
+  logic upf_w_valid;
+  logic upf_w_ready;
+  upw_t upf_w_data;
+
+  // Crossing outputs left unused
+  logic unused_sreset_which;
+  logic [3:0] unused_b2c_w_level;
+  logic [3:0] unused_b2c_r_level;
+  logic [3:0] unused_ret_w_level;
+  logic [3:0] unused_ret_r_level;
+  logic [UPF_LEVEL_W-1:0] unused_upf_w_level;
+  logic unused_levels_b2c;
+
+  // Train sequencer
+  logic col_sat;
+  wrap_t wrap;
+  logic conv_start;
+  logic train_sat;
+  logic train_busy;
+  train_phase_e unused_phase;
+  logic cnt_wrong_phase;
+  logic status_train;
+
+  // Mailbox
+  logic mb_req_valid;
+  logic mb_req_ready;
+  ind_req_t mb_req_data;
+  logic mb_rsp_valid;
+  ind_rsp_t mb_rsp_data;
+  logic mb_rsp_not_ready;
+  logic mb_creq_valid;
+  ind_req_t mb_creq_data;
+  logic mb_crsp_valid;
+  ind_rsp_t mb_crsp_data;
+
+  // Core stream
+  logic wilk_c_valid;
+  logic wilk_c_ready;
+  core_ent_t wilk_c_data;
+  logic ped_c_valid;
+  logic ped_c_ready;
+  core_ent_t ped_c_data;
+  logic ped_drain_ready;
+  logic evb_room;
+  logic derand_hw;
+  logic derand_hw_bx;
+  logic evt_built;
+  logic evt_truncated;
+
+  // Widen channel vectors
+  assign disc_wide = chmask_t'(i_disc);
+  assign gain_wide = chmask_t'(i_gain);
+  assign cmp_wide  = chmask_t'(i_cmp);
+
+  // Crossings, resets and the soft-reset handshake
+  gr_xdom #(
+      .STREAM_W  (STREAM_W),
+      .RET_W     (RET_W),
+      .UPW_W     (UPW_W),
+      .REQ_W     (IND_REQ_W),
+      .RSP_W     (IND_RSP_W),
+      .LEVELS_C2B(1),
+      .LEVELS_B2C(1)
+  ) u_xdom (
+      .i_clk_bx           (i_clk_bx),
+      .i_clk_core         (i_clk_core),
+      .i_rst_n            (i_rst_n),
+      .o_bx_rst_n         (bx_rst_n),
+      .o_core_rst_n       (core_rst_n),
+      .o_bx_srst_n        (bx_srst_n),
+      .o_core_srst_n      (core_srst_n),
+      .i_bx_sreq          (sreq_bx),
+      .i_core_sreq        (sreq_core),
+      .i_up_idle          (i_up_idle),
+      .o_up_hold          (up_hold),
+      .o_bx_quiesce       (bx_quiesce),
+      .o_bx_free_core_cols(bx_free_core_cols),
+      .o_bx_xclr          (bx_xclr),
+      .o_core_abort       (core_abort),
+      .o_core_in_reset    (core_in_reset),
+      .o_sreset_done      (sreset_done),
+      .o_sreset_which     (unused_sreset_which),
+      .o_sreset_busy      (sreset_busy),
+      .i_b2c_w_valid      (b2c_w_valid),
+      .o_b2c_w_ready      (b2c_w_ready),
+      .i_b2c_w_data       (b2c_w_data),
+      .o_b2c_w_level      (unused_b2c_w_level),
+      .o_b2c_r_valid      (b2c_r_valid),
+      .i_b2c_r_ready      (b2c_r_ready),
+      .o_b2c_r_data       (b2c_r_data),
+      .o_b2c_r_level      (unused_b2c_r_level),
+      .i_ret_w_valid      (ret_w_valid),
+      .o_ret_w_ready      (ret_w_ready),
+      .i_ret_w_data       (ret_w_data),
+      .o_ret_w_level      (unused_ret_w_level),
+      .o_ret_r_valid      (ret_r_valid),
+      .i_ret_r_ready      (ret_r_ready),
+      .o_ret_r_data       (ret_r_data),
+      .o_ret_r_level      (unused_ret_r_level),
+      .i_upf_w_valid      (upf_w_valid),
+      .o_upf_w_ready      (upf_w_ready),
+      .i_upf_w_data       (upf_w_data),
+      .o_upf_w_level      (unused_upf_w_level),
+      .o_upf_r_valid      (o_upf_valid),
+      .i_upf_r_ready      (i_upf_ready),
+      .o_upf_r_data       (o_upf_data),
+      .o_upf_r_level      (o_upf_level),
+      .i_mb_req_valid     (mb_req_valid),
+      .o_mb_req_ready     (mb_req_ready),
+      .i_mb_req_data      (mb_req_data),
+      .o_mb_rsp_valid     (mb_rsp_valid),
+      .o_mb_rsp_data      (mb_rsp_data),
+      .o_mb_rsp_not_ready (mb_rsp_not_ready),
+      .o_mb_creq_valid    (mb_creq_valid),
+      .o_mb_creq_data     (mb_creq_data),
+      .i_mb_crsp_valid    (mb_crsp_valid),
+      .i_mb_crsp_data     (mb_crsp_data),
+      .i_levels_c2b       (derand_hw),
+      .o_levels_c2b       (derand_hw_bx),
+      .i_levels_b2c       (1'b0),
+      .o_levels_b2c       (unused_levels_b2c)
+  );
+
+  // Readout resets and handshake
+  assign o_bx_rst_n    = bx_rst_n;
+  assign o_bx_srst_n   = bx_srst_n;
+  assign o_up_hold     = up_hold;
+  assign o_up_cut      = bx_xclr;
+  assign o_sreset_done = sreset_done;
+
+  // Configuration
+  gr_cfg #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_cfg (
+      .i_clk             (i_clk_bx),
+      .i_rst_n           (bx_rst_n),
+      .i_scl             (i_scl),
+      .i_sda             (i_sda),
+      .o_sda_oe          (o_sda_oe),
+      .i_chip_id         (i_chip_id),
+      .i_boundary        (boundary),
+      .o_bx_cfg          (bx_cfg),
+      .o_core_cfg        (core_cfg),
+      .o_cfg_load        (cfg_load),
+      .o_direct          (direct_cfg),
+      .o_automask_clear  (automask_clear),
+      .o_sreq_bx         (sreq_bx),
+      .o_sreq_core       (sreq_core),
+      .i_automask        (automask),
+      .i_status_bcid     (status_bcid),
+      .i_status_evcount  (status_evcount),
+      .i_status_orbit    (status_orbit),
+      .i_status_running  (status_running),
+      .i_status_busy     (o_busy),
+      .i_status_sreset   (sreset_busy),
+      .i_core_in_reset   (core_in_reset),
+      .i_status_train    (status_train),
+      .i_cnt_sec         (cnt_sec),
+      .i_cnt_ded         (cnt_ded),
+      .i_cnt_blind       (cnt_blind),
+      .i_cnt_overflow    (cnt_overflow),
+      .i_cnt_veto        (cnt_veto),
+      .i_cnt_automask_n  (cnt_automask_n),
+      .i_cnt_timeout     (i_cnt_timeout),
+      .i_cnt_stuck       (i_cnt_stuck),
+      .i_cnt_truncated   (i_cnt_trunc),
+      .i_cnt_wrong_phase (cnt_wrong_phase),
+      .i_cnt_lost_valid  (i_cnt_lost_valid),
+      .i_cnt_lost_count  (i_cnt_lost_count),
+      .i_cnt_frame       (i_cnt_frame),
+      .i_cnt_ped_stale   (i_cnt_ped_stale),
+      .i_cnt_dropped_hits(cnt_dropped),
+      .o_req_valid       (mb_req_valid),
+      .i_req_ready       (mb_req_ready),
+      .o_req_data        (mb_req_data),
+      .i_rsp_valid       (mb_rsp_valid),
+      .i_rsp_data        (mb_rsp_data),
+      .i_rsp_not_ready   (mb_rsp_not_ready)
+  );
+
+  assign o_uplink_gap = direct_cfg.uplink_gap;
+  assign o_hold_limit = bx_cfg.hold_limit;
+
+  // Fast commands and run control
+  gr_fcmd #(
+      .BUILD(BUILD)
+  ) u_fcmd (
+      .i_clk            (i_clk_bx),
+      .i_rst_n          (bx_rst_n),
+      .i_fcmd           (i_fcmd),
+      .i_run            (direct_cfg.run),
+      .i_cal_en         (direct_cfg.cal_en),
+      .i_pwr_force      (direct_cfg.pwr_force),
+      .i_bc0_offset     (direct_cfg.bc0_offset),
+      .i_start_acq      (i_start_acq),
+      .i_start_conv_n   (i_start_conv_n),
+      .i_fe_settle      (bx_cfg.fe_settle),
+      .i_adc_settle     (bx_cfg.adc_settle),
+      .i_hit_any        (hit_any),
+      .i_col_sat        (col_sat),
+      .i_event_end      (event_end),
+      .i_sreset_done    (sreset_done),
+      .i_token          (i_token),
+      .i_end_readout    (i_end_readout),
+      .i_token_wrong    (i_token_wrong),
+      .o_ts             (ts),
+      .o_bcid           (bcid),
+      .o_dec            (dec),
+      .o_evnum          (evnum),
+      .o_running        (running),
+      .o_boundary       (boundary),
+      .o_jump_valid     (jump_valid),
+      .o_jump_ts        (jump_ts),
+      .o_jump_prev_bcid (jump_prev_bcid),
+      .o_cmd_error      (cmd_error),
+      .o_cnt_sec        (cnt_sec),
+      .o_cnt_ded        (cnt_ded),
+      .o_cal_pulse      (o_cal_pulse),
+      .o_pwr_analog     (o_pwr_analog),
+      .o_pwr_adc        (o_pwr_adc),
+      .o_pwr_link       (o_pwr_link),
+      .o_status_bcid    (status_bcid),
+      .o_status_evcount (status_evcount),
+      .o_status_orbit   (status_orbit),
+      .o_status_running (status_running),
+      .o_wrap           (wrap),
+      .o_conv_start     (conv_start),
+      .o_train_sat      (train_sat),
+      .o_map_valid      (o_map_valid),
+      .o_map_lost       (o_map_lost),
+      .o_chip_sat       (o_chip_sat),
+      .o_busy           (train_busy),
+      .o_phase          (unused_phase),
+      .o_cnt_wrong_phase(cnt_wrong_phase),
+      .o_status_train   (status_train)
+  );
+
+  assign o_train_num = train_num_t'(evnum);
+
+  // Discriminator capture
+  gr_trig #(
+      .CHANNELS(CHANNELS)
+  ) u_trig (
+      .i_clk           (i_clk_bx),
+      .i_rst_n         (bx_srst_n),
+      .i_disc          (disc_wide),
+      .i_gain          (gain_wide),
+      .i_ext_trig      (i_ext_trig),
+      .i_trig_valid    (i_trig_valid),
+      .i_ch_mask       (bx_cfg.ch_mask),
+      .i_ext_en        (bx_cfg.ext_trig_en),
+      .i_valid_en      (bx_cfg.valid_en),
+      .i_automask_en   (bx_cfg.automask_en),
+      .i_rate_window   (bx_cfg.rate_window),
+      .i_rate_limit    (bx_cfg.rate_limit),
+      .i_automask_clear(automask_clear),
+      .i_running       (running),
+      .o_hit           (hit),
+      .o_gain          (hit_gain),
+      .o_hit_any       (hit_any),
+      .o_automask      (automask),
+      .o_cnt_automask_n(cnt_automask_n)
+  );
+
+  // Column manager
+  gr_colmgr #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_colmgr (
+      .i_clk           (i_clk_bx),
+      .i_rst_n         (bx_srst_n),
+      .i_hit           (hit),
+      .i_gain          (hit_gain),
+      .i_hit_any       (hit_any),
+      .i_noise_veto    (i_noise_veto),
+      .i_ts            (ts),
+      .i_bcid          (bcid),
+      .i_wrap          (wrap),
+      .i_running       (running),
+      .i_depth         (bx_cfg.depth),
+      .i_release       (release_mask),
+      .i_sent_valid    (sent_valid),
+      .i_sent_col      (sent_col),
+      .i_ret_valid     (ret_r_valid),
+      .o_ret_ready     (ret_r_ready),
+      .i_ret_data      (ret_r_data),
+      .i_quiesce       (bx_quiesce),
+      .i_free_core_cols(bx_free_core_cols),
+      .i_rd_col        (l1m_rd_col),
+      .o_rd_bcid       (l1m_rd_bcid),
+      .o_rd_wrap       (l1m_rd_wrap),
+      .o_rd_hit        (l1m_rd_hit),
+      .o_rd_gain       (l1m_rd_gain),
+      .o_col_sel_en    (o_col_sel_en),
+      .o_col_sel       (col_sel),
+      .o_col_erase     (col_erase),
+      .o_chip_sat      (col_sat),
+      .o_commit_valid  (commit_valid),
+      .o_commit_col    (commit_col),
+      .o_blind_hit     (blind_hit),
+      .o_cnt_blind     (cnt_blind),
+      .o_cnt_veto      (cnt_veto),
+      .o_event_end     (event_end),
+      .o_free_count    (unused_free_count),
+      .o_cnt_dropped   (cnt_dropped)
+  );
+
+  assign o_col_sel   = col_sel[$clog2(COLUMNS)-1:0];
+  assign o_col_erase = col_erase[COLUMNS-1:0];
+
+  // Accept matching
+  gr_l1m #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_l1m (
+      .i_clk           (i_clk_bx),
+      .i_rst_n         (bx_srst_n),
+      .i_ts            (ts),
+      .i_bcid          (bcid),
+      .i_dec           (dec),
+      .i_evnum         (evnum),
+      .i_running       (running),
+      .i_boundary      (boundary),
+      .i_jump_valid    (jump_valid),
+      .i_jump_ts       (jump_ts),
+      .i_jump_prev_bcid(jump_prev_bcid),
+      .i_cmd_error     (cmd_error),
+      .i_commit_valid  (commit_valid),
+      .i_commit_col    (commit_col),
+      .i_blind_hit     (blind_hit),
+      .o_rd_col        (l1m_rd_col),
+      .i_rd_bcid       (l1m_rd_bcid),
+      .i_rd_wrap       (l1m_rd_wrap),
+      .i_rd_hit        (l1m_rd_hit),
+      .i_rd_gain       (l1m_rd_gain),
+      .i_latency       (bx_cfg.latency),
+      .i_window        (bx_cfg.window),
+      .i_aq_high_water (bx_cfg.aq_high_water),
+      .i_cfg_load      (cfg_load),
+      .i_core_cfg      (core_cfg),
+      .i_quiesce       (bx_quiesce),
+      .i_sreset_done   (sreset_done),
+      .o_s_valid       (b2c_w_valid),
+      .i_s_ready       (b2c_w_ready),
+      .o_s_data        (b2c_w_data),
+      .o_release       (release_mask),
+      .o_sent_valid    (sent_valid),
+      .o_sent_col      (sent_col),
+      .o_aq_busy       (aq_busy),
+      .o_cnt_overflow  (cnt_overflow),
+      .o_aq_level      (unused_aq_level),
+      .i_conv_start    (conv_start),
+      .i_train_sat     (train_sat)
+  );
+
+  // Busy
+  if (BUILD == BUILD_TRAIN) begin : g_train_busy
+    logic unused_queue_busy;
+
+    // Take busy from the sequencer, because the accept queue and the
+    // derandomizer level stay low in this build
+    assign o_busy = train_busy;
+    assign unused_queue_busy = aq_busy | derand_hw_bx;
+  end else begin : g_cont_busy
+    logic unused_train_busy;
+
+    always_ff @(posedge i_clk_bx) begin
+      if (!bx_rst_n) begin
+        o_busy <= 1'b0;
+      end else begin
+        o_busy <= aq_busy | derand_hw_bx;
+      end
+    end
+
+    assign unused_train_busy = train_busy;
+  end
+
+  // Wilkinson conversion
+  gr_wilk #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_wilk (
+      .i_clk        (i_clk_core),
+      .i_rst_n      (core_srst_n),
+      .i_s_valid    (b2c_r_valid),
+      .o_s_ready    (b2c_r_ready),
+      .i_s_data     (b2c_r_data),
+      .i_cmp        (cmp_wide),
+      .i_abort      (core_abort),
+      .i_evb_room   (evb_room),
+      .i_drain_ready(ped_drain_ready),
+      .o_rd_col_en  (o_rd_col_en),
+      .o_rd_col     (rd_col),
+      .o_rd_time    (o_rd_time),
+      .o_ramp_reset (o_ramp_reset),
+      .o_ramp_start (o_ramp_start),
+      .o_ramp_range (o_ramp_range),
+      .o_c_valid    (wilk_c_valid),
+      .i_c_ready    (wilk_c_ready),
+      .o_c_data     (wilk_c_data)
+  );
+
+  assign o_rd_col = rd_col[$clog2(COLUMNS)-1:0];
+
+  // Ignore the column lines above a narrower build
+  if ($clog2(COLUMNS) < COL_W) begin : g_narrow_rd_col
+    logic unused_rd_col;
+    assign unused_rd_col = ^rd_col[COL_W-1:$clog2(COLUMNS)];
+  end
+
+  if (COLUMNS < COL_MAX) begin : g_narrow_col_erase
+    logic unused_col_erase;
+    assign unused_col_erase = ^col_erase[COL_MAX-1:COLUMNS];
+  end
+
+  // Pedestals
+  assign ped_drain_ready = wilk_c_ready;
+
+  gr_ped #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
+  ) u_ped (
+      .i_clk          (i_clk_core),
+      .i_rst_n        (core_srst_n),
+      .i_hard_rst_n   (core_rst_n),
+      .i_c_valid      (wilk_c_valid),
+      .o_c_ready      (wilk_c_ready),
+      .i_c_data       (wilk_c_data),
+      .o_c_valid      (ped_c_valid),
+      .i_c_ready      (ped_c_ready),
+      .o_c_data       (ped_c_data),
+      .i_abort        (core_abort),
+      .i_mreq_valid   (mb_creq_valid),
+      .i_mreq_data    (mb_creq_data),
+      .o_mrsp_valid   (mb_crsp_valid),
+      .o_mrsp_data    (mb_crsp_data),
+      .i_evt_built    (evt_built),
+      .i_evt_truncated(evt_truncated)
+  );
+
+  // Event builder
+  gr_evb #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS),
+      .COLUMNS (COLUMNS)
+  ) u_evb (
+      .i_clk          (i_clk_core),
+      .i_rst_n        (core_srst_n),
+      .i_c_valid      (ped_c_valid),
+      .o_c_ready      (ped_c_ready),
+      .i_c_data       (ped_c_data),
+      .i_abort        (core_abort),
+      .o_room         (evb_room),
+      .o_r_valid      (ret_w_valid),
+      .i_r_ready      (ret_w_ready),
+      .o_r_data       (ret_w_data),
+      .o_u_valid      (upf_w_valid),
+      .i_u_ready      (upf_w_ready),
+      .o_u_data       (upf_w_data),
+      .o_derand_hw    (derand_hw),
+      .o_evt_built    (evt_built),
+      .o_evt_truncated(evt_truncated)
+  );
+
+`ifndef SYNTHESIS
+  // Core invariants
+  property p_col_sel_in_range;
+    @(posedge i_clk_bx) disable iff (!bx_rst_n) o_col_sel_en |-> (int'(col_sel) < COLUMNS);
+  endproperty
+  a_col_sel_in_range :
+  assert property (p_col_sel_in_range);
+`endif
+
+endmodule
