@@ -1124,9 +1124,12 @@ number and the saturated and soft-reset flags for the end-of-event word. A
 channel that ``gr_ped`` suppresses is written with zero charge and time and
 its hit bit clear, and keeps its gain bit. A channel masked in the event's
 ``CH_MASK`` is not converted and reads as a zero word, whatever an earlier
-train left in its slot. The conversion flags and ``ped_stale`` have no field
-in the chain record and are counted only in the core counters of the
-indirect window, where each train counts as one event built. ``TRUNC_LIMIT``
+train left in its slot. The map's end-of-event word carries the conversion
+fault flag when any column of the train had a comparator timeout or a stuck
+comparator (the continuous header's ``conv_timeout`` or ``conv_stuck``) and
+the stale-pedestal flag when any column set ``ped_stale``. In the core
+counters of the indirect window each train counts as one event built.
+``TRUNC_LIMIT``
 and ``DERAND_HW`` do not apply in the train build.
 
 Each column is written as its channels are drained and is returned to
@@ -1168,9 +1171,9 @@ of the next one.
      - ``[15:14]`` 0, ``[13]`` hit, ``[12]`` gain, ``[11:0]`` code
    * - end of event
      - 32
-     - ``[31:28]`` 0xE, ``[27]`` truncated, ``[26]`` no map, ``[25]`` soft
-       reset, ``[24]`` saturated, ``[23:14]`` hit count, ``[13:0]`` train
-       number
+     - ``[31:30]`` 0b11, ``[29]`` conversion fault, ``[28]`` stale
+       pedestal, ``[27]`` truncated, ``[26]`` no map, ``[25]`` soft reset,
+       ``[24]`` saturated, ``[23:14]`` hit count, ``[13:0]`` train number
 
 A full map is 18,736 bits, 3.75 ms at 5 MHz, and its ``o_end_readout``
 comes 18,738 bunch clocks after the token. Only the chip holding the token
@@ -1188,8 +1191,9 @@ a ``HOLD_LIMIT`` below 50 acts as 50.
 The end-of-event word of a map record is the one of the map, with the
 truncated bit set when fewer map words were sent than the header's column
 count announces. If the chip closes the record before it has read that word
-from the map, it sends hit count 0, saturated 0 and the current train number
-instead.
+from the map, it sends hit count 0, saturated 0, conversion fault 0, stale
+pedestal 0 and the current train number instead. Each no-map record with the
+soft-reset bit increments ``CNT_SRESET_LOST``.
 
 A chip answers the token in every phase. A chip without a converted map (a
 train not converted, a map already read out, or a map lost to a soft reset)
@@ -1507,6 +1511,28 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - ---
      - bit 0 RUNNING, bit 1 BUSY, bit 2 SRESET, bit 3 CORE_RESET, bit 4
        TRAIN_PHASE
+   * - 0x48
+     - FREE_COLUMNS
+     - 5:0
+     - 0
+     - RO
+     - ---
+     - free columns within ``DEPTH`` (the count ``gr_colmgr`` keeps)
+   * - 0x49
+     - AQ_LEVEL
+     - 4:0
+     - 0
+     - RO
+     - ---
+     - accept-queue entries in use, CONFIG entries included
+   * - 0x4A
+     - TRAIN_PHASE
+     - 2:0
+     - 0
+     - RO
+     - ---
+     - train phase: 0 IDLE, 1 ACQUISITION, 2 CONVERSION, 3 CONVERTED, 4
+       READOUT, 5 DONE; 0 in the continuous build
    * - 0x50
      - CNT_FCMD_SEC
      - 15:0
@@ -1555,14 +1581,14 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - frames with ``conv_timeout``; 0 in the train build
+     - converted columns with a comparator timeout
    * - 0x5E
      - CNT_CONV_STUCK
      - 15:0
      - 0
      - WC
      - now
-     - frames with ``conv_stuck``; 0 in the train build
+     - converted columns with a stuck comparator
    * - 0x60
      - CNT_TRUNCATED
      - 15:0
@@ -1585,7 +1611,8 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - WC
      - now
      - events lost to soft resets (event-number gap at the first frame after
-       a soft reset)
+       a soft reset); in the train build, no-map records with the soft-reset
+       bit
    * - 0x66
      - CNT_FRAMES
      - 31:0
@@ -1599,7 +1626,7 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - frames with ``ped_stale``; 0 in the train build
+     - converted columns that used a stale pedestal entry
    * - 0x6C
      - CNT_DROPPED_HITS
      - 15:0
@@ -1610,6 +1637,21 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
 
 Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.
+
+``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE`` count
+converted columns, in both builds. A column counts once in each counter
+whose condition it meets, however many of its channels do: at least one
+enabled channel timed out in the charge or the time run, at least one was
+stuck at the start of either run, or at least one channel's drain used a
+pedestal entry measured at another resolution (``ped_stale``). The count is
+made in the core when the column's time run ends (``gr_wilk``) or its last
+channel leaves ``gr_ped``, and reaches the register within eight bunch clocks.
+A column aborted by a soft reset before its time run ends is not counted.
+The core counters of the indirect window count channels instead.
+
+``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE`` are sampled every bunch
+clock and read as they stand; a read of the first byte latches nothing
+because each fits in one byte.
 
 Triplication
 ~~~~~~~~~~~~

@@ -36,6 +36,9 @@
 #define GR_REG_EVENT_COUNT      0x42u
 #define GR_REG_ORBIT            0x45u
 #define GR_REG_STATUS           0x47u
+#define GR_REG_FREE_COLUMNS     0x48u
+#define GR_REG_AQ_LEVEL         0x49u
+#define GR_REG_TRAIN_PHASE      0x4Au
 #define GR_REG_CNT_FCMD_SEC     0x50u
 #define GR_REG_CNT_FCMD_DED     0x52u
 #define GR_REG_CNT_BLIND        0x54u

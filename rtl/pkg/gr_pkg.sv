@@ -364,6 +364,9 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_EVENT_COUNT = 8'h42;
   localparam logic [7:0] GR_REG_ORBIT = 8'h45;
   localparam logic [7:0] GR_REG_STATUS = 8'h47;
+  localparam logic [7:0] GR_REG_FREE_COLUMNS = 8'h48;
+  localparam logic [7:0] GR_REG_AQ_LEVEL = 8'h49;
+  localparam logic [7:0] GR_REG_TRAIN_PHASE = 8'h4A;
   localparam logic [7:0] GR_REG_CNT_FCMD_SEC = 8'h50;
   localparam logic [7:0] GR_REG_CNT_FCMD_DED = 8'h52;
   localparam logic [7:0] GR_REG_CNT_BLIND = 8'h54;
@@ -449,7 +452,7 @@ package gr_pkg;
   localparam int CHAIN_EOE_W = 32;
   localparam int CHAIN_NCOL_W = 5;
   localparam logic [2:0] CHAIN_START_MARKER = 3'b101;
-  localparam logic [3:0] CHAIN_EOE_MARKER = 4'hE;
+  localparam logic [1:0] CHAIN_EOE_MARKER = 2'b11;
 
   typedef logic [TRAIN_NUM_W-1:0] train_num_t;
 
@@ -480,7 +483,9 @@ package gr_pkg;
   } map_word_t;
 
   typedef struct packed {
-    logic [3:0] marker;
+    logic [1:0] marker;
+    logic conv_fault;
+    logic ped_stale;
     logic truncated;
     logic no_map;
     logic soft_reset;
