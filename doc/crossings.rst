@@ -4,7 +4,8 @@ Clock-domain crossings
 The bunch clock ``i_clk_bx`` and the core clock ``i_clk_core`` are
 asynchronous. Every signal that passes between them goes through
 ``gr_xdom``, which holds the reset synchronizer, three asynchronous FIFOs, a
-mailbox, two banks of level synchronizers and the soft-reset handshake. No
+mailbox, two banks of level synchronizers, the count crossing and the
+soft-reset handshake. No
 other register of one domain is read in the other. The synchronizer flops,
 the pulse catch cells, the RAMs and the triplicated registers sit behind the
 wrappers in ``rtl/cells``, so that a chip flow can map each one to a library
@@ -49,6 +50,12 @@ cell or a macro.
      - ---
      - any unit
      - any unit
+   * - counts
+     - core to bunch
+     - ``COUNTS_C2B`` of ``COUNT_W`` (4)
+     - ---
+     - ``gr_wilk``, ``gr_ped``
+     - ``gr_cfg``
 
 Resets
 ------
@@ -186,6 +193,35 @@ edges. Each bit is synchronized alone, so a value of several bits can be
 seen in a mixed state for one cycle while it changes. Use the banks for
 levels such as the derandomizer high-water mark, not for pulses or counts.
 
+Counts
+------
+
+The count crossing carries event counts from core pulses to bunch-domain
+increments, here the column fault counts of ``gr_wilk`` and ``gr_ped``. Each
+count is kept in the core as a ``COUNT_W``-bit running total, registered in
+Gray code and passed through the core-to-bunch level bank. Because the registered Gray value changes one bit at a time, a sample
+taken while it changes reads either the old or the new total. The bunch side
+converts the sample back to binary and presents the difference to the
+previous sample on ``o_counts_c2b`` for one bunch cycle, so several pulses
+within one bunch period arrive as one increment of that size instead of
+being lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Value
+   * - pulses per bunch period
+     - at most ``2^COUNT_W - 1`` (15); columns end at least 12 core cycles
+       apart, which gives at most 7 at 384 MHz against 5 MHz
+   * - latency
+     - the increment is presented within seven bunch edges of the pulse, and
+       the counter in ``gr_cfg`` adds it at the next edge
+   * - resets
+     - the totals and the bunch-side sample are cleared by ``i_rst_n`` only,
+       so a soft reset of either domain never adds or drops a count; counts
+       in flight when ``i_rst_n`` falls are dropped
+
 Soft-reset handshake
 --------------------
 
@@ -321,8 +357,8 @@ gr_xdom ports
 
 ``gr_xdom`` takes the widths and depths as parameters: ``STREAM_W``,
 ``B2C_DEPTH_LOG2`` (3), ``RET_W``, ``RET_DEPTH_LOG2`` (3), ``UPW_W`` (34),
-``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B`` and
-``LEVELS_B2C``. Ports with ``_w_`` belong to the writing domain and ports
+``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B``, ``LEVELS_B2C``,
+``COUNTS_C2B`` and ``COUNT_W`` (4). Ports with ``_w_`` belong to the writing domain and ports
 with ``_r_`` to the reading domain of their FIFO.
 
 .. list-table::
@@ -387,6 +423,9 @@ with ``_r_`` to the reading domain of their FIFO.
    * - levels, bunch to core
      - ``i_levels_b2c`` in, ``o_levels_b2c`` out
      - bunch in, core out
+   * - counts, core to bunch
+     - ``i_counts_c2b`` in, ``o_counts_c2b`` out
+     - core in, bunch out
 
 The bunch side of each FIFO is stopped by ``o_bx_quiesce`` inside
 ``gr_xdom``, so a bunch unit never sees a transfer offered during a

@@ -29,9 +29,6 @@ module gr_uplink
     // Counter pulses
     output logic        o_cnt_frame,
     output logic        o_cnt_trunc,
-    output logic        o_cnt_timeout,
-    output logic        o_cnt_stuck,
-    output logic        o_cnt_ped_stale,
     output logic        o_lost_valid,
     output logic [15:0] o_lost_count
 );
@@ -63,8 +60,8 @@ module gr_uplink
   word_t crc_step;
   logic cut_r;
   logic cut_nxt;
-  flags_t flags_r;
-  flags_t flags_nxt;
+  logic truncated_r;
+  logic truncated_nxt;
   logic [EOE_EVNUM_W-1:0] evnum_r;
   logic [EOE_EVNUM_W-1:0] evnum_nxt;
   logic [7:0] gap_r;
@@ -103,9 +100,6 @@ module gr_uplink
   // Counter pulses
   logic cnt_frame_r;
   logic cnt_trunc_r;
-  logic cnt_timeout_r;
-  logic cnt_stuck_r;
-  logic cnt_ped_stale_r;
 
   // ---------------------------------------------------------------------------
   // Frame start
@@ -146,7 +140,7 @@ module gr_uplink
     pos_nxt = pos_r;
     eoe_pos_nxt = eoe_pos_r;
     cut_nxt = cut_r;
-    flags_nxt = flags_r;
+    truncated_nxt = truncated_r;
     evnum_nxt = evnum_r;
     gap_nxt = gap_r;
     head0_nxt = head0_r;
@@ -165,7 +159,7 @@ module gr_uplink
           pos_nxt = wcnt_t'(1);
           eoe_pos_nxt = start_head1.wcount - wcnt_t'(2);
           cut_nxt = 1'b0;
-          flags_nxt = start_head1.flags;
+          truncated_nxt = start_head1.flags.truncated;
           evnum_nxt = start_evnum[EOE_EVNUM_W-1:0];
           head0_valid_nxt = 1'b0;
           head1_valid_nxt = 1'b0;
@@ -290,8 +284,8 @@ module gr_uplink
   end
 
   always_ff @(posedge i_clk) begin
-    crc_r   <= crc_nxt;
-    flags_r <= flags_nxt;
+    crc_r <= crc_nxt;
+    truncated_r <= truncated_nxt;
     evnum_r <= evnum_nxt;
     head0_r <= head0_nxt;
     head1_r <= head1_nxt;
@@ -302,15 +296,9 @@ module gr_uplink
     if (!i_rst_n) begin
       cnt_frame_r <= 1'b0;
       cnt_trunc_r <= 1'b0;
-      cnt_timeout_r <= 1'b0;
-      cnt_stuck_r <= 1'b0;
-      cnt_ped_stale_r <= 1'b0;
     end else begin
       cnt_frame_r <= state_r == ST_CRC;
-      cnt_trunc_r <= (state_r == ST_CRC) && (flags_r.truncated || cut_r);
-      cnt_timeout_r <= (state_r == ST_CRC) && flags_r.conv_timeout;
-      cnt_stuck_r <= (state_r == ST_CRC) && flags_r.conv_stuck;
-      cnt_ped_stale_r <= (state_r == ST_CRC) && flags_r.ped_stale;
+      cnt_trunc_r <= (state_r == ST_CRC) && (truncated_r || cut_r);
     end
   end
 
@@ -346,9 +334,6 @@ module gr_uplink
   assign o_idle = state_r == ST_IDLE;
   assign o_cnt_frame = cnt_frame_r;
   assign o_cnt_trunc = cnt_trunc_r;
-  assign o_cnt_timeout = cnt_timeout_r;
-  assign o_cnt_stuck = cnt_stuck_r;
-  assign o_cnt_ped_stale = cnt_ped_stale_r;
   assign o_lost_valid = lost_valid_r;
   assign o_lost_count = lost_count_r;
 

@@ -30,7 +30,10 @@ module gr_ped
 
     // Event counts from the event builder
     input logic i_evt_built,
-    input logic i_evt_truncated
+    input logic i_evt_truncated,
+
+    // Column with a stale pedestal entry
+    output logic o_cnt_stale
 );
 
   localparam int TABLE_DEPTH = 128;
@@ -167,9 +170,11 @@ module gr_ped
   assign mb_start = mb_pending_r && (mb_state_r == MB_IDLE) && !fin_request && !init_busy_r
       && !in_column_r && pipe_empty;
 
-  // Hold the stream between columns while a table access waits or runs
+  // Hold the stream between columns while a table access waits or runs. During a statistics
+  // run also let the pipeline empty first, because the column's last samples may end the run,
+  // and its finalization must come before the next column.
   assign hold_input = init_busy_r || (mb_state_r != MB_IDLE)
-      || ((mb_pending_r || fin_request) && !in_column_r);
+      || ((mb_pending_r || fin_request || (stats_running && !pipe_empty)) && !in_column_r);
   assign occupancy = fifo_count_r + (FIFO_PTR_W + 1)'(s0_valid_r) + (FIFO_PTR_W + 1)'(s1_valid_r)
       + (FIFO_PTR_W + 1)'(s2_valid_r);
   assign credit_ok = (occupancy < (FIFO_PTR_W + 1)'(FIFO_DEPTH));
@@ -328,6 +333,10 @@ module gr_ped
   end
 
   assign o_c_valid = (fifo_count_r != '0);
+
+  // Count the column as its end entry leaves the pipeline
+  assign o_cnt_stale = s2_valid_r && i_rst_n && !i_abort && s2_col_end_r
+      && s2_data_r.payload[COL_END_STALE];
   // Select the head entry with a mux bounded to the FIFO depth
   always_comb begin
     o_c_data = fifo_r[0];

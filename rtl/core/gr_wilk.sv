@@ -35,7 +35,11 @@ module gr_wilk
     // Core stream to the pedestal unit
     output logic      o_c_valid,
     input  logic      i_c_ready,
-    output core_ent_t o_c_data
+    output core_ent_t o_c_data,
+
+    // Column fault counts
+    output logic o_cnt_timeout,
+    output logic o_cnt_stuck
 );
 
   localparam int TICK_W = CODE_W + 1;
@@ -144,6 +148,7 @@ module gr_wilk
   ch_t d0_ch_nxt;
   logic col_timeout;
   logic col_stuck;
+  logic time_end_r;
 
   logic out_valid_r;
   core_ent_t out_data_r;
@@ -451,6 +456,18 @@ module gr_wilk
   assign col_timeout = |((cap_timeout_r | hold_timeout_r) & enable_r);
   assign col_stuck = |((cap_stuck_r | hold_stuck_r) & enable_r);
 
+  // Count the column's faults one cycle after its time run, once the last captures have landed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      time_end_r <= 1'b0;
+    end else begin
+      time_end_r <= run_end && run_time_r;
+    end
+  end
+
+  assign o_cnt_timeout = time_end_r && i_rst_n && !i_abort && col_timeout;
+  assign o_cnt_stuck   = time_end_r && i_rst_n && !i_abort && col_stuck;
+
   always_comb begin
     remaining_nxt = remaining_r;
     d0_valid_nxt = d0_valid_r && !d0_move;
@@ -644,6 +661,13 @@ module gr_wilk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_IDLE) |-> (remaining_r == '0))
   else $error("gr_wilk: channels left undrained");
+
+  a_count_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cnt_timeout || o_cnt_stuck) |-> (state_r == ST_DRAIN && $past(
+      state_r
+  ) == ST_RAMP))
+  else $error("gr_wilk: fault count outside the end of a time run");
 
   a_known_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

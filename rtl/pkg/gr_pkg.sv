@@ -37,6 +37,8 @@ package gr_pkg;
   localparam int OVF_DEPTH = 8;
   localparam int DERAND_DEPTH = 512;
   localparam int UPLINK_FIFO_DEPTH = 16;
+  localparam int FAULT_COUNT_W = 4;
+  localparam int AQ_LEVEL_W = 5;
 
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [BCID_W-1:0] bcid_t;
@@ -52,6 +54,7 @@ package gr_pkg;
   typedef logic [CH_MAX-1:0] chmask_t;
   typedef logic [COL_MAX-1:0] colmask_t;
   typedef logic [WORD_W-1:0] word_t;
+  typedef logic [FAULT_COUNT_W-1:0] fault_count_t;
 
   // Fast command codes (data nibble of the extended Hamming code)
   typedef enum logic [3:0] {

@@ -10,7 +10,9 @@ module gr_xdom #(
     parameter int REQ_W = 32,
     parameter int RSP_W = 32,
     parameter int LEVELS_C2B = 1,
-    parameter int LEVELS_B2C = 1
+    parameter int LEVELS_B2C = 1,
+    parameter int COUNTS_C2B = 1,
+    parameter int COUNT_W = 4
 ) (
     // Clocks and external reset
     input logic i_clk_bx,
@@ -85,7 +87,11 @@ module gr_xdom #(
     input  logic [LEVELS_C2B-1:0] i_levels_c2b,
     output logic [LEVELS_C2B-1:0] o_levels_c2b,
     input  logic [LEVELS_B2C-1:0] i_levels_b2c,
-    output logic [LEVELS_B2C-1:0] o_levels_b2c
+    output logic [LEVELS_B2C-1:0] o_levels_b2c,
+
+    // Counts, core pulses to bunch increments
+    input  logic [COUNTS_C2B-1:0]              i_counts_c2b,
+    output logic [COUNTS_C2B-1:0][COUNT_W-1:0] o_counts_c2b
 );
 
   logic bx_rst_n;
@@ -233,15 +239,67 @@ module gr_xdom #(
   );
 
   // ---------------------------------------------------------------------------
+  // Counts. Each one crosses as a Gray-coded running count, so that several
+  // pulses within one bunch clock still add up. Only the hard reset clears
+  // the counts, because a soft reset must neither add nor drop one.
+
+  logic [COUNTS_C2B-1:0][COUNT_W-1:0] count_gray;
+  logic [COUNTS_C2B-1:0][COUNT_W-1:0] count_gray_bx;
+
+  for (genvar count = 0; count < COUNTS_C2B; count++) begin : g_count
+    logic [COUNT_W-1:0] total_r;
+    logic [COUNT_W-1:0] total_nxt;
+    logic [COUNT_W-1:0] gray_r;
+    logic [COUNT_W-1:0] seen_r;
+    logic [COUNT_W-1:0] seen_nxt;
+    logic [COUNT_W-1:0] step_r;
+
+    // Count the pulses in the core
+    assign total_nxt = total_r + COUNT_W'(i_counts_c2b[count]);
+
+    always_ff @(posedge i_clk_core) begin
+      if (!core_rst_n) begin
+        total_r <= '0;
+        gray_r  <= '0;
+      end else begin
+        total_r <= total_nxt;
+        gray_r  <= total_nxt ^ (total_nxt >> 1);
+      end
+    end
+
+    assign count_gray[count] = gray_r;
+
+    // Turn the synchronized count back into binary and add what came since the last bunch
+    always_comb begin
+      seen_nxt = '0;
+      for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+        seen_nxt[bit_index] = ^(count_gray_bx[count] >> bit_index);
+      end
+    end
+
+    always_ff @(posedge i_clk_bx) begin
+      if (!bx_rst_n) begin
+        seen_r <= '0;
+        step_r <= '0;
+      end else begin
+        seen_r <= seen_nxt;
+        step_r <= seen_nxt - seen_r;
+      end
+    end
+
+    assign o_counts_c2b[count] = step_r;
+  end
+
+  // ---------------------------------------------------------------------------
   // Level synchronizers
 
   gr_sync_bit #(
-      .WIDTH(LEVELS_C2B)
+      .WIDTH(LEVELS_C2B + COUNTS_C2B * COUNT_W)
   ) u_levels_to_bx (
       .i_clk  (i_clk_bx),
       .i_rst_n(bx_rst_n),
-      .i_d    (i_levels_c2b),
-      .o_q    (o_levels_c2b)
+      .i_d    ({count_gray, i_levels_c2b}),
+      .o_q    ({count_gray_bx, o_levels_c2b})
   );
 
   gr_sync_bit #(

@@ -30,6 +30,7 @@ module tb_ped #(
   ind_rsp_t mrsp_data;
   logic evt_built;
   logic evt_truncated;
+  logic cnt_stale;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the stimulus loops
   int channel_count = CHANNELS;
@@ -55,6 +56,8 @@ module tb_ped #(
   longint counter_slack[CCNT_COUNT];
   int column_ends;
   bit last_was_channel;
+  int stale_columns;
+  int stale_expected;
 
   // Statistics model
   bit run_active;
@@ -122,7 +125,8 @@ module tb_ped #(
       .o_mrsp_valid   (mrsp_valid),
       .o_mrsp_data    (mrsp_data),
       .i_evt_built    (evt_built),
-      .i_evt_truncated(evt_truncated)
+      .i_evt_truncated(evt_truncated),
+      .o_cnt_stale    (cnt_stale)
   );
 
   // ---------------------------------------------------------------------------
@@ -457,6 +461,15 @@ module tb_ped #(
                    out_data.payload, expected.tag, expected.payload);
             errors++;
           end
+          if (expected.tag == CORE_COL_END) begin
+            stale_expected += int'(expected.payload[COL_END_STALE]);
+            if (stale_columns != stale_expected) begin
+              $error("column end after %0d stale-pedestal counts, expected %0d", stale_columns,
+                     stale_expected);
+              errors++;
+              stale_expected = stale_columns;
+            end
+          end
         end
       end
     end else begin
@@ -699,6 +712,17 @@ module tb_ped #(
     end
   endtask
 
+  // Count the stale-pedestal pulses, never during an abort or a reset
+  always @(posedge clk) begin
+    if (cnt_stale) begin
+      if (!rst_n || abort) begin
+        $error("stale-pedestal count during %s", abort ? "an abort" : "a reset");
+        errors++;
+      end
+      stale_columns++;
+    end
+  end
+
   // Allow the counts of entries accepted in the last cycles to be lost
   task automatic allow_lost_counts();
     for (int index = 0; index < counter_count; index++) begin
@@ -720,6 +744,7 @@ module tb_ped #(
       model_stop(1'b1, 1'b0);
     end
     repeat ($urandom_range(6, 2)) @(posedge clk);
+    stale_expected = stale_columns;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -740,6 +765,7 @@ module tb_ped #(
       $error("output valid after abort");
       errors++;
     end
+    stale_expected = stale_columns;
     abort = 1'b0;
   endtask
 
@@ -1046,6 +1072,8 @@ module tb_ped #(
     checked = 0;
     cycle = 0;
     column_ends = 0;
+    stale_columns = 0;
+    stale_expected = 0;
     abort = 1'b0;
     mreq_valid = 1'b0;
     mreq_data = '0;
@@ -1073,7 +1101,8 @@ module tb_ped #(
       default:   test_stream(160);
     endcase
     wait_drained();
-    $display("checked %0d output entries", checked);
+    $display("checked %0d output entries, %0d columns with a stale pedestal", checked,
+             stale_columns);
     if (errors == 0 && checked > 0) begin
       $display("PASS: tb_ped");
     end else begin

@@ -29,34 +29,28 @@ module tb_uplink;
   logic idle;
   logic cnt_frame;
   logic cnt_trunc;
-  logic cnt_timeout;
-  logic cnt_stuck;
-  logic cnt_ped_stale;
   logic lost_valid;
   logic [15:0] lost_count;
 
   gr_uplink u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_hard_rst_n   (hard_rst_n),
-      .i_u_valid      (u_valid),
-      .o_u_ready      (u_ready),
-      .i_u_data       (u_data),
-      .i_u_level      (u_level),
-      .i_throttle     (throttle),
-      .i_gap          (gap),
-      .i_hold         (hold),
-      .i_cut          (cut),
-      .i_sreset_done  (sreset_done),
-      .o_up_data      (up_data),
-      .o_idle         (idle),
-      .o_cnt_frame    (cnt_frame),
-      .o_cnt_trunc    (cnt_trunc),
-      .o_cnt_timeout  (cnt_timeout),
-      .o_cnt_stuck    (cnt_stuck),
-      .o_cnt_ped_stale(cnt_ped_stale),
-      .o_lost_valid   (lost_valid),
-      .o_lost_count   (lost_count)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_hard_rst_n (hard_rst_n),
+      .i_u_valid    (u_valid),
+      .o_u_ready    (u_ready),
+      .i_u_data     (u_data),
+      .i_u_level    (u_level),
+      .i_throttle   (throttle),
+      .i_gap        (gap),
+      .i_hold       (hold),
+      .i_cut        (cut),
+      .i_sreset_done(sreset_done),
+      .o_up_data    (up_data),
+      .o_idle       (idle),
+      .o_cnt_frame  (cnt_frame),
+      .o_cnt_trunc  (cnt_trunc),
+      .o_lost_valid (lost_valid),
+      .o_lost_count (lost_count)
   );
 
   // Bunch clock
@@ -312,9 +306,6 @@ module tb_uplink;
       pulses_expected = 1'b1;
       if (!cnt_frame) fail("no frame count pulse");
       if (cnt_trunc != (header1.flags.truncated || truncated)) fail("wrong truncated pulse");
-      if (cnt_timeout != header1.flags.conv_timeout) fail("wrong timeout pulse");
-      if (cnt_stuck != header1.flags.conv_stuck) fail("wrong stuck pulse");
-      if (cnt_ped_stale != header1.flags.ped_stale) fail("wrong ped_stale pulse");
       frames_done++;
       if (truncated) frames_cut++;
       in_frame   = 1'b0;
@@ -328,8 +319,7 @@ module tb_uplink;
       end
     end
 
-    if (!pulses_expected && (cnt_frame || cnt_trunc || cnt_timeout || cnt_stuck || cnt_ped_stale))
-    begin
+    if (!pulses_expected && (cnt_frame || cnt_trunc)) begin
       fail("counter pulse outside a CRC word");
     end
     if (lost_valid && !lost_expected)

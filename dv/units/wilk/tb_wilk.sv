@@ -61,6 +61,8 @@ module tb_wilk #(
   logic c_valid;
   logic c_ready;
   core_ent_t c_data;
+  logic cnt_timeout;
+  logic cnt_stuck;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the stimulus loops
   int channel_count = CHANNELS;
@@ -95,6 +97,12 @@ module tb_wilk #(
   real worst_error;
   int fire_token;
   longint column_accept_cycle[$];
+
+  // Column fault counts seen and expected
+  int timeout_columns;
+  int stuck_columns;
+  int timeout_expected;
+  int stuck_expected;
 
   // ---------------------------------------------------------------------------
   // Clock, watchdog and device
@@ -135,7 +143,9 @@ module tb_wilk #(
       .i_drain_ready(drain_ready),
       .o_c_valid    (c_valid),
       .i_c_ready    (c_ready),
-      .o_c_data     (c_data)
+      .o_c_data     (c_data),
+      .o_cnt_timeout(cnt_timeout),
+      .o_cnt_stuck  (cnt_stuck)
   );
 
   // ---------------------------------------------------------------------------
@@ -169,6 +179,18 @@ module tb_wilk #(
         $error("column accepted without event builder room");
         errors++;
       end
+    end
+  end
+
+  // Count the column fault pulses, never during an abort or a reset
+  always @(posedge clk) begin
+    if (cnt_timeout || cnt_stuck) begin
+      if (!rst_n || abort) begin
+        $error("fault count during %s", abort ? "an abort" : "a reset");
+        errors++;
+      end
+      timeout_columns += int'(cnt_timeout);
+      stuck_columns += int'(cnt_stuck);
     end
   end
 
@@ -441,6 +463,16 @@ module tb_wilk #(
         end
         if (expected.tag == CORE_COL_END) begin
           outstanding_columns--;
+          timeout_expected += int'(expected.payload[COL_END_TIMEOUT]);
+          stuck_expected += int'(expected.payload[COL_END_STUCK]);
+          if (timeout_columns != timeout_expected || stuck_columns != stuck_expected) begin
+            $error("column %0d ended after %0d timeout and %0d stuck counts, expected %0d and %0d",
+                   c_data.payload[COL_W-1:0], timeout_columns, stuck_columns, timeout_expected,
+                   stuck_expected);
+            errors++;
+            timeout_expected = timeout_columns;
+            stuck_expected   = stuck_columns;
+          end
         end
       end
     end
@@ -633,6 +665,8 @@ module tb_wilk #(
       $error("outputs not idle after abort");
       errors++;
     end
+    timeout_expected = timeout_columns;
+    stuck_expected = stuck_columns;
     abort = 1'b0;
   endtask
 
@@ -781,6 +815,10 @@ module tb_wilk #(
     worst_error = 0.0;
     next_column = 0;
     outstanding_columns = 0;
+    timeout_columns = 0;
+    stuck_columns = 0;
+    timeout_expected = 0;
+    stuck_expected = 0;
     abort = 1'b0;
     rst_n = 1'b0;
     source_enable = 1'b1;
@@ -816,6 +854,8 @@ module tb_wilk #(
     $display("checked %0d entries, %0d channel words, worst code error %0.3f LSB", checked_entries,
              checked_channels, worst_error);
     $display("ramp range changed %0d times, each in ramp reset", ramp_range_changes);
+    $display("fault counts: %0d columns with a timeout, %0d with a stuck comparator",
+             timeout_columns, stuck_columns);
     if (errors == 0 && checked_entries > 0) begin
       $display("PASS: tb_wilk");
     end else begin

@@ -14,6 +14,10 @@ module tb_xdom;
   localparam int RSP_W = 16;
   localparam int LEVELS_C2B = 3;
   localparam int LEVELS_B2C = 2;
+  localparam int COUNTS_C2B = 2;
+  localparam int COUNT_W = 4;
+  localparam int COUNT_GAP = 12;
+  localparam int COUNT_LATENCY = 7;
   localparam longint DRIVE = 1;
   localparam longint SPEC_HANDSHAKE_BX = 12;
 
@@ -137,6 +141,8 @@ module tb_xdom;
   logic [LEVELS_C2B-1:0] bx_levels_out;
   logic [LEVELS_B2C-1:0] bx_levels;
   logic [LEVELS_B2C-1:0] core_levels_out;
+  logic [COUNTS_C2B-1:0] core_counts;
+  logic [COUNTS_C2B-1:0][COUNT_W-1:0] bx_counts;
 
   gr_xdom #(
       .STREAM_W      (STREAM_W),
@@ -148,7 +154,9 @@ module tb_xdom;
       .REQ_W         (REQ_W),
       .RSP_W         (RSP_W),
       .LEVELS_C2B    (LEVELS_C2B),
-      .LEVELS_B2C    (LEVELS_B2C)
+      .LEVELS_B2C    (LEVELS_B2C),
+      .COUNTS_C2B    (COUNTS_C2B),
+      .COUNT_W       (COUNT_W)
   ) dut (
       .i_clk_bx           (clk_bx),
       .i_clk_core         (clk_core),
@@ -206,7 +214,9 @@ module tb_xdom;
       .i_levels_c2b       (core_levels),
       .o_levels_c2b       (bx_levels_out),
       .i_levels_b2c       (bx_levels),
-      .o_levels_b2c       (core_levels_out)
+      .o_levels_b2c       (core_levels_out),
+      .i_counts_c2b       (core_counts),
+      .o_counts_c2b       (bx_counts)
   );
 
   // Core clear, read by the scoreboards
@@ -824,6 +834,70 @@ module tb_xdom;
   end
 
   // ---------------------------------------------------------------------------
+  // Counts. Pulses come at least COUNT_GAP core cycles apart, as columns do,
+  // in bursts and at random. Soft resets go on meanwhile and must neither add
+  // nor drop a count; an external reset drops the counts in flight.
+
+  longint count_sent_at[COUNTS_C2B][$];
+  int count_rate;
+  bit counts_on;
+  int count_sent;
+  int count_got;
+  int count_latency_max;
+  int count_step_max;
+
+  initial begin
+    forever begin
+      count_rate = pick_rate();
+      repeat ($urandom_range(50, 400)) @(posedge clk_bx);
+    end
+  end
+
+  for (genvar index = 0; index < COUNTS_C2B; index++) begin : g_count
+    int gap;
+
+    // Drive a pulse only where the core takes it, out of reset
+    always @(posedge clk_core) begin
+      #DRIVE;
+      gap++;
+      core_counts[index] = 1'b0;
+      if (counts_on && rst_n && core_rst_n && gap >= COUNT_GAP && chance(count_rate)) begin
+        core_counts[index] = 1'b1;
+        count_sent_at[index].push_back(bx_cycle);
+        count_sent++;
+        gap = 0;
+      end
+    end
+
+    // Take the increments and match them with the pulses, oldest first
+    always @(posedge clk_bx) begin
+      #DRIVE;
+      if (rst_n && bx_rst_n && bx_counts[index] != '0) begin
+        if (int'(bx_counts[index]) > count_step_max) count_step_max = int'(bx_counts[index]);
+        for (int pulse = 0; pulse < int'(bx_counts[index]); pulse++) begin
+          if (count_sent_at[index].size() == 0) begin
+            error($sformatf("count %0d: increment without a pulse", index));
+          end else begin
+            longint latency;
+            latency = bx_cycle - count_sent_at[index].pop_front();
+            if (latency > count_latency_max) count_latency_max = int'(latency);
+            count_got++;
+          end
+        end
+      end
+      if (rst_n && bx_rst_n && count_sent_at[index].size() > 0
+          && bx_cycle - count_sent_at[index][0] > COUNT_LATENCY) begin
+        error($sformatf("count %0d: pulse late by over %0d bunch cycles", index, COUNT_LATENCY));
+        void'(count_sent_at[index].pop_front());
+      end
+    end
+  end
+
+  task automatic drop_counts();
+    foreach (count_sent_at[index]) count_sent_at[index].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // External reset and its synchronizer
 
   int hard_count;
@@ -842,6 +916,7 @@ module tb_xdom;
     #($urandom_range(0, bx_ps));
     rst_n = 1'b0;
     flush_queues();
+    drop_counts();
     if (sreset_busy) begin
       handshakes_cut++;
       $display("tb_xdom: external reset cuts a soft-reset handshake");
@@ -928,6 +1003,9 @@ module tb_xdom;
     up_idle = 1'b1;
     core_levels = '0;
     bx_levels = '0;
+    core_counts = '0;
+    count_rate = 0;
+    counts_on = 1'b1;
     stream_seq = '0;
     ret_seq = '0;
     up_seq = '0;
@@ -968,6 +1046,7 @@ module tb_xdom;
     repeat (100) @(posedge clk_bx);
     wait (!sreset_busy);
     traffic_on = 1'b0;
+    counts_on  = 1'b0;
     draining   = 1'b1;
     repeat (300) @(posedge clk_bx);
 
@@ -979,6 +1058,11 @@ module tb_xdom;
     if (ret_expect.size() != 0) error($sformatf("return: %0d entries lost", ret_expect.size()));
     if (up_expect.size() != 0) error($sformatf("uplink: %0d entries lost", up_expect.size()));
     if (mb_outstanding) error("mailbox: request left without an answer");
+    foreach (count_sent_at[index]) begin
+      if (count_sent_at[index].size() != 0)
+        error($sformatf("count %0d: %0d pulses lost", index, count_sent_at[index].size()));
+    end
+    if (count_got < 100) error("too few counts");
     if (bx_requests.size() != 0)
       error($sformatf("soft reset: %0d bunch requests not served", bx_requests.size()));
     if (core_requests.size() != 0)
@@ -1008,6 +1092,9 @@ module tb_xdom;
              ret_dropped, ret_full_seen);
     $display("tb_xdom: uplink %0d sent, %0d read, %0d dropped, full %0d", up_sent, up_got,
              up_dropped, up_full_seen);
+    $display(
+        "tb_xdom: counts %0d sent, %0d taken, largest step %0d, longest latency %0d bunch cycles",
+        count_sent, count_got, count_step_max, count_latency_max);
     $display(
         "tb_xdom: mailbox %0d requests, %0d answers, %0d not ready, %0d in a first cycle, %0d dropped by the core",
         mb_requests, mb_answers, mb_not_ready, mb_first, mb_core_dropped);
