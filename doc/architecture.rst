@@ -13,7 +13,9 @@ single line. Build parameters select the channel count, the column count and
 the build. A unit's logic for one build only is removed by a generate on the
 build parameter. Both tops instantiate ``gr_core``, which holds every unit
 except the readout, and add their own readout unit to it (``gr_uplink`` in
-the continuous build, ``gr_dchain`` in the train build).
+the continuous build, ``gr_dchain`` in the train build). ``gr_core`` has the
+same ports in both builds, because a port cannot depend on a parameter, and
+it ties the other build's readout outputs to 0.
 
 .. code-block:: text
 
@@ -43,7 +45,8 @@ event building. The clocks are asynchronous, and ``gr_xdom`` holds every
 crossing between them: the stream FIFO from ``gr_l1m`` to the core, the
 return FIFO from the core to ``gr_colmgr``, the uplink FIFO from ``gr_evb``
 to ``gr_uplink``, the mailbox for indirect register access, level
-synchronizers, the reset synchronizer and the soft-reset handshake. No other
+synchronizers, the count crossing, the reset synchronizer and the soft-reset
+handshake. No other
 register of one domain is read in the other.
 
 Acquisition
@@ -83,6 +86,17 @@ pedestal and drops channels at or below threshold per gain, and measures
 pedestals on request. ``gr_evb`` writes each event into the derandomizer,
 header last, and releases it to the reader only when complete. The reader
 feeds ``gr_uplink``, which adds the CRC and sends one word per bunch clock.
+
+The conversion faults are counted where they arise, in the same way in both
+builds. ``gr_wilk`` pulses once for each column with a comparator timeout and
+once for each column with a stuck comparator, after the column's time run,
+and ``gr_ped`` pulses once for each column that used a stale pedestal entry.
+The pulses cross to ``gr_cfg`` through the count crossing of ``gr_xdom`` and
+increment ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE``.
+``gr_cfg`` also samples the free-column count of ``gr_colmgr``, the
+accept-queue level of ``gr_l1m`` and the train phase of ``gr_fcmd`` every
+bunch clock into the status registers ``FREE_COLUMNS``, ``AQ_LEVEL`` and
+``TRAIN_PHASE``.
 
 Train build
 -----------
@@ -187,6 +201,15 @@ says otherwise.
      - ``gr_colmgr``
      - ``gr_cfg``
      - one pulse per bunch counted in ``CNT_DROPPED_HITS``
+   * - ``cnt_lost_valid``
+     - ``gr_dchain``
+     - ``gr_cfg``
+     - one pulse per no-map record sent with the soft-reset bit, counted in
+       ``CNT_SRESET_LOST``
+   * - ``phase``
+     - ``gr_fcmd``
+     - ``gr_cfg``
+     - sequencer phase, read in ``TRAIN_PHASE``
 
 ``gr_fcmd`` drives ``o_chip_sat``, ``o_busy`` and the power enables in the
 train build from these signals. ``gr_dchain`` samples ``i_start_readout``
@@ -209,7 +232,8 @@ line word in its low bits.
        the pins)
    * - end of event
      - ``eof`` when the train has no filled column
-     - ``chain_eoe_t`` with truncated and no-map clear
+     - ``chain_eoe_t`` with truncated and no-map clear and the train's fault
+       flags
    * - BCID words
      - ---
      - ``chain_bcid_t`` in bits 15:0, one per filled column

@@ -1129,8 +1129,7 @@ fault flag when any column of the train had a comparator timeout or a stuck
 comparator (the continuous header's ``conv_timeout`` or ``conv_stuck``) and
 the stale-pedestal flag when any column set ``ped_stale``. In the core
 counters of the indirect window each train counts as one event built.
-``TRUNC_LIMIT``
-and ``DERAND_HW`` do not apply in the train build.
+``TRUNC_LIMIT`` and ``DERAND_HW`` do not apply in the train build.
 
 Each column is written as its channels are drained and is returned to
 ``gr_colmgr`` once they are written. ``gr_evb`` always has room for the whole
@@ -1192,19 +1191,18 @@ The end-of-event word of a map record is the one of the map, with the
 truncated bit set when fewer map words were sent than the header's column
 count announces. If the chip closes the record before it has read that word
 from the map, it sends hit count 0, saturated 0, conversion fault 0, stale
-pedestal 0 and the current train number instead. Each no-map record with the
-soft-reset bit increments ``CNT_SRESET_LOST``.
+pedestal 0 and the current train number instead.
 
 A chip answers the token in every phase. A chip without a converted map (a
 train not converted, a map already read out, or a map lost to a soft reset)
 sends a header with column count 0 and an end-of-event word with the no-map
 bit, the current train number and, for a map lost to a soft reset, the
 soft-reset bit, then passes the token. The no-map record is 48 bits long and
-never carries the truncated bit. Whether the map is valid is decided at edge
-0. A token that arrives during CONVERSION therefore gets a no-map record, and
-the map converted afterwards is sent at the next token with its own train
-number. To read a train out, raise ``i_start_readout`` only after
-``o_chip_sat`` of every chip has fallen.
+never carries the truncated bit or a fault flag. Whether the map is valid is
+decided at edge 0. A token that arrives during CONVERSION therefore gets a
+no-map record, and the map converted afterwards is sent at the next token
+with its own train number. To read a train out, raise ``i_start_readout``
+only after ``o_chip_sat`` of every chip has fallen.
 
 A soft reset reaches the chip at most 20 bunch clocks after the STOP of its
 write (see `Clocks and resets`_). A soft reset of either domain closes the
@@ -1233,7 +1231,10 @@ dropping.
 
 A token that arrives while the chip holds a token, or keeps one through a
 soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
-with the truncated bit is counted in ``CNT_TRUNCATED``.
+with the truncated bit adds 1 to ``CNT_TRUNCATED``, and each no-map record
+sent with the soft-reset bit adds 1 to ``CNT_SRESET_LOST``. The chip signals
+both counts at edge ``L + 1``, as it releases the line, and the counters hold
+them from edge ``L + 2``, the edge of ``o_end_readout``.
 
 Configuration
 -------------
@@ -1639,19 +1640,64 @@ Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.
 
 ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE`` count
-converted columns, in both builds. A column counts once in each counter
-whose condition it meets, however many of its channels do: at least one
-enabled channel timed out in the charge or the time run, at least one was
-stuck at the start of either run, or at least one channel's drain used a
-pedestal entry measured at another resolution (``ped_stale``). The count is
-made in the core when the column's time run ends (``gr_wilk``) or its last
-channel leaves ``gr_ped``, and reaches the register within eight bunch clocks.
-A column aborted by a soft reset before its time run ends is not counted.
-The core counters of the indirect window count channels instead.
+converted columns, in both builds. A column adds one to each counter whose
+condition it meets, however many of its channels do:
 
-``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE`` are sampled every bunch
-clock and read as they stand; a read of the first byte latches nothing
-because each fits in one byte.
+* ``CNT_CONV_TIMEOUT``, at least one enabled channel timed out in the charge
+  or the time run (``conv_timeout``);
+* ``CNT_CONV_STUCK``, at least one enabled channel was high at the start of
+  the charge or the time run (``conv_stuck``);
+* ``CNT_PED_STALE``, at least one channel was processed with subtraction or
+  suppression enabled for its gain and a pedestal entry of another
+  resolution (``ped_stale``), a channel suppressed afterwards included.
+
+``gr_wilk`` makes the first two counts in the core cycle after the column's
+time run ends, and ``gr_ped`` makes the third when the column's end
+entry leaves its pipeline, after the column's last channel. A count made
+reaches the register within eight bunch clocks, at any ratio of the two
+clocks, and counts made close together are never merged: several columns
+that end within one bunch clock add together. A column is counted even when
+its event is later truncated, cut or lost, but a soft reset that aborts the
+column before a count is made drops that count. A soft reset of either
+domain never adds a count and never loses one already made. ``i_rst_n``
+clears the counters and any count still on its way. The core counters of the
+indirect window count channels instead.
+
+``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE`` are copied into ``gr_cfg``
+every bunch clock, one bunch clock behind the unit that keeps them, and read
+as they stand. A read byte is fetched at the falling SCL edge that ends the
+address byte (first byte of a read) or at the rising SCL edge of the
+master's ACK of the previous byte, as ``gr_cfg`` sees these edges behind its
+input filter. Each register fits in one byte, so a read latches nothing.
+
+* ``FREE_COLUMNS`` counts the free columns below ``DEPTH`` (as in force,
+  clamped to 4 and to the column count). A column leaves the count at the
+  bunch edge that opens it and returns at the edge that erases it: a
+  rejected column at its decision, a released column, a column returned by
+  the core, and at a soft reset every column held by the core. A commit does
+  not change the count. While columns are opened (the continuous build while
+  running, the train build in ACQUISITION) the open column and the one
+  waiting for its decision are not free, so a running continuous chip
+  without hits reads ``DEPTH - 2``. It reads ``DEPTH`` when no column is
+  open, waiting, pending, queued or in the core, and so in CONVERTED,
+  READOUT and DONE.
+* ``AQ_LEVEL`` counts the accept-queue entries, 0 to 16: event entries and
+  CONFIG entries (overflow records are counted on an entry and are not
+  entries). An event entry joins at the bunch edge that takes its accept (in
+  the train build, the start of conversion) and leaves at the edge where
+  the stream writer writes its last entry into the stream crossing: its last
+  COLUMN entry, its EVENT entry when it has no column, or its last overflow
+  record. A CONFIG entry joins at the edge where the snapshot loads (see
+  `Shadow registers and phase boundaries`_), unless it replaces the previous
+  one, and leaves when it is written. Alone in the queue and with room in the
+  crossing, it stays one bunch clock. In the train build the queue holds only
+  the train's EVENT entry and those CONFIG entries, so ``AQ_LEVEL`` reads 1
+  from the start of conversion until the train's last COLUMN entry has
+  entered the eight-entry crossing, and 0 otherwise, apart from one bunch
+  clock after a rise of ``i_start_acq``, after ``i_rst_n`` and after a bunch
+  soft reset.
+* ``TRAIN_PHASE`` holds the sequencer phase with the codes of the register
+  map. It reads 0 in the continuous build.
 
 Triplication
 ~~~~~~~~~~~~

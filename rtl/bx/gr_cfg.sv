@@ -7,50 +7,53 @@ module gr_cfg
     parameter int     CHANNELS = CONT_CHANNELS,
     parameter int     COLUMNS  = CONT_COLUMNS
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_scl,
-    input  logic                      i_sda,
-    output logic                      o_sda_oe,
-    input  logic        [        7:0] i_chip_id,
-    input  logic                      i_boundary,
-    output bx_cfg_t                   o_bx_cfg,
-    output core_cfg_t                 o_core_cfg,
-    output logic                      o_cfg_load,
-    output direct_cfg_t               o_direct,
-    output chmask_t                   o_automask_clear,
-    output logic                      o_sreq_bx,
-    output logic                      o_sreq_core,
-    input  chmask_t                   i_automask,
-    input  bcid_t                     i_status_bcid,
-    input  evnum_t                    i_status_evcount,
-    input  logic        [ORBIT_W-1:0] i_status_orbit,
-    input  logic                      i_status_running,
-    input  logic                      i_status_busy,
-    input  logic                      i_status_sreset,
-    input  logic                      i_core_in_reset,
-    input  logic                      i_status_train,
-    input  logic                      i_cnt_sec,
-    input  logic                      i_cnt_ded,
-    input  logic                      i_cnt_blind,
-    input  logic                      i_cnt_overflow,
-    input  logic                      i_cnt_veto,
-    input  logic        [     CH_W:0] i_cnt_automask_n,
-    input  logic                      i_cnt_timeout,
-    input  logic                      i_cnt_stuck,
-    input  logic                      i_cnt_truncated,
-    input  logic                      i_cnt_wrong_phase,
-    input  logic                      i_cnt_lost_valid,
-    input  logic        [       15:0] i_cnt_lost_count,
-    input  logic                      i_cnt_frame,
-    input  logic                      i_cnt_ped_stale,
-    input  logic                      i_cnt_dropped_hits,
-    output logic                      o_req_valid,
-    input  logic                      i_req_ready,
-    output ind_req_t                  o_req_data,
-    input  logic                      i_rsp_valid,
-    input  ind_rsp_t                  i_rsp_data,
-    input  logic                      i_rsp_not_ready
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_scl,
+    input  logic                          i_sda,
+    output logic                          o_sda_oe,
+    input  logic         [           7:0] i_chip_id,
+    input  logic                          i_boundary,
+    output bx_cfg_t                       o_bx_cfg,
+    output core_cfg_t                     o_core_cfg,
+    output logic                          o_cfg_load,
+    output direct_cfg_t                   o_direct,
+    output chmask_t                       o_automask_clear,
+    output logic                          o_sreq_bx,
+    output logic                          o_sreq_core,
+    input  chmask_t                       i_automask,
+    input  bcid_t                         i_status_bcid,
+    input  evnum_t                        i_status_evcount,
+    input  logic         [   ORBIT_W-1:0] i_status_orbit,
+    input  logic                          i_status_running,
+    input  logic                          i_status_busy,
+    input  logic                          i_status_sreset,
+    input  logic                          i_core_in_reset,
+    input  logic                          i_status_train,
+    input  ncol_t                         i_free_count,
+    input  logic         [AQ_LEVEL_W-1:0] i_aq_level,
+    input  train_phase_e                  i_train_phase,
+    input  logic                          i_cnt_sec,
+    input  logic                          i_cnt_ded,
+    input  logic                          i_cnt_blind,
+    input  logic                          i_cnt_overflow,
+    input  logic                          i_cnt_veto,
+    input  logic         [        CH_W:0] i_cnt_automask_n,
+    input  fault_count_t                  i_cnt_timeout,
+    input  fault_count_t                  i_cnt_stuck,
+    input  logic                          i_cnt_truncated,
+    input  logic                          i_cnt_wrong_phase,
+    input  logic                          i_cnt_lost_valid,
+    input  logic         [          15:0] i_cnt_lost_count,
+    input  logic                          i_cnt_frame,
+    input  fault_count_t                  i_cnt_ped_stale,
+    input  logic                          i_cnt_dropped_hits,
+    output logic                          o_req_valid,
+    input  logic                          i_req_ready,
+    output ind_req_t                      o_req_data,
+    input  logic                          i_rsp_valid,
+    input  ind_rsp_t                      i_rsp_data,
+    input  logic                          i_rsp_not_ready
 );
 
   localparam logic [6:0] BUILD_VERSION = 7'd1;
@@ -134,6 +137,11 @@ module gr_cfg
   logic ind_data_load;
   logic [IND_STATUS_W-1:0] ind_status;
   logic [STATUS_W-1:0] status;
+
+  // Sampled status
+  ncol_t free_count_r;
+  logic [AQ_LEVEL_W-1:0] aq_level_r;
+  train_phase_e train_phase_r;
 
   // Register the strap pins
   always_ff @(posedge i_clk) begin
@@ -237,6 +245,19 @@ module gr_cfg
     end
   end
 
+  // Sample the queue, column and phase status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r  <= '0;
+      aq_level_r    <= '0;
+      train_phase_r <= PHASE_IDLE;
+    end else begin
+      free_count_r  <= i_free_count;
+      aq_level_r    <= i_aq_level;
+      train_phase_r <= (BUILD == BUILD_TRAIN) ? i_train_phase : PHASE_IDLE;
+    end
+  end
+
   assign ind_status = {ind_error_r, ind_not_ready_r, ind_busy_r};
   assign status = {
     i_status_train, i_core_in_reset, i_status_sreset, i_status_busy, i_status_running
@@ -250,6 +271,9 @@ module gr_cfg
       GR_REG_BUILD_INFO: plain_byte = {BUILD == BUILD_TRAIN, BUILD_VERSION};
       GR_REG_IND_STATUS: plain_byte = 8'(ind_status);
       GR_REG_STATUS: plain_byte = 8'(status);
+      GR_REG_FREE_COLUMNS: plain_byte = 8'(free_count_r);
+      GR_REG_AQ_LEVEL: plain_byte = 8'(aq_level_r);
+      GR_REG_TRAIN_PHASE: plain_byte = 8'(train_phase_r);
       default: ;
     endcase
   end

@@ -54,7 +54,7 @@ module gr_cont_top
   logic [UPF_LEVEL_W-1:0] upf_level;
   logic [7:0] uplink_gap;
 
-  // Train outputs of the core, idle in this build
+  // Train outputs of the core, tied off inside it in this build
   logic [15:0] unused_hold_limit;
   train_num_t unused_train_num;
   logic unused_map_valid;
@@ -63,9 +63,6 @@ module gr_cont_top
   // Uplink counters
   logic cnt_frame;
   logic cnt_trunc;
-  logic cnt_timeout;
-  logic cnt_stuck;
-  logic cnt_ped_stale;
   logic lost_valid;
   logic [15:0] lost_count;
 
@@ -126,36 +123,30 @@ module gr_cont_top
       .i_end_readout   (1'b0),
       .i_cnt_frame     (cnt_frame),
       .i_cnt_trunc     (cnt_trunc),
-      .i_cnt_timeout   (cnt_timeout),
-      .i_cnt_stuck     (cnt_stuck),
-      .i_cnt_ped_stale (cnt_ped_stale),
       .i_cnt_lost_valid(lost_valid),
       .i_cnt_lost_count(lost_count)
   );
 
   // Uplink
   gr_uplink u_uplink (
-      .i_clk          (i_clk_bx),
-      .i_rst_n        (bx_srst_n),
-      .i_hard_rst_n   (bx_rst_n),
-      .i_u_valid      (upf_valid),
-      .o_u_ready      (upf_ready),
-      .i_u_data       (upf_data),
-      .i_u_level      (upf_level),
-      .i_throttle     (i_up_throttle),
-      .i_gap          (uplink_gap),
-      .i_hold         (up_hold),
-      .i_cut          (up_cut),
-      .i_sreset_done  (sreset_done),
-      .o_up_data      (o_up_data),
-      .o_idle         (up_idle),
-      .o_cnt_frame    (cnt_frame),
-      .o_cnt_trunc    (cnt_trunc),
-      .o_cnt_timeout  (cnt_timeout),
-      .o_cnt_stuck    (cnt_stuck),
-      .o_cnt_ped_stale(cnt_ped_stale),
-      .o_lost_valid   (lost_valid),
-      .o_lost_count   (lost_count)
+      .i_clk        (i_clk_bx),
+      .i_rst_n      (bx_srst_n),
+      .i_hard_rst_n (bx_rst_n),
+      .i_u_valid    (upf_valid),
+      .o_u_ready    (upf_ready),
+      .i_u_data     (upf_data),
+      .i_u_level    (upf_level),
+      .i_throttle   (i_up_throttle),
+      .i_gap        (uplink_gap),
+      .i_hold       (up_hold),
+      .i_cut        (up_cut),
+      .i_sreset_done(sreset_done),
+      .o_up_data    (o_up_data),
+      .o_idle       (up_idle),
+      .o_cnt_frame  (cnt_frame),
+      .o_cnt_trunc  (cnt_trunc),
+      .o_lost_valid (lost_valid),
+      .o_lost_count (lost_count)
   );
 
 `ifndef SYNTHESIS

@@ -68,9 +68,6 @@ module gr_core
     // Readout counter pulses
     input logic        i_cnt_frame,
     input logic        i_cnt_trunc,
-    input logic        i_cnt_timeout,
-    input logic        i_cnt_stuck,
-    input logic        i_cnt_ped_stale,
     input logic        i_cnt_lost_valid,
     input logic [15:0] i_cnt_lost_count
 );
@@ -147,9 +144,9 @@ module gr_core
   logic cnt_veto;
   logic cnt_overflow;
   logic aq_busy;
-  logic [4:0] unused_aq_level;
+  logic [AQ_LEVEL_W-1:0] aq_level;
   logic event_end;
-  logic [NCOL_W-1:0] unused_free_count;
+  ncol_t free_count;
   logic cnt_dropped;
 
   // Stream and return crossings
@@ -176,6 +173,7 @@ module gr_core
   logic [3:0] unused_ret_w_level;
   logic [3:0] unused_ret_r_level;
   logic [UPF_LEVEL_W-1:0] unused_upf_w_level;
+  logic [UPF_LEVEL_W-1:0] upf_r_level;
   logic unused_levels_b2c;
 
   // Train sequencer
@@ -184,7 +182,9 @@ module gr_core
   logic conv_start;
   logic train_sat;
   logic train_busy;
-  train_phase_e unused_phase;
+  train_phase_e phase;
+  logic map_valid;
+  logic map_lost;
   logic cnt_wrong_phase;
   logic status_train;
 
@@ -214,6 +214,15 @@ module gr_core
   logic evt_built;
   logic evt_truncated;
 
+  // Column fault counts
+  localparam int FAULT_TIMEOUT = 0;
+  localparam int FAULT_STUCK = 1;
+  localparam int FAULT_STALE = 2;
+  localparam int FAULTS = 3;
+
+  logic [FAULTS-1:0] fault_pulse;
+  fault_count_t [FAULTS-1:0] fault_step;
+
   // Widen channel vectors
   assign disc_wide = chmask_t'(i_disc);
   assign gain_wide = chmask_t'(i_gain);
@@ -227,7 +236,9 @@ module gr_core
       .REQ_W     (IND_REQ_W),
       .RSP_W     (IND_RSP_W),
       .LEVELS_C2B(1),
-      .LEVELS_B2C(1)
+      .LEVELS_B2C(1),
+      .COUNTS_C2B(FAULTS),
+      .COUNT_W   (FAULT_COUNT_W)
   ) u_xdom (
       .i_clk_bx           (i_clk_bx),
       .i_clk_core         (i_clk_core),
@@ -271,7 +282,7 @@ module gr_core
       .o_upf_r_valid      (o_upf_valid),
       .i_upf_r_ready      (i_upf_ready),
       .o_upf_r_data       (o_upf_data),
-      .o_upf_r_level      (o_upf_level),
+      .o_upf_r_level      (upf_r_level),
       .i_mb_req_valid     (mb_req_valid),
       .o_mb_req_ready     (mb_req_ready),
       .i_mb_req_data      (mb_req_data),
@@ -285,7 +296,9 @@ module gr_core
       .i_levels_c2b       (derand_hw),
       .o_levels_c2b       (derand_hw_bx),
       .i_levels_b2c       (1'b0),
-      .o_levels_b2c       (unused_levels_b2c)
+      .o_levels_b2c       (unused_levels_b2c),
+      .i_counts_c2b       (fault_pulse),
+      .o_counts_c2b       (fault_step)
   );
 
   // Readout resets and handshake
@@ -324,20 +337,23 @@ module gr_core
       .i_status_sreset   (sreset_busy),
       .i_core_in_reset   (core_in_reset),
       .i_status_train    (status_train),
+      .i_free_count      (free_count),
+      .i_aq_level        (aq_level),
+      .i_train_phase     (phase),
       .i_cnt_sec         (cnt_sec),
       .i_cnt_ded         (cnt_ded),
       .i_cnt_blind       (cnt_blind),
       .i_cnt_overflow    (cnt_overflow),
       .i_cnt_veto        (cnt_veto),
       .i_cnt_automask_n  (cnt_automask_n),
-      .i_cnt_timeout     (i_cnt_timeout),
-      .i_cnt_stuck       (i_cnt_stuck),
+      .i_cnt_timeout     (fault_step[FAULT_TIMEOUT]),
+      .i_cnt_stuck       (fault_step[FAULT_STUCK]),
       .i_cnt_truncated   (i_cnt_trunc),
       .i_cnt_wrong_phase (cnt_wrong_phase),
       .i_cnt_lost_valid  (i_cnt_lost_valid),
       .i_cnt_lost_count  (i_cnt_lost_count),
       .i_cnt_frame       (i_cnt_frame),
-      .i_cnt_ped_stale   (i_cnt_ped_stale),
+      .i_cnt_ped_stale   (fault_step[FAULT_STALE]),
       .i_cnt_dropped_hits(cnt_dropped),
       .o_req_valid       (mb_req_valid),
       .i_req_ready       (mb_req_ready),
@@ -346,9 +362,6 @@ module gr_core
       .i_rsp_data        (mb_rsp_data),
       .i_rsp_not_ready   (mb_rsp_not_ready)
   );
-
-  assign o_uplink_gap = direct_cfg.uplink_gap;
-  assign o_hold_limit = bx_cfg.hold_limit;
 
   // Fast commands and run control
   gr_fcmd #(
@@ -395,16 +408,38 @@ module gr_core
       .o_wrap           (wrap),
       .o_conv_start     (conv_start),
       .o_train_sat      (train_sat),
-      .o_map_valid      (o_map_valid),
-      .o_map_lost       (o_map_lost),
+      .o_map_valid      (map_valid),
+      .o_map_lost       (map_lost),
       .o_chip_sat       (o_chip_sat),
       .o_busy           (train_busy),
-      .o_phase          (unused_phase),
+      .o_phase          (phase),
       .o_cnt_wrong_phase(cnt_wrong_phase),
       .o_status_train   (status_train)
   );
 
-  assign o_train_num = train_num_t'(evnum);
+  // Readout of each build. A port cannot depend on BUILD, so both tops see every
+  // port, and the other build's readout outputs are tied off here.
+  if (BUILD == BUILD_TRAIN) begin : g_train_readout
+    logic unused_cont_readout;
+
+    assign o_upf_level = '0;
+    assign o_uplink_gap = '0;
+    assign o_hold_limit = bx_cfg.hold_limit;
+    assign o_train_num = train_num_t'(evnum);
+    assign o_map_valid = map_valid;
+    assign o_map_lost = map_lost;
+    assign unused_cont_readout = ^{upf_r_level, direct_cfg.uplink_gap};
+  end else begin : g_cont_readout
+    logic unused_train_readout;
+
+    assign o_upf_level = upf_r_level;
+    assign o_uplink_gap = direct_cfg.uplink_gap;
+    assign o_hold_limit = '0;
+    assign o_train_num = '0;
+    assign o_map_valid = 1'b0;
+    assign o_map_lost = 1'b0;
+    assign unused_train_readout = ^{bx_cfg.hold_limit, map_valid, map_lost};
+  end
 
   // Discriminator capture
   gr_trig #(
@@ -471,7 +506,7 @@ module gr_core
       .o_cnt_blind     (cnt_blind),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
-      .o_free_count    (unused_free_count),
+      .o_free_count    (free_count),
       .o_cnt_dropped   (cnt_dropped)
   );
 
@@ -519,7 +554,7 @@ module gr_core
       .o_sent_col      (sent_col),
       .o_aq_busy       (aq_busy),
       .o_cnt_overflow  (cnt_overflow),
-      .o_aq_level      (unused_aq_level),
+      .o_aq_level      (aq_level),
       .i_conv_start    (conv_start),
       .i_train_sat     (train_sat)
   );
@@ -569,7 +604,9 @@ module gr_core
       .o_ramp_range (o_ramp_range),
       .o_c_valid    (wilk_c_valid),
       .i_c_ready    (wilk_c_ready),
-      .o_c_data     (wilk_c_data)
+      .o_c_data     (wilk_c_data),
+      .o_cnt_timeout(fault_pulse[FAULT_TIMEOUT]),
+      .o_cnt_stuck  (fault_pulse[FAULT_STUCK])
   );
 
   assign o_rd_col = rd_col[$clog2(COLUMNS)-1:0];
@@ -607,7 +644,8 @@ module gr_core
       .o_mrsp_valid   (mb_crsp_valid),
       .o_mrsp_data    (mb_crsp_data),
       .i_evt_built    (evt_built),
-      .i_evt_truncated(evt_truncated)
+      .i_evt_truncated(evt_truncated),
+      .o_cnt_stale    (fault_pulse[FAULT_STALE])
   );
 
   // Event builder

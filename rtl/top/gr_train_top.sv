@@ -56,7 +56,7 @@ module gr_train_top
   logic upf_ready;
   upw_t upf_data;
 
-  // Continuous outputs of the core, unused in this build
+  // Continuous outputs of the core, tied off inside it in this build
   logic [UPF_LEVEL_W-1:0] unused_upf_level;
   logic [7:0] unused_uplink_gap;
 
@@ -69,6 +69,8 @@ module gr_train_top
   logic token_wrong;
   logic end_readout;
   logic cnt_trunc;
+  logic cnt_lost_valid;
+  logic [15:0] cnt_lost_count;
 
   // Shared units
   gr_core #(
@@ -127,37 +129,36 @@ module gr_train_top
       .i_end_readout   (end_readout),
       .i_cnt_frame     (end_readout),
       .i_cnt_trunc     (cnt_trunc),
-      .i_cnt_timeout   (1'b0),
-      .i_cnt_stuck     (1'b0),
-      .i_cnt_ped_stale (1'b0),
-      .i_cnt_lost_valid(1'b0),
-      .i_cnt_lost_count('0)
+      .i_cnt_lost_valid(cnt_lost_valid),
+      .i_cnt_lost_count(cnt_lost_count)
   );
 
   // Chain readout
   gr_dchain u_dchain (
-      .i_clk          (i_clk_bx),
-      .i_rst_n        (bx_srst_n),
-      .i_hard_rst_n   (bx_rst_n),
-      .i_chip_id      (i_chip_id),
-      .i_start_readout(i_start_readout),
-      .i_map_valid    (map_valid),
-      .i_map_lost     (map_lost),
-      .i_train_num    (train_num),
-      .i_hold_limit   (hold_limit),
-      .i_hold         (up_hold),
-      .i_cut          (up_cut),
-      .i_sreset_done  (sreset_done),
-      .i_u_valid      (upf_valid),
-      .o_u_ready      (upf_ready),
-      .i_u_data       (upf_data),
-      .o_dout         (o_dout),
-      .o_dout_oe      (o_dout_oe),
-      .o_end_readout  (end_readout),
-      .o_token        (token),
-      .o_token_wrong  (token_wrong),
-      .o_idle         (up_idle),
-      .o_cnt_trunc    (cnt_trunc)
+      .i_clk           (i_clk_bx),
+      .i_rst_n         (bx_srst_n),
+      .i_hard_rst_n    (bx_rst_n),
+      .i_chip_id       (i_chip_id),
+      .i_start_readout (i_start_readout),
+      .i_map_valid     (map_valid),
+      .i_map_lost      (map_lost),
+      .i_train_num     (train_num),
+      .i_hold_limit    (hold_limit),
+      .i_hold          (up_hold),
+      .i_cut           (up_cut),
+      .i_sreset_done   (sreset_done),
+      .i_u_valid       (upf_valid),
+      .o_u_ready       (upf_ready),
+      .i_u_data        (upf_data),
+      .o_dout          (o_dout),
+      .o_dout_oe       (o_dout_oe),
+      .o_end_readout   (end_readout),
+      .o_token         (token),
+      .o_token_wrong   (token_wrong),
+      .o_idle          (up_idle),
+      .o_cnt_trunc     (cnt_trunc),
+      .o_cnt_lost_valid(cnt_lost_valid),
+      .o_cnt_lost_count(cnt_lost_count)
   );
 
   assign o_end_readout = end_readout;

@@ -53,8 +53,10 @@ module tb_cfg_env
   int entry_of[256];
   int offset_of[256];
 
-  // Multi-byte fields read through the latch: the counters and these
-  string latched_names[$] = '{"AUTOMASK", "BCID", "EVENT_COUNT", "ORBIT"};
+  // Fields checked against their history: the counters and these
+  string latched_names[$] = '{
+      "AUTOMASK", "BCID", "EVENT_COUNT", "ORBIT", "FREE_COLUMNS", "AQ_LEVEL", "TRAIN_PHASE"
+  };
   int latched_slot[int];
   int latched_entries[$];
   int counter_entries[$];
@@ -76,20 +78,23 @@ module tb_cfg_env
   bit status_sreset = 1'b0;
   bit core_in_reset = 1'b0;
   bit status_train = 1'b0;
+  ncol_t free_count = '0;
+  logic [AQ_LEVEL_W-1:0] aq_level = '0;
+  train_phase_e train_phase = PHASE_IDLE;
   bit cnt_sec = 1'b0;
   bit cnt_ded = 1'b0;
   bit cnt_blind = 1'b0;
   bit cnt_overflow = 1'b0;
   bit cnt_veto = 1'b0;
   logic [CH_W:0] cnt_automask_n = '0;
-  bit cnt_timeout = 1'b0;
-  bit cnt_stuck = 1'b0;
+  fault_count_t cnt_timeout = '0;
+  fault_count_t cnt_stuck = '0;
   bit cnt_truncated = 1'b0;
   bit cnt_wrong_phase = 1'b0;
   bit cnt_lost_valid = 1'b0;
   logic [15:0] cnt_lost_count = '0;
   bit cnt_frame = 1'b0;
-  bit cnt_ped_stale = 1'b0;
+  fault_count_t cnt_ped_stale = '0;
   bit cnt_dropped_hits = 1'b0;
   bit req_ready = 1'b0;
   bit rsp_valid = 1'b0;
@@ -146,6 +151,9 @@ module tb_cfg_env
       .i_status_sreset   (status_sreset),
       .i_core_in_reset   (core_in_reset),
       .i_status_train    (status_train),
+      .i_free_count      (free_count),
+      .i_aq_level        (aq_level),
+      .i_train_phase     (train_phase),
       .i_cnt_sec         (cnt_sec),
       .i_cnt_ded         (cnt_ded),
       .i_cnt_blind       (cnt_blind),
@@ -249,6 +257,9 @@ module tb_cfg_env
   int slot_bcid;
   int slot_evcount;
   int slot_orbit;
+  int slot_free;
+  int slot_aq;
+  int slot_phase;
 
   // ---------------------------------------------------------------------------
   // Map
@@ -296,6 +307,9 @@ module tb_cfg_env
     add(8'h42, "EVENT_COUNT", 24, 0, ACC_RO);
     add(8'h45, "ORBIT", 16, 0, ACC_RO);
     add(8'h47, "STATUS", 5, 0, ACC_RO);
+    add(8'h48, "FREE_COLUMNS", 6, 0, ACC_RO);
+    add(8'h49, "AQ_LEVEL", 5, 0, ACC_RO);
+    add(8'h4A, "TRAIN_PHASE", 3, 0, ACC_RO);
     add(8'h50, "CNT_FCMD_SEC", 16, 0, ACC_WC);
     add(8'h52, "CNT_FCMD_DED", 16, 0, ACC_WC);
     add(8'h54, "CNT_BLIND", 16, 0, ACC_WC);
@@ -466,6 +480,13 @@ module tb_cfg_env
     return longint'($floor(at / PERIOD + 0.5));
   endfunction
 
+  // Draw a column fault count, now and then several columns in one bunch
+  function automatic fault_count_t fault_step();
+    if ($urandom_range(0, 99) >= pulse_pct) return '0;
+    if ($urandom_range(0, 9) == 0) return fault_count_t'($urandom_range(2, (1 << FAULT_COUNT_W) - 1));
+    return fault_count_t'(1);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus on the bunch clock
 
@@ -486,12 +507,12 @@ module tb_cfg_env
       cnt_blind = $urandom_range(0, 99) < pulse_pct;
       cnt_overflow = $urandom_range(0, 99) < pulse_pct;
       cnt_veto = $urandom_range(0, 99) < pulse_pct;
-      cnt_timeout = $urandom_range(0, 99) < pulse_pct;
-      cnt_stuck = $urandom_range(0, 99) < pulse_pct;
+      cnt_timeout = fault_step();
+      cnt_stuck = fault_step();
       cnt_truncated = $urandom_range(0, 99) < pulse_pct;
       cnt_wrong_phase = $urandom_range(0, 99) < pulse_pct;
       cnt_frame = $urandom_range(0, 99) < pulse_pct;
-      cnt_ped_stale = $urandom_range(0, 99) < pulse_pct;
+      cnt_ped_stale = fault_step();
       cnt_dropped_hits = $urandom_range(0, 99) < pulse_pct;
       cnt_automask_n = ($urandom_range(0, 99) < 5) ? 7'($urandom_range(1, CHANNELS)) : '0;
       cnt_lost_valid = $urandom_range(0, 99) < 3;
@@ -500,6 +521,9 @@ module tb_cfg_env
       if ($urandom_range(0, 99) < 10) status_evcount = status_evcount + 1'b1;
       if ($urandom_range(0, 99) < 2) status_orbit = status_orbit + 1'b1;
       if ($urandom_range(0, 999) < 5) new_masks[$urandom_range(0, CHANNELS - 1)] = 1'b1;
+      if ($urandom_range(0, 99) < 10) free_count = ncol_t'($urandom_range(0, COLUMNS));
+      if ($urandom_range(0, 99) < 10) aq_level = 5'($urandom_range(0, AQ_DEPTH));
+      if ($urandom_range(0, 99) < 5) train_phase = train_phase_e'($urandom_range(0, 5));
     end else begin
       {cnt_sec, cnt_ded, cnt_blind, cnt_overflow, cnt_veto} = '0;
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '0;
@@ -544,6 +568,9 @@ module tb_cfg_env
     history[slot_bcid][cycle%RING] = 64'(status_bcid);
     history[slot_evcount][cycle%RING] = 64'(status_evcount);
     history[slot_orbit][cycle%RING] = 64'(status_orbit);
+    history[slot_free][cycle%RING] = 64'(free_count);
+    history[slot_aq][cycle%RING] = 64'(aq_level);
+    history[slot_phase][cycle%RING] = TRAIN ? 64'(train_phase) : 64'd0;
     if (cycle > watchdog_cycles) $fatal(1, "FAIL: watchdog after %0d bunch clocks", cycle);
   end
 
@@ -1381,10 +1408,15 @@ module tb_cfg_env
       status_evcount = evnum_t'($urandom);
       status_orbit = 16'($urandom);
       {status_running, status_busy, status_sreset, status_train} = 4'($urandom);
+      free_count = ncol_t'($urandom_range(0, COLUMNS));
+      aq_level = 5'($urandom_range(0, AQ_DEPTH));
+      train_phase = train_phase_e'($urandom_range(0, 5));
       automask_set = {$urandom, $urandom} & CHANNEL_MASK;
       $display("[%0t] status: BCID 0x%03h, event count 0x%06h, orbit 0x%04h", $realtime, status_bcid, status_evcount,
                status_orbit);
-      reg_read(GR_REG_BCID, 8, data);
+      $display("[%0t] status: %0d free columns, queue level %0d, phase %0d", $realtime, free_count, aq_level,
+               train_phase);
+      reg_read(GR_REG_BCID, 11, data);
       reg_read(GR_REG_AUTOMASK, 8, data);
     end
     $display("[%0t] status: clearing the automatic masks", $realtime);
@@ -1419,7 +1451,7 @@ module tb_cfg_env
         reg_read(map[entry].addr, bytes_of(entry), data);
       end else if (choice < 95) begin
         $display("[%0t] counters: read the status fields", $realtime);
-        reg_read(GR_REG_BCID, 8, data);
+        reg_read(GR_REG_BCID, 11, data);
       end else begin
         $display("[%0t] counters: write a setting", $realtime);
         reg_write(GR_REG_RATE_LIMIT, '{random_byte(), random_byte()});
@@ -1509,6 +1541,9 @@ module tb_cfg_env
     slot_bcid = latched_slot[find("BCID")];
     slot_evcount = latched_slot[find("EVENT_COUNT")];
     slot_orbit = latched_slot[find("ORBIT")];
+    slot_free = latched_slot[find("FREE_COLUMNS")];
+    slot_aq = latched_slot[find("AQ_LEVEL")];
+    slot_phase = latched_slot[find("TRAIN_PHASE")];
     reset_models();
     $display("tb_cfg: %s build, %0d channels, %0d columns, bunch clock %0.1f ns, I2C %0d kHz, chip ID 0x%02h",
              TRAIN ? "train" : "continuous", CHANNELS, COLUMNS, PERIOD, int'(1.0e6 / (T_LOW + T_HIGH)), chip_id);
