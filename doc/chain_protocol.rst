@@ -200,8 +200,10 @@ What the model leaves out
 * Bits inside a word. A word is a few cycles, and the deadline for the header
   is the end of the first header cycle.
 * The contents of the record, which ``dv/units/dchain`` compares bit by bit
-  with a model of the record.
+  with a model of the record, fault flags included, together with the
+  truncated and lost-map count pulses of each record.
 * The Gray pointers and synchronizers of the FIFO, which
   ``gr_xdom_clear.m`` covers. The FIFO read side here stops and clears with
   the handshake phases.
-* Acquisition and conversion details, the saturation flag and the counters.
+* Acquisition and conversion details, the saturation and fault flags and the
+  counters.

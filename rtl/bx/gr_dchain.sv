@@ -3,7 +3,8 @@
 module gr_dchain
   import gr_pkg::*;
 #(
-    localparam int ELAPSED_W = 16
+    localparam int ELAPSED_W = 16,
+    localparam int LOST_COUNT_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,10 +34,12 @@ module gr_dchain
     output logic o_end_readout,
 
     // To the train sequencer and the counters
-    output logic o_token,
-    output logic o_token_wrong,
-    output logic o_idle,
-    output logic o_cnt_trunc
+    output logic                    o_token,
+    output logic                    o_token_wrong,
+    output logic                    o_idle,
+    output logic                    o_cnt_trunc,
+    output logic                    o_cnt_lost_valid,
+    output logic [LOST_COUNT_W-1:0] o_cnt_lost_count
 );
 
   typedef enum logic [2:0] {
@@ -109,6 +112,7 @@ module gr_dchain
   logic oe_nxt;
   logic end_r;
   logic cnt_trunc_r;
+  logic cnt_lost_r;
 
   // Decisions
   logic sending;
@@ -173,6 +177,8 @@ module gr_dchain
     if (nomap_r || !eoe_got_r) begin
       eoe_word = '{
           marker: CHAIN_EOE_MARKER,
+          conv_fault: 1'b0,
+          ped_stale: 1'b0,
           truncated: 1'b0,
           no_map: nomap_r,
           soft_reset: 1'b0,
@@ -355,6 +361,7 @@ module gr_dchain
       oe_r <= 1'b0;
       end_r <= 1'b0;
       cnt_trunc_r <= 1'b0;
+      cnt_lost_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       bit_r <= bit_nxt;
@@ -373,6 +380,7 @@ module gr_dchain
       oe_r <= oe_nxt;
       end_r <= state_r == ST_PASS;
       cnt_trunc_r <= state_r == ST_RELEASE && trunc_r;
+      cnt_lost_r <= state_r == ST_RELEASE && nomap_r && soft_r;
     end
   end
 
@@ -389,6 +397,11 @@ module gr_dchain
   assign o_token_wrong = token_wrong_r;
   assign o_idle = state_r == ST_IDLE;
   assign o_cnt_trunc = cnt_trunc_r;
+  assign o_cnt_lost_valid = cnt_lost_r;
+
+  // Add one per record, because a chip holds at most one map and the record
+  // stands for that lost train. The continuous build adds an event-number gap.
+  assign o_cnt_lost_count = LOST_COUNT_W'(1);
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -452,6 +465,12 @@ module gr_dchain
       (o_u_ready && !drop_r && state_r != ST_IDLE && head_r) |->
       (i_u_data.eof == (eoe_got_r ? sent_nxt == total_r : total_r == '0)))
   else $error("gr_dchain: end of event flag at map word %0d of %0d", sent_nxt, total_r);
+
+  a_lost_at_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_lost_valid |-> !o_dout_oe && $past(
+      o_dout_oe
+  ) && nomap_r && soft_r)
+  else $error("gr_dchain: lost-map count outside the release of a no-map record");
 
   a_map_not_dropping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_token && i_map_valid) |-> !drop_r)

@@ -64,6 +64,9 @@ module gr_evb_map_writer
   // Decoded head entry, of which each kind uses a few fields
   core_tag_e head_tag;
   col_t end_col;
+  logic end_timeout;
+  logic end_stuck;
+  logic end_stale;
   /* verilator lint_off UNUSEDSIGNAL */
   core_channel_t channel;
   ent_event_t event_entry;
@@ -83,6 +86,10 @@ module gr_evb_map_writer
   logic saturated_nxt;
   logic soft_reset_r;
   logic soft_reset_nxt;
+  logic conv_fault_r;
+  logic conv_fault_nxt;
+  logic ped_stale_r;
+  logic ped_stale_nxt;
   hitcnt_t hits_r;
   hitcnt_t hits_nxt;
 
@@ -132,6 +139,9 @@ module gr_evb_map_writer
   assign event_entry = ent_event_t'(head.payload[EVENT_W-1:0]);
   assign column_entry = ent_column_t'(head.payload[COLUMN_W-1:0]);
   assign end_col = head.payload[COL_W-1:0];
+  assign end_timeout = head.payload[COL_END_TIMEOUT];
+  assign end_stuck = head.payload[COL_END_STUCK];
+  assign end_stale = head.payload[COL_END_STALE];
 
   // Format the RAM words
   assign map_word = '{
@@ -155,6 +165,8 @@ module gr_evb_map_writer
     train_nxt = train_r;
     saturated_nxt = saturated_r;
     soft_reset_nxt = soft_reset_r;
+    conv_fault_nxt = conv_fault_r;
+    ped_stale_nxt = ped_stale_r;
     hits_nxt = hits_r;
     col_open_nxt = col_open_r;
     col_nxt = col_r;
@@ -185,6 +197,8 @@ module gr_evb_map_writer
               train_nxt = event_entry.evnum[TRAIN_NUM_W-1:0];
               saturated_nxt = event_entry.flags.data_lost;
               soft_reset_nxt = event_entry.flags.soft_reset;
+              conv_fault_nxt = 1'b0;
+              ped_stale_nxt = 1'b0;
               hits_nxt = '0;
               index_nxt = '0;
               base_nxt = '0;
@@ -216,6 +230,8 @@ module gr_evb_map_writer
               o_wr_req = 1'b1;
               mark_written = 1'b1;
               hits_nxt = hits_r + hitcnt_t'(channel.hit);
+              conv_fault_nxt = conv_fault_r || channel.timeout || channel.stuck;
+              ped_stale_nxt = ped_stale_r || channel.ped_stale;
             end
 
             // Return the column and move to the next capture index
@@ -223,6 +239,8 @@ module gr_evb_map_writer
               if (ret_free) begin
                 pop = 1'b1;
                 col_open_nxt = 1'b0;
+                conv_fault_nxt = conv_fault_r || end_timeout || end_stuck;
+                ped_stale_nxt = ped_stale_r || end_stale;
                 ret_valid_nxt = 1'b1;
                 ret_data_nxt = '{kind: RET_COLUMN, col: end_col};
                 index_nxt = index_r + index_t'(1);
@@ -282,6 +300,8 @@ module gr_evb_map_writer
     train_r <= train_nxt;
     saturated_r <= saturated_nxt;
     soft_reset_r <= soft_reset_nxt;
+    conv_fault_r <= conv_fault_nxt;
+    ped_stale_r <= ped_stale_nxt;
     hits_r <= hits_nxt;
     col_r <= col_nxt;
     index_r <= index_nxt;
@@ -306,6 +326,8 @@ module gr_evb_map_writer
   assign o_header = '{marker: CHAIN_START_MARKER, ncol: CHAIN_NCOL_W'(ncol_r), chip_id: '0};
   assign o_eoe = '{
           marker: CHAIN_EOE_MARKER,
+          conv_fault: conv_fault_r,
+          ped_stale: ped_stale_r,
           truncated: 1'b0,
           no_map: 1'b0,
           soft_reset: soft_reset_r,

@@ -35,30 +35,34 @@ module tb_dchain;
   logic token_wrong;
   logic idle;
   logic cnt_trunc;
+  logic cnt_lost_valid;
+  logic [15:0] cnt_lost_count;
 
   gr_dchain u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_hard_rst_n   (hard_rst_n),
-      .i_chip_id      (CHIP_ID),
-      .i_start_readout(start_readout),
-      .i_map_valid    (map_valid),
-      .i_map_lost     (map_lost),
-      .i_train_num    (train_num),
-      .i_hold_limit   (hold_limit),
-      .i_hold         (hold),
-      .i_cut          (cut),
-      .i_sreset_done  (sreset_done),
-      .i_u_valid      (u_valid),
-      .o_u_ready      (u_ready),
-      .i_u_data       (u_data),
-      .o_dout         (dout),
-      .o_dout_oe      (dout_oe),
-      .o_end_readout  (end_readout),
-      .o_token        (token),
-      .o_token_wrong  (token_wrong),
-      .o_idle         (idle),
-      .o_cnt_trunc    (cnt_trunc)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hard_rst_n    (hard_rst_n),
+      .i_chip_id       (CHIP_ID),
+      .i_start_readout (start_readout),
+      .i_map_valid     (map_valid),
+      .i_map_lost      (map_lost),
+      .i_train_num     (train_num),
+      .i_hold_limit    (hold_limit),
+      .i_hold          (hold),
+      .i_cut           (cut),
+      .i_sreset_done   (sreset_done),
+      .i_u_valid       (u_valid),
+      .o_u_ready       (u_ready),
+      .i_u_data        (u_data),
+      .o_dout          (dout),
+      .o_dout_oe       (dout_oe),
+      .o_end_readout   (end_readout),
+      .o_token         (token),
+      .o_token_wrong   (token_wrong),
+      .o_idle          (idle),
+      .o_cnt_trunc     (cnt_trunc),
+      .o_cnt_lost_valid(cnt_lost_valid),
+      .o_cnt_lost_count(cnt_lost_count)
   );
 
   // Bunch clock, 5 MHz
@@ -82,6 +86,7 @@ module tb_dchain;
   upw_t map_words[$];
   int map_ncol;
   chain_eoe_t map_eoe;
+  int maps_made;
   int produce_from;
   int produced;
   bit producing;
@@ -100,8 +105,12 @@ module tb_dchain;
     map_words.delete();
     map_ncol = ncol;
     header = '{marker: CHAIN_START_MARKER, ncol: CHAIN_NCOL_W'(ncol), chip_id: 8'h00};
+
+    // Set one or both fault flags in every map, so a record closed early shows them cleared
     map_eoe = '{
         marker: CHAIN_EOE_MARKER,
+        conv_fault: maps_made % 3 != 2,
+        ped_stale: maps_made % 3 != 1,
         truncated: 1'b0,
         no_map: 1'b0,
         soft_reset: 1'b0,
@@ -123,6 +132,7 @@ module tb_dchain;
       map_words.push_back('{sof: 1'b0, eof: index == words - 1, data: word_t'(data)});
     end
     produced = 0;
+    maps_made++;
   endfunction
 
   // Map word k of the record (BCIDs first, then the column data)
@@ -220,6 +230,9 @@ module tb_dchain;
   int records;
   int wrong_tokens;
   int trunc_pulses;
+  int lost_pulses;
+  int trunc_edge;
+  int lost_edge;
   bit last_oe;
 
   always @(posedge clk) begin
@@ -233,7 +246,16 @@ module tb_dchain;
       if (release_edge != cycle - 1) fail("end-readout not one bunch clock after the release");
     end
     if (token_wrong) wrong_tokens++;
-    if (cnt_trunc) trunc_pulses++;
+    if (cnt_trunc) begin
+      trunc_pulses++;
+      trunc_edge = cycle;
+    end
+    if (cnt_lost_valid) begin
+      lost_pulses++;
+      lost_edge = cycle;
+      if (cnt_lost_count !== 16'd1)
+        fail($sformatf("lost-map count %0d, expected 1", cnt_lost_count));
+    end
     last_oe = dout_oe;
   end
 
@@ -245,7 +267,9 @@ module tb_dchain;
   // ---------------------------------------------------------------------------
   // Expected record from the specification
 
-  bit expect_bits[$];
+  bit expect_bits  [$];
+  bit expect_trunc;
+  bit expect_lost;
 
   task automatic push_word(logic [31:0] word, int width);
     for (int index = width - 1; index >= 0; index--) expect_bits.push_back(word[index]);
@@ -269,6 +293,8 @@ module tb_dchain;
     else
       eoe = '{
           marker: CHAIN_EOE_MARKER,
+          conv_fault: 1'b0,
+          ped_stale: 1'b0,
           truncated: 1'b0,
           no_map: nomap,
           soft_reset: 1'b0,
@@ -279,6 +305,10 @@ module tb_dchain;
     eoe.truncated  = !nomap && (!head_ok || sent < total);
     eoe.soft_reset = eoe.soft_reset || soft_flag;
     push_word(32'(eoe), CHAIN_EOE_W);
+
+    // CNT_TRUNCATED and CNT_SRESET_LOST pulses, at the release of the line
+    expect_trunc = eoe.truncated;
+    expect_lost  = eoe.no_map && eoe.soft_reset;
   endtask
 
   // Map words that the hold limit lets out: word k starts at 17 + 16 k and
@@ -304,6 +334,10 @@ module tb_dchain;
     token_edge = -1;
     end_edge = -1;
     release_edge = -1;
+    trunc_pulses = 0;
+    lost_pulses = 0;
+    trunc_edge = -1;
+    lost_edge = -1;
     line_bits.delete();
     @(negedge clk);
     start_readout = 1'b1;
@@ -334,9 +368,20 @@ module tb_dchain;
         break;
       end
     end
+    check_pulse(what, "truncated", trunc_pulses, trunc_edge, expect_trunc);
+    check_pulse(what, "lost-map", lost_pulses, lost_edge, expect_lost);
     records++;
     $display("tb_dchain: %s: %0d bits, end-readout %0d bunch clocks after the token", what, length,
              end_edge - token_edge);
+  endtask
+
+  // One counter pulse per record that needs it, in the bunch clock the line is released
+  task automatic check_pulse(string what, string name, int pulses, int edge_seen, bit expected);
+    if (pulses != int'(expected))
+      fail($sformatf("%s: %0d %s pulses, expected %0d", what, pulses, name, expected));
+    else if (expected && edge_seen != release_edge)
+      fail($sformatf(
+           "%s: %s pulse at %0d, line released at %0d", what, name, edge_seen, release_edge));
   endtask
 
   // Let the unit drop what is left of a cut map, then check the FIFO is empty
@@ -412,16 +457,28 @@ module tb_dchain;
         length, end_edge - token_edge, (end_edge - token_edge) / 5000.0);
   endtask
 
-  task automatic no_map_case(string what, bit lost);
+  // No-map record, with a core soft reset reset_at bunch clocks after the token unless negative
+  task automatic no_map_case(string what, bit lost, int reset_at);
+    int seen;
     load_map(0, 0);
     producing = 1'b0;
     fifo.delete();
     fifo_time.delete();
     map_present = 1'b0;
     map_lost = lost;
-    give_token();
+    seen = 1 << 30;
+    fork
+      give_token();
+      if (reset_at >= 0) begin
+        wait (token_edge >= 0);
+        @(negedge clk);
+        while (cycle < token_edge + reset_at) @(negedge clk);
+        soft_reset(1'b0, 1'b1);
+        seen = hold_at - token_edge;
+      end
+    join
     wait_end(200);
-    expect_record(1'b1, 1'b0, 0, 1'b0, lost);
+    expect_record(1'b1, 1'b0, 0, 1'b0, lost || seen < 17);
     compare(what);
   endtask
 
@@ -491,6 +548,8 @@ module tb_dchain;
     records = 0;
     wrong_tokens = 0;
     trunc_pulses = 0;
+    lost_pulses = 0;
+    maps_made = 0;
     popped = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -517,8 +576,10 @@ module tb_dchain;
       "full_map": full_map();
       "empty_train": map_case("empty train", 0, LIMIT_4MS, 0, 0);
       "no_map": begin
-        no_map_case("no map", 1'b0);
-        no_map_case("map lost", 1'b1);
+        no_map_case("no map", 1'b0, -1);
+        no_map_case("map lost", 1'b1, -1);
+        no_map_case("core reset in a no-map header", 1'b0, 5);
+        no_map_case("core reset in a no-map end of event", 1'b0, 25);
       end
       "hold_limit": begin
         map_case("hold limit 300", TRAIN_COLUMNS, 300, 0, 0);
@@ -542,10 +603,10 @@ module tb_dchain;
         map_case("core reset in the end of event", 1, LIMIT_4MS, 2, 17 + 16 * 73 + 5);
       end
       "token_phases": begin
-        no_map_case("token wrong_before conversion", 1'b0);
+        no_map_case("token wrong_before conversion", 1'b0, -1);
         map_case("token with a map", 1, LIMIT_4MS, 0, 0);
         map_present = 1'b0;
-        no_map_case("token after readout", 1'b0);
+        no_map_case("token after readout", 1'b0, -1);
         token_while_holding();
       end
       "late_words": begin

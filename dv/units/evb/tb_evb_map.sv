@@ -119,6 +119,10 @@ module tb_evb_map #(
   int maps_by_size[int];
   int masked_words;
   int suppressed_words;
+  int fault_maps;
+  int stale_maps;
+  int clean_maps;
+  bit eoe_next;
   int built_count;
   int trains_completed;
   int aborts_mid_conversion;
@@ -157,13 +161,14 @@ module tb_evb_map #(
     expect_q.push_back(item);
   endfunction
 
-  // Draw a channel mask: none, a few or every channel masked
+  // Draw a channel mask: none, a few or every channel masked. Masks cover a few
+  // channels until the run has a masked slot, so that a short run has one with any seed.
   function automatic chmask_t draw_mask();
     chmask_t mask;
+    int kind;
     mask = '0;
-    case ($urandom_range(
-        9
-    ))
+    kind = (masked_words == 0) ? 5 : $urandom_range(9);
+    case (kind)
       0, 1, 2: mask = '0;
       3: mask = chmask_t'({$urandom, $urandom});
       4: mask = chmask_t'((65'(1) << CHANNELS) - 1);
@@ -214,6 +219,10 @@ module tb_evb_map #(
     chain_header_t header;
     chain_eoe_t eoe;
     logic [FLAGS_W-1:0] flags_bits;
+    int channel_fault_percent;
+    int end_fault_percent;
+    bit conv_fault;
+    bit ped_stale;
 
     // Settings for this train
     if (config_needed || chance(30)) add_config();
@@ -236,6 +245,12 @@ module tb_evb_map #(
     event_entry.flags = flags_t'(flags_bits);
     model_evnum++;
     add_entry(CORE_EVENT, PAYLOAD_W'(event_entry), train, ncol == 0, 1'b0, '0);
+
+    // Fault flags in most trains, on channel entries, column ends or both
+    channel_fault_percent = chance(50) ? 0 : $urandom_range(2, 1);
+    end_fault_percent = chance(50) ? 0 : $urandom_range(20, 5);
+    conv_fault = 1'b0;
+    ped_stale = 1'b0;
 
     // Columns in capture order, each with its unmasked channels in channel order
     hits = 0;
@@ -281,9 +296,11 @@ module tb_evb_map #(
           entry.time_code = '0;
           suppressed_words += 2;
         end
-        entry.timeout = chance(2);
-        entry.stuck = chance(2);
-        entry.ped_stale = chance(2);
+        entry.timeout = chance(channel_fault_percent);
+        entry.stuck = chance(channel_fault_percent);
+        entry.ped_stale = chance(channel_fault_percent);
+        conv_fault |= entry.timeout || entry.stuck;
+        ped_stale |= entry.ped_stale;
         add_entry(CORE_CHANNEL, PAYLOAD_W'(entry), train, 1'b0, 1'b0, '0);
         written_row[channel] = 1'b1;
         charge_row[channel] = entry.charge;
@@ -294,9 +311,11 @@ module tb_evb_map #(
 
       end_payload = '0;
       end_payload[COL_W-1:0] = column_entry.col;
-      end_payload[COL_END_TIMEOUT] = chance(5);
-      end_payload[COL_END_STUCK] = chance(5);
-      end_payload[COL_END_STALE] = chance(5);
+      end_payload[COL_END_TIMEOUT] = chance(end_fault_percent);
+      end_payload[COL_END_STUCK] = chance(end_fault_percent);
+      end_payload[COL_END_STALE] = chance(end_fault_percent);
+      conv_fault |= end_payload[COL_END_TIMEOUT] || end_payload[COL_END_STUCK];
+      ped_stale |= end_payload[COL_END_STALE];
       add_entry(CORE_COL_END, end_payload, train, column == ncol - 1, 1'b1,
                 '{kind: RET_COLUMN, col: column_entry.col});
       columns.push_back(column_entry);
@@ -306,10 +325,13 @@ module tb_evb_map #(
       hit_gain.push_back(hit_gain_row);
     end
 
-    // Record in FIFO order: header, end of event, BCID words, time then charge words
+    // Record in FIFO order: header, end of event, BCID words, time then charge words.
+    // The fault flags come from the columns only, whatever the EVENT entry's flags say.
     header = '{marker: CHAIN_START_MARKER, ncol: CHAIN_NCOL_W'(ncol), chip_id: 8'h00};
     eoe = '{
         marker: CHAIN_EOE_MARKER,
+        conv_fault: conv_fault,
+        ped_stale: ped_stale,
         truncated: 1'b0,
         no_map: 1'b0,
         soft_reset: event_entry.flags.soft_reset,
@@ -357,6 +379,17 @@ module tb_evb_map #(
     if (word !== item.word) begin
       fail($sformatf("train %0d: uplink word %09h, expected %09h", item.train, word, item.word));
     end
+
+    // Count the fault flags of each end-of-event word, which follows its header
+    if (eoe_next && !item.word.sof) begin
+      chain_eoe_t eoe;
+      eoe = chain_eoe_t'(item.word.data[CHAIN_EOE_W-1:0]);
+      if (eoe.conv_fault) fault_maps++;
+      if (eoe.ped_stale) stale_maps++;
+      if (!eoe.conv_fault && !eoe.ped_stale) clean_maps++;
+    end
+    eoe_next = item.word.sof;
+
     if (item.word.sof) begin
       chain_header_t header;
       header = chain_header_t'(item.word.data[CHAIN_WORD_W-1:0]);
@@ -456,6 +489,7 @@ module tb_evb_map #(
         expect_q.delete();
         ret_q.delete();
         complete_at.delete();
+        eoe_next = 1'b0;
         last_train = -1;
         taken_of_train = 0;
       end else if (abort && (uplink_pending || return_pending)) begin
@@ -601,6 +635,14 @@ module tb_evb_map #(
     end
     if (maps_received == 0) fail("no map checked");
     if (masked_words == 0 || suppressed_words == 0) fail("no masked or no suppressed channel");
+    if (fault_maps == 0 || stale_maps == 0 || clean_maps == 0) begin
+      fail($sformatf(
+           "maps with conversion fault %0d, stale pedestal %0d, neither %0d",
+           fault_maps,
+           stale_maps,
+           clean_maps
+           ));
+    end
     if (abort_mode && (aborts_mid_conversion == 0 || aborts_mid_readout == 0)) begin
       fail($sformatf(
            "aborts: %0d in conversion and %0d in readout", aborts_mid_conversion, aborts_mid_readout
@@ -615,6 +657,8 @@ module tb_evb_map #(
              words_received, masked_words, suppressed_words);
     $display("tb_evb_map: %0d aborts in conversion, %0d in readout, longest wait %0d cycles",
              aborts_mid_conversion, aborts_mid_readout, longest_stall);
+    $display("tb_evb_map: %0d maps with a conversion fault, %0d with a stale pedestal, %0d clean",
+             fault_maps, stale_maps, clean_maps);
     if (errors == 0) $display("PASS: tb_evb_map");
     else $display("FAIL: tb_evb_map, %0d errors", errors);
     $finish;
