@@ -47,8 +47,9 @@ The model's own tests run with ``python3 -m unittest discover dv/model``.
 They check the Hamming code table, the frame CRC against zlib and a
 bitwise CRC, the conversion codes, the pedestal finalization against NumPy,
 a hand-worked matching example, a statistics run and its abort, the error
-answers of the indirect window, the bunches in reset and the core soft-reset
-handshake.
+answers of the indirect window, the bunches in reset, the core soft-reset
+handshake, the conversion-fault counters per column, and the status
+registers at quiet time and in traffic.
 
 For the pedestal statistics, ``gr_model.py --ped FILE --k 10`` prints
 NumPy's mean and population standard deviation of a file of charge codes
@@ -269,7 +270,7 @@ Model outputs
    * - ``reads.txt``
      - ``bunch address bytes value mask`` per ``rd`` line, in hexadecimal
        with byte ``i`` of the read in bits ``8i+7:8i``; compare the bits set
-       in the mask
+       in the mask (see `Counters and status registers`_)
    * - ``check.txt``
      - ``key value`` lines: ``frames``, ``words``, ``lossy``,
        ``predicted_lost``, ``end``, ``drain`` and, for a lossy case,
@@ -306,7 +307,38 @@ BCID or BCID 0 with ``bcid_unknown``. A frame may also carry ``data_lost``
 that the model did not expect and miss some of the expected columns. Such
 frames are counted as lost. Every other frame must match, and the lost count
 must not exceed ``max_lost``. In the overflow case at least one overflow
-record must arrive. Counter reads are not compared in a lossy case.
+record must arrive. In a lossy case the reads are compared only in
+``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE``, and the counters are not
+compared.
+
+Counters and status registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every case except the lossy ones reads all counters after its last frame
+and compares them with the model. The model counts ``CNT_CONV_TIMEOUT``,
+``CNT_CONV_STUCK`` and ``CNT_PED_STALE`` when it builds the event, once for
+each column that shows the fault, so a read must not come before the last
+conversion.
+
+``FREE_COLUMNS`` and ``AQ_LEVEL`` depend on when columns are converted and
+returned, which the first run does not model. Their expected values
+therefore come from the timing estimate, and the mask keeps them only when
+the estimate holds the value constant from 500 bunches before the ``rd``
+line to the end of its span. Otherwise ``summary.txt`` notes that the read
+is not compared. While running, the column open for capture and the one
+waiting for its decision are not free, so with no column held
+``FREE_COLUMNS`` reads ``DEPTH - 2``. ``AQ_LEVEL`` counts the queued EVENT
+and CONFIG entries, and overflow records add nothing because they are
+counted on the last entry. ``TRAIN_PHASE`` reads 0 in the continuous build.
+
+The cases read the three registers where the value is settled: at quiet
+time after the last frame (``smoke``, and ``blind`` with ``DEPTH`` 4), once
+``CTRL.RUN`` is cleared (``smoke``, where ``FREE_COLUMNS`` reads ``DEPTH``),
+and in ``overflow`` while the throttle holds the accept queue full. There seven
+events fill the derandomizer, the conversion of the eighth waits for room,
+and the matched columns of events 8 to 12 stay held, so ``FREE_COLUMNS``
+reads 25 and ``AQ_LEVEL`` reads 15. A RESYNC then puts its CONFIG entry into
+the slot kept for it, and ``AQ_LEVEL`` reads 16.
 
 Scope and limits
 ----------------
@@ -319,7 +351,8 @@ header BCID, the event counter and ECR, the accept queue with overflow
 records and the overflow FIFO, phase boundaries with their CONFIG snapshot,
 ``config_change``, soft resets, conversion codes, timeout and stuck flags,
 pedestal subtraction and suppression per gain, ``ped_stale``, truncation,
-frame words, the CRC, and the bunch-domain counters. It also covers the
+frame words, the CRC, the counters, and ``FREE_COLUMNS``, ``AQ_LEVEL`` and
+``TRAIN_PHASE`` where they are settled. It also covers the
 indirect window: pedestal table reads and writes, the core counters, the
 statistics run with its samples, finalization, aborts and unfilled mask, and
 the ``ERROR`` answer.
@@ -402,7 +435,8 @@ timing estimate and the ideal run disagree in an exact case.
      - Stimulus generator
      - Status
    * - ``smoke``
-     - a few accepts, window 0, latency 4, an empty event, resolution 12
+     - a few accepts, window 0, latency 4, an empty event, resolution 12,
+       the status registers at quiet time and after the run stops
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``latency_1``
@@ -440,12 +474,15 @@ timing estimate and the ideal run disagree in an exact case.
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``blind``
-     - depth 4, blind bunches with hits, ``data_lost``, ``CNT_BLIND``
+     - depth 4, blind bunches with hits, ``data_lost``, ``CNT_BLIND``,
+       ``FREE_COLUMNS`` at depth 4
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``overflow``
      - throttle held until the accept queue overflows, overflow records with
-       and without the overflow FIFO (lossy)
+       and without the overflow FIFO, ``FREE_COLUMNS`` and ``AQ_LEVEL`` read
+       with the queue held full, before and after a RESYNC adds its CONFIG
+       entry (lossy)
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``fcmd_errors``
@@ -455,7 +492,10 @@ timing estimate and the ideal run disagree in an exact case.
      - passes, ``make test-unit UNIT=cont_top``
    * - ``cmp_errors``
      - comparators that never fire and comparators stuck high, on charge and
-       time, with and without a hit
+       time, with and without a hit, two faulty columns in one event and
+       several faulty channels in one column, a faulty channel masked in
+       ``CH_MASK`` and one cut by truncation; the fault counters count
+       columns
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``resolution``
@@ -471,7 +511,8 @@ timing estimate and the ideal run disagree in an exact case.
      - passes, ``make test-unit UNIT=cont_top``
    * - ``suppression``
      - subtraction and suppression on and off per gain, pedestal table
-       writes, ``ped_stale``
+       writes, ``ped_stale``, two columns of one event that use the stale
+       entry and count twice in ``CNT_PED_STALE``
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``trigger``

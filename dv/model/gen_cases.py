@@ -13,11 +13,13 @@ from gr_model import (  # noqa: E402
     FLAG,
     HANDSHAKE_BUNCHES,
     PED_RESET,
+    REG,
     RESET_SYNC_BUNCHES,
     TARGET_COUNTERS,
     TARGET_PED,
     TARGET_STATS,
     pedestal_finalize,
+    merged_reads,
     ped_entry,
     run_model,
     write_outputs,
@@ -72,8 +74,8 @@ def case_smoke(scenario):
     scenario.accept(bunch, columns=0)
     scenario.hit(bunch + 300, [10, 11])
     scenario.accept(bunch + 300 + latency)
-    scenario.epilogue()
-    return {"frames": 7, "flags": {}}
+    scenario.epilogue(status=True, stop_run=True)
+    return {"frames": 7, "flags": {}, "status": [(30, 0, 0), (32, 0, 0)]}
 
 
 def latency_case(scenario, latency):
@@ -229,8 +231,14 @@ def case_blind(scenario):
         bunch += 1500
     scenario.hit(bunch, [30])
     scenario.accept(bunch + latency, columns=1)
-    scenario.epilogue()
-    return {"frames": 5, "columns": 9, "counters": {"CNT_BLIND": 4}, "flag_count": {"data_lost": 2}}
+    scenario.epilogue(status=True)
+    return {
+        "frames": 5,
+        "columns": 9,
+        "counters": {"CNT_BLIND": 4},
+        "flag_count": {"data_lost": 2},
+        "status": [(2, 0, 0)],
+    }
 
 
 @case(seed=11)
@@ -248,10 +256,22 @@ def case_overflow(scenario):
     for _ in range(40):
         scenario.accept(bunch, columns=0)
         bunch += 3
-    writer.throttle(bunch + 2000, 0)
-    scenario.last_activity = bunch + 2000
-    scenario.epilogue()
-    return {"frames": 52, "lossy": True, "estimate_overflow": True}
+
+    # Read the status with the queue held full and five matched columns waiting for derandomizer room
+    stop = scenario.status_read(bunch + 500)
+
+    # A RESYNC puts its CONFIG entry into the slot kept for it
+    writer.command(stop + 100, "RESYNC")
+    stop = scenario.status_read(stop + 700)
+    writer.throttle(stop + 200, 0)
+    scenario.last_activity = stop + 200
+    scenario.epilogue(status=True)
+    return {
+        "frames": 52,
+        "lossy": True,
+        "estimate_overflow": True,
+        "status": [(25, 15, 0), (25, 16, 0), (30, 0, 0)],
+    }
 
 
 @case(seed=12)
@@ -293,7 +313,7 @@ def case_fcmd_errors(scenario):
 def case_cmp_errors(scenario):
     latency = 5
     scenario.resolution = 10
-    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10)])
+    start = scenario.prologue([("LATENCY", latency), ("WINDOW", 1), ("RESOLUTION", 10)])
     writer = scenario.writer
     bunch = start
     never = (5000.0, 0.5)
@@ -311,15 +331,46 @@ def case_cmp_errors(scenario):
         scenario.last_activity = bunch
         scenario.accept(bunch + latency)
         bunch += 800
+
+    # Two faulty columns in one event count twice, and several faulty channels of a column once
+    columns = [
+        [(7, never, 800), (8, 900, stuck)],
+        [(12, 1100, never), (9, stuck, 700), (13, stuck, 1300)],
+    ]
+    for offset, channels in enumerate(columns):
+        for channel, charge, time in channels:
+            writer.pulse(bunch + offset, channel)
+            writer.amem(bunch + offset, channel, charge, time)
+    scenario.accept(bunch + 1 + latency, columns=2)
+    bunch += 800
+
     # Stuck on a channel without a hit, in the default values of later captures
     writer.amdef(bunch - 10, 30, (-1.0, 0.5), 2000)
     scenario.hit(bunch, [31])
     scenario.accept(bunch + latency)
     writer.amdef(bunch + 100, 30, 950, 2000)
+
+    # A masked channel is neither waited for nor counted, and a channel cut by truncation still counts
+    stop = writer.write(bunch + 300, "CH_MASK", 1 << 20)
+    stop = writer.write(stop + 20, "TRUNC_LIMIT", 10)
+    writer.command(stop + 100, "RESYNC")
+    bunch = stop + 300
+    writer.pulse(bunch, 21)
+    writer.amem(bunch, 20, never, never)
+    writer.amem(bunch, 21, 1000, 600)
+    scenario.accept(bunch + latency)
+    bunch += 800
+    writer.pulse(bunch, 2)
+    writer.amem(bunch, 2, 1000, 600)
+    writer.amem(bunch, 60, never, 900)
+    scenario.accept(bunch + latency)
+    scenario.last_activity = bunch + latency
     scenario.epilogue()
     return {
-        "frames": 5,
-        "counters": {"CNT_CONV_TIMEOUT": 2, "CNT_CONV_STUCK": 3},
+        "frames": 8,
+        "columns": 9,
+        "counters": {"CNT_CONV_TIMEOUT": 5, "CNT_CONV_STUCK": 5, "CNT_TRUNCATED": 2},
+        "flag_count": {"conv_timeout": 4, "conv_stuck": 4},
     }
 
 
@@ -426,8 +477,19 @@ def case_suppression(scenario):
         stop = writer.write(bunch, "PED_CTRL", setting)
         writer.command(stop + 100, "RESYNC")
         bunch = phase(stop + 300, gains)
+
+    # Both columns of one event drain the stale entry, so the counter takes two
+    stop = writer.write(bunch, "WINDOW", 2)
+    stop = writer.write(stop + 20, "PED_CTRL", 0b0010)
+    writer.command(stop + 100, "RESYNC")
+    bunch = stop + 300
+    writer.gain(bunch, 0b100)
+    scenario.hit(bunch, [2], charges=[levels[(1, 2)] + 400])
+    scenario.hit(bunch + 2, [0, 2], charges=[levels[(0, 0)] + 400, levels[(1, 2)] + 200])
+    writer.gain(bunch + 3, 0)
+    scenario.accept(bunch + 2 + latency, columns=2)
     scenario.epilogue()
-    return {"frames": 36}
+    return {"frames": 37, "columns": 38, "counters": {"CNT_PED_STALE": 14}, "flag_count": {"ped_stale": 13}}
 
 
 @case(seed=19)
@@ -837,6 +899,15 @@ def check(name, expect, ideal, estimate, comparison):
             errors.append(f"resolutions {seen}, expected {expect['resolutions']}")
     if "orbit" in expect and ideal.orbit != expect["orbit"]:
         errors.append(f"orbit {ideal.orbit}, expected {expect['orbit']}")
+    if "status" in expect:
+        lossy = ideal.stim.mode == "lossy"
+        seen = [
+            (value & 0xFF, value >> 8 & 0xFF, value >> 16)
+            for _start, address, _count, value, mask in merged_reads(ideal, estimate, lossy)
+            if address == REG["FREE_COLUMNS"][0] and mask == 0xFFFFFF
+        ]
+        if seen != expect["status"]:
+            errors.append(f"status reads (free, level, phase) {seen}, expected {expect['status']}")
     errors.extend(check_statistics(expect, ideal))
     if expect.get("lossy"):
         if expect.get("estimate_overflow") and not comparison["overflow"]:

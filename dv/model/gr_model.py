@@ -18,10 +18,11 @@ TS_MOD = 512
 BCID_MOD = 4096
 EVNUM_MASK = 0xFFFFFF
 MAX_MATCH = 4
-AQ_EVENTS = 15
+AQ_ENTRIES = 15
 OVF_DEPTH = 8
 DERAND_WORDS = 512
 HANDSHAKE_BUNCHES = 12
+STATUS_SETTLE_BUNCHES = 500
 I2C_BIT_BUNCHES = 100
 RESET_SYNC_BUNCHES = 2
 
@@ -93,6 +94,9 @@ REGISTERS = [
     ("EVENT_COUNT", 0x42, 3, 24, 0, "RO"),
     ("ORBIT", 0x45, 2, 16, 0, "RO"),
     ("STATUS", 0x47, 1, 5, 0, "RO"),
+    ("FREE_COLUMNS", 0x48, 1, 6, 0, "RO"),
+    ("AQ_LEVEL", 0x49, 1, 5, 0, "RO"),
+    ("TRAIN_PHASE", 0x4A, 1, 3, 0, "RO"),
     ("CNT_FCMD_SEC", 0x50, 2, 16, 0, "WC"),
     ("CNT_FCMD_DED", 0x52, 2, 16, 0, "WC"),
     ("CNT_BLIND", 0x54, 2, 16, 0, "WC"),
@@ -114,6 +118,15 @@ for _name, _addr, _nbytes, _width, _reset, _access in REGISTERS:
     for _offset in range(_nbytes):
         REG_AT[_addr + _offset] = _name
 COUNTERS = [name for name, *_rest, access in REGISTERS if access == "WC"]
+
+# Status registers that follow the queue and the columns, taken from the timing estimate
+TIMED_STATUS = ["FREE_COLUMNS", "AQ_LEVEL"]
+
+# Registers compared in a lossy case as well
+LOSSY_COMPARED = TIMED_STATUS + ["TRAIN_PHASE"]
+
+# Counters of converted columns, by the fault a column shows
+COLUMN_FAULT_COUNTERS = {"timeout": "CNT_CONV_TIMEOUT", "stuck": "CNT_CONV_STUCK", "stale": "CNT_PED_STALE"}
 
 # Bunch-domain registers loaded at a phase boundary
 SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMIT", "AQ_HIGH_WATER", "CH_MASK"]
@@ -490,7 +503,6 @@ class Timing:
     def __init__(self, stream_depth):
         self.stream_depth = stream_depth
         self.queue = collections.deque()
-        self.queue_events = 0
         self.ovf_fifo = 0
         self.crossing = collections.deque()
         self.job = None
@@ -511,10 +523,13 @@ class Timing:
             return
         entries = 1 + len(event.columns)
         self.queue.append([kind, entries, event])
-        if kind == "event":
-            self.queue_events += 1
-        else:
+        if kind == "overflow":
             self.ovf_fifo += 1
+
+    def level(self):
+        # Overflow records take no entry of their own, but keep the entry they are counted on until the last one is sent
+        entries = sum(1 for entry in self.queue if entry[0] != "overflow")
+        return entries + int(bool(self.queue) and self.queue[0][0] == "overflow")
 
     def core_columns(self):
         held = [entry[2].col for entry in self.crossing if entry[0] == "column"]
@@ -525,7 +540,6 @@ class Timing:
     def clear_bunch_side(self):
         events = [item[2] for item in self.queue if item[0] != "config"]
         self.queue.clear()
-        self.queue_events = 0
         self.ovf_fifo = 0
         return events
 
@@ -600,9 +614,7 @@ class Timing:
             head[1] -= 1
             if head[1] == 0:
                 self.queue.popleft()
-                if kind == "event":
-                    self.queue_events -= 1
-                elif kind == "overflow":
+                if kind == "overflow":
                     self.ovf_fifo -= 1
 
 
@@ -657,6 +669,8 @@ class Model:
         self.throttle_level = 0
         self.gain_at = {}
         self.valid_at = {}
+        self.status = {name: 0 for name in TIMED_STATUS}
+        self.status_since = {name: 0 for name in TIMED_STATUS}
 
     # Registers
 
@@ -716,7 +730,14 @@ class Model:
                 self.counters[name] = 0
         return actions
 
-    def read_value(self, name):
+    def read_value(self, name, start):
+        if name in TIMED_STATUS:
+            if self.status_since[name] > start - STATUS_SETTLE_BUNCHES:
+                self.notes.append(f"bunch {start}: {name} changes during the read, not compared")
+                return self.status[name], 0
+            return self.status[name]
+        if name == "TRAIN_PHASE":
+            return 0
         if name == "IND_DATA":
             return self.get_reg(name), self.ind_known
         if name == "IND_STATUS":
@@ -735,7 +756,7 @@ class Model:
             return None
         return self.get_reg(name)
 
-    def read_bytes(self, address, nbytes):
+    def read_bytes(self, address, nbytes, start):
         value = 0
         mask = 0
         for index in range(nbytes):
@@ -743,7 +764,7 @@ class Model:
             name = REG_AT.get(addr)
             byte, known = 0, 0xFF
             if name is not None:
-                field = self.read_value(name)
+                field = self.read_value(name, start)
                 if isinstance(field, tuple):
                     field, bits = field
                     known = (bits >> (8 * (addr - REG[name][0]))) & 0xFF
@@ -754,6 +775,17 @@ class Model:
             value |= byte << (8 * index)
             mask |= known << (8 * index)
         return value, mask
+
+    def sample_status(self, bunch):
+        depth_mask = (1 << self.shadow["DEPTH"]) - 1
+        values = {
+            "FREE_COLUMNS": bin(self.free & depth_mask).count("1"),
+            "AQ_LEVEL": self.timing.level() if self.timing is not None else 0,
+        }
+        for name, value in values.items():
+            if value != self.status[name]:
+                self.status[name] = value
+                self.status_since[name] = bunch
 
     # Stored values
 
@@ -954,7 +986,7 @@ class Model:
             self.deferred_until = None
             self.apply_boundary(bunch)
         for start, stop, address, nbytes in self.reads_at.get(bunch, []):
-            value, mask = self.read_bytes(address, nbytes)
+            value, mask = self.read_bytes(address, nbytes, start)
             self.read_results.append((start, address, nbytes, value, mask))
 
         # Decode the fast command; the bunch domain ignores its inputs until its reset synchronizer releases it
@@ -1064,7 +1096,7 @@ class Model:
 
         cfg = self.core_cfg
         event = Event(evnum, bunch, target, bcid, flags, columns, cfg)
-        if self.timing is not None and self.timing.queue_events >= AQ_EVENTS:
+        if self.timing is not None and self.timing.level() >= AQ_ENTRIES:
             for column in columns:
                 self.free_column(column.col)
             event.columns = []
@@ -1091,6 +1123,7 @@ class Model:
         flags = event.flags
         for column in event.columns:
             channel_words = []
+            faults = set()
             for channel in range(CHANNELS):
                 if (cfg["ch_mask"] >> channel) & 1:
                     continue
@@ -1100,6 +1133,7 @@ class Model:
                 for flag in (charge_flag, time_flag):
                     if flag:
                         flags |= FLAG["conv_" + flag]
+                        faults.add(flag)
                 gain = (column.gain >> channel) & 1
                 hit = (column.hit >> channel) & 1
                 subtract = (cfg["ped_sub"] >> gain) & 1
@@ -1115,6 +1149,7 @@ class Model:
                     tag = entry >> 61
                     if tag not in (7, res - 8):
                         flags |= FLAG["ped_stale"]
+                        faults.add("stale")
                         self.count_core("stale")
                     ped = (entry >> 32) & 0xFFFF
                     thr = entry & 0xFFFF
@@ -1124,6 +1159,8 @@ class Model:
                         continue
                 channel_words.append((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code)
             self.count_core("columns")
+            for fault in faults:
+                self.count(COLUMN_FAULT_COUNTERS[fault])
             if self.stats.busy and self.stats.complete():
                 self.end_statistics(event.accept)
             offset = (event.target - column.bunch) % TS_MOD
@@ -1171,12 +1208,6 @@ class Model:
         if flags & FLAG["truncated"]:
             self.count("CNT_TRUNCATED")
             self.count_core("truncated")
-        if flags & FLAG["conv_timeout"]:
-            self.count("CNT_CONV_TIMEOUT")
-        if flags & FLAG["conv_stuck"]:
-            self.count("CNT_CONV_STUCK")
-        if flags & FLAG["ped_stale"]:
-            self.count("CNT_PED_STALE")
 
     # Main loop
 
@@ -1221,6 +1252,7 @@ class Model:
                     col = (available & -available).bit_length() - 1
                     self.free &= ~(1 << col)
                     self.selected[bunch] = col
+            self.sample_status(bunch)
             bunch += 1
             if bunch > stim.end + 300 and (self.timing is None or self.timing.idle()):
                 break
@@ -1264,6 +1296,25 @@ def compare_runs(ideal, estimate):
     return result
 
 
+def merged_reads(ideal, estimate, lossy):
+    """Reads of the ideal run, with the timed status bytes of the estimate; a lossy case keeps only those."""
+    merged = []
+    for read, timed in zip(ideal.read_results, estimate.read_results, strict=True):
+        start, address, nbytes, value, mask = read
+        if timed[:3] != read[:3]:
+            raise ValueError(f"reads of the two runs differ at bunch {start}")
+        for index in range(nbytes):
+            name = REG_AT.get((address + index) & 0xFF)
+            byte = 0xFF << (8 * index)
+            if name in TIMED_STATUS:
+                value = value & ~byte | timed[3] & byte
+                mask = mask & ~byte | timed[4] & byte
+            elif lossy and name not in LOSSY_COMPARED:
+                mask &= ~byte
+        merged.append((start, address, nbytes, value, mask))
+    return merged
+
+
 def flag_names(flags):
     return ",".join(name for name in FLAG_BITS if flags & FLAG[name]) or "-"
 
@@ -1287,9 +1338,7 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
                 f"{bunches} {len(event.words)} {flag_names(event.flags)}\n"
             )
     with open(os.path.join(directory, "reads.txt"), "w") as handle:
-        for start, address, nbytes, value, mask in ideal.read_results:
-            if lossy:
-                mask = 0
+        for start, address, nbytes, value, mask in merged_reads(ideal, estimate, lossy):
             handle.write(f"{start} {address:02x} {nbytes} {value:0{2 * nbytes}x} {mask:0{2 * nbytes}x}\n")
     lost = comparison["overflow"] + comparison["data_lost"] + comparison["other"] + comparison["missing"]
     total = len(ideal.events)

@@ -212,12 +212,23 @@ class Scenario:
         self.columns += columns
         self.last_activity = max(self.last_activity, bunch)
 
-    def epilogue(self, after=None, resolution=None):
-        """Counter reads once the uplink is quiet, then the end line."""
+    def status_read(self, bunch):
+        """FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE in one read."""
+        return self.writer.read(bunch, "FREE_COLUMNS", 3)
+
+    def epilogue(self, after=None, resolution=None, status=False, stop_run=False):
+        """Counter reads once the uplink is quiet, the status registers if asked, then the end line."""
         resolution = resolution or self.resolution
         quiet = self.last_activity + 2000 + self.columns * column_bunches(resolution)
         start = max(quiet, after or 0, self.cursor)
         stop = self.writer.read(start, "CNT_FCMD_SEC", 30)
         stop = self.writer.read(stop + 20, "EVENT_COUNT", 5)
+        if status:
+            stop = self.status_read(stop + 20)
+
+        # Read the status again once the run has stopped and its last two columns are decided
+        if stop_run:
+            stop = self.writer.write(stop + 20, "CTRL", 0)
+            stop = self.status_read(stop + 600)
         self.writer.end(stop + 100, 20000)
         return stop

@@ -196,6 +196,82 @@ class FrameTest(unittest.TestCase):
         self.assertTrue(words[68] & (1 << 18))
 
 
+class ColumnFaultTest(unittest.TestCase):
+    def test_faults_count_converted_columns(self):
+        print("test: conversion faults and stale entries count once per converted column")
+        scenario = Scenario("column faults", "test_model.py", 1)
+        stale = gr_model.ped_entry(ped=16 * 300, thr=0, res_tag=0)
+        start = scenario.prologue([("LATENCY", 6), ("WINDOW", 1), ("PED_CTRL", 0b0001)], pedestal=[(0, 3, stale)])
+        t0 = start + 100
+        never = (5000.0, 0.5)
+        stuck = (-1.0, 0.5)
+
+        # Two timeouts in the first column, a timeout and a stuck comparator in the second
+        for channel, charge, time in ((1, never, 800), (2, 900, never), (3, 900, 800)):
+            scenario.writer.pulse(t0, channel)
+            scenario.writer.amem(t0, channel, charge, time)
+        for channel, charge, time in ((4, never, 800), (5, stuck, 800), (3, 900, 800)):
+            scenario.writer.pulse(t0 + 1, channel)
+            scenario.writer.amem(t0 + 1, channel, charge, time)
+        scenario.accept(t0 + 7)
+        scenario.writer.end(t0 + 100, 10)
+        model = run_scenario(scenario)
+        self.assertEqual(len(model.events[0].columns), 2)
+        self.assertTrue(model.events[0].flags & FLAG["conv_timeout"])
+        self.assertEqual(model.counters["CNT_CONV_TIMEOUT"], 2)
+        self.assertEqual(model.counters["CNT_CONV_STUCK"], 1)
+        self.assertEqual(model.counters["CNT_PED_STALE"], 2)
+        self.assertEqual(model.core_counters["timeouts"], 3)
+        self.assertEqual(model.core_counters["stale"], 2)
+
+
+class StatusTest(unittest.TestCase):
+    def run_both(self, scenario):
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "case.stim")
+            scenario.writer.save(path)
+            ideal, estimate, _comparison = gr_model.run_model(path)
+        return ideal, estimate
+
+    def test_quiet_status(self):
+        print("test: free columns, queue level and train phase at quiet time")
+        scenario = Scenario("status", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4), ("DEPTH", 9)])
+        scenario.hit(start + 100, [6])
+        scenario.accept(start + 104)
+        scenario.status_read(start + 3000)
+        scenario.writer.end(start + 9000, 10)
+        ideal, estimate = self.run_both(scenario)
+        (start, address, count, value, mask), = gr_model.merged_reads(ideal, estimate, lossy=True)
+        self.assertEqual((address, count, mask), (0x48, 3, 0xFFFFFF))
+        self.assertEqual(value, 7)
+
+    def test_status_during_traffic_is_not_compared(self):
+        print("test: a status read whose value changes during the read is not compared")
+        scenario = Scenario("status", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4), ("DEPTH", 4)])
+        scenario.status_read(start + 50)
+        scenario.hit(start + 300, [6])
+        scenario.hit(start + 302, [7])
+        scenario.writer.end(start + 9000, 10)
+        ideal, estimate = self.run_both(scenario)
+        (_start, _address, _count, _value, mask), = gr_model.merged_reads(ideal, estimate, lossy=False)
+        self.assertEqual(mask, 0xFFFF00)
+
+    def test_overflow_records_take_no_entry(self):
+        print("test: overflow records are counted on the last queue entry")
+        timing = gr_model.Timing(4)
+        timing.push("config", None)
+        for kind in ("event", "event", "overflow", "overflow"):
+            timing.push(kind, gr_model.Event(0, 0, 0, 0, 0, [], {}))
+        timing.push("config", None)
+        self.assertEqual(timing.level(), 4)
+        for _ in range(3):
+            timing.step(0, 1, 1, None)
+        self.assertEqual([entry[0] for entry in timing.queue], ["overflow", "overflow", "config"])
+        self.assertEqual(timing.level(), 2)
+
+
 class IndirectTest(unittest.TestCase):
     def statistics_scenario(self, events, gains=None):
         scenario = Scenario("statistics", "test_model.py", 1)

@@ -621,10 +621,10 @@ module tb_cont_top;
   assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(ramp_range) |-> ramp_reset)
   else error($sformatf("o_ramp_range changed to %0d outside o_ramp_reset", ramp_range));
 
-  // Power enables are high while running
+  // Power enables are high while running, and may fall once the chip sees the STOP that clears RUN
   a_power_running :
   assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on)
-    run_level && run_bunches > 16 |-> pwr_analog && pwr_adc && pwr_link)
+    run_level && run_stop_grace == 0 && run_bunches > 16 |-> pwr_analog && pwr_adc && pwr_link)
   else error("power enable low while running");
 
   // Calibration pulses only when enabled
