@@ -107,7 +107,11 @@ The master sends a START in the bunch of its line, and a bit takes 10 µs
 bunches after its START, and the next START at least 26 bunches after that.
 The generators give a write a span of ``50 (9 (n + 2) + 4)`` bunches and a
 read ``50 (9 (n + 3) + 6)``. The model applies a write at the end of its
-span, except a ``SOFT_RESET`` write, which it applies at the STOP.
+span, except a ``SOFT_RESET`` write, which it applies at the STOP. A rise of
+start-acquisition inside any transaction, a read included, loads the shadows
+after the STOP, and the generator fails a case whose rise falls within four
+bunches of a transaction's START or STOP unless the shadows would load the
+same values either way.
 Discriminator pulses start 20 ns after the edge and are 40 ns wide.
 
 Model outputs
@@ -126,7 +130,8 @@ Model outputs
    * - ``columns_<chip>.txt``
      - ``train capture_bunch R`` for every converted column of the chip
    * - ``reads.txt``
-     - ``chip bunch address bytes value mask`` per ``rd`` line
+     - ``chip bunch address bytes value mask`` per ``rd`` line, with mask
+       bits clear where the model does not know the value
    * - ``pins.txt``
      - ``chip pin bunch level``: the level (0, 1 or ``x`` for unknown) that
        the output holds from two bunch clocks after the stimulus bunch on
@@ -143,7 +148,8 @@ A record is the bits a chip sends while its ``o_dout_oe`` is high. It must
 hold a 16-bit header, whole 16-bit words and a 32-bit end-of-event word.
 Records are compared in line order:
 
-* the chip, the header and the end-of-event word must be equal to the model's;
+* the chip, the header and the end-of-event word must be equal to the model's,
+  bit by bit, and a failure names each end-of-event field that differs;
 * the number of map words must lie between ``cut_low`` and ``cut_high``,
   which equal the full count unless the hold limit or a soft reset cuts the
   record;
@@ -152,6 +158,56 @@ Records are compared in line order:
 
 The comparator model takes ``R`` from ``o_ramp_range`` at each ramp start and
 checks it against ``columns_<chip>.txt``.
+
+The model sets the conversion fault bit when any enabled channel of any
+column of the train has a charge or time run that times out (the stored
+value reaches full scale) or is stuck (the stored value is below 0), and the
+stale-pedestal bit when any enabled channel is processed with subtraction or
+suppression on for its gain and its entry's ``res_tag`` is neither 7 nor
+``R - 8``. A masked channel sets neither. The generator fails a case with a
+stored value between ``2^R - 2`` and ``2^R + 2`` LSB, because whether that
+comparator fires before the run ends is not specified.
+
+Register reads
+~~~~~~~~~~~~~~
+
+A read returns each byte as it stood when the chip fetched it, not at the
+end of the transaction. The chip fetches the first byte at the SCL edge that ends the
+read address byte, 1,412 bunches after the START, and each further byte
+about one byte time (450 bunches) later. A multi-byte field comes from the
+latch taken with its first byte. The model evaluates each byte in a window of
+24 bunches on either side of its fetch, and the generator fails a case whose
+byte changes inside that window or whose read spans a ``wait`` line.
+
+The model knows a value only where the specification fixes it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Known value
+   * - ``FREE_COLUMNS``
+     - ``DEPTH`` in force in IDLE, CONVERTED, READOUT and DONE; ``DEPTH``
+       less the committed and the two open columns in ACQUISITION; ``DEPTH``
+       less the committed columns in CONVERSION until the first column can
+       have been returned
+   * - ``AQ_LEVEL``
+     - 0 outside CONVERSION, except in the bunches after a rise of
+       ``i_start_acq`` and during a soft-reset handshake; 0 in CONVERSION
+       before the conversion starts; 1 while the last COLUMN entry of a
+       long train must still wait (see the assumptions)
+   * - ``TRAIN_PHASE``
+     - the model's phase, and CONVERSION until the shortest conversion the
+       stored values allow has passed
+   * - ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK``, ``CNT_PED_STALE``
+     - the columns of the converted trains with a timeout, a stuck
+       comparator or a stale pedestal, counted once per column; unknown
+       while a train with such a column converts, and after a soft reset
+       aborted such a conversion until the counter is cleared
+   * - ``CNT_TRUNCATED``, ``CNT_SRESET_LOST``
+     - the records with the truncated bit, and the no-map records with the
+       soft-reset bit, counted when their chip releases the line
 
 Output levels
 ~~~~~~~~~~~~~
@@ -221,13 +277,19 @@ the cases avoid the situations in which it matters.
   once the reset synchronizer has passed ``i_rst_n``.
 * A blind bunch with a valid hit counts in ``CNT_DROPPED_HITS`` when every
   column within ``DEPTH`` is committed at the edge that decides it.
+* The core holds at most four stream entries beyond the eight entries of the
+  stream crossing. The last COLUMN entry of a train with ``n`` columns
+  therefore enters the crossing only after ``n - 12`` columns have been
+  converted, and ``AQ_LEVEL`` reads 1 until then. The ``status`` run relies
+  on this with 16 columns.
 
 Runs
 ----
 
-Every run uses four chips and a fixed seed. The CI runs take trains of 200 to
+Every run uses four chips and a fixed seed. Most runs take trains of 200 to
 300 bunches at the default 12 bits, with one to four columns per chip, so the
-readout stays short.
+readout stays short. Every run checks the end-of-event word of every record,
+including its conversion fault and stale-pedestal bits.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +306,14 @@ readout stays short.
        a veto in the same bunch as a new hit, counters read back
    * - ``cmp_faults``
      - comparators that never fire and comparators stuck high, on charge and
-       time
+       time, in several columns of one chip beside a clean column, and a
+       masked channel whose comparator would never fire; a 10-bit pedestal
+       entry used at 12 bits by suppression alone (on a suppressed channel),
+       an 8-bit entry of a gain that is not processed, and a 12-bit entry
+       used at 10 bits by subtraction alone in a second train; both record
+       bits and ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE``
+       of every chip read back after each train, one chip's counters cleared
+       between them
    * - ``resolution``
      - 12 bits, then 8 bits in every chip, then 10 bits in one chip
    * - ``suppression``
@@ -252,7 +321,8 @@ readout stays short.
        of both gains and subtraction of the low gain in one chip
    * - ``hold_limit``
      - a hold limit of 2,000 bunch clocks cuts a three-column record after
-       121 map words, ``CNT_TRUNCATED`` read back
+       121 map words and keeps its conversion fault bit, ``CNT_TRUNCATED``
+       read back
    * - ``wrong_phase``
      - every wrong-phase handshake edge and a token while the first chip
        holds it, ``CNT_WRONG_PHASE`` read back
@@ -263,7 +333,10 @@ readout stays short.
    * - ``sreset_bunch``
      - a bunch soft reset of chip 2 while chip 0 holds the token, and of
        chip 1 while it holds the token; the next train carries the soft-reset
-       bit, and ``CNT_TRUNCATED`` counts the closed record
+       bit, ``CNT_TRUNCATED`` counts the closed record, which keeps its
+       conversion fault bit, ``CNT_CONV_TIMEOUT`` counts its columns, and
+       ``CNT_SRESET_LOST`` counts chip 2's no-map record and not chip 1's
+       closed one
    * - ``sreset_core``
      - the same with core soft resets
    * - ``first_access``
@@ -279,8 +352,16 @@ readout stays short.
    * - ``sreset_conv``
      - a core soft reset during conversion and a bunch soft reset while the
        conversion waits for ``ADC_SETTLE``: ``STATUS.TRAIN_PHASE`` still
-       high, no-map records with the soft-reset bit for two tokens, and the
-       bit on the next train
+       high, no-map records with the soft-reset bit for two tokens, counted
+       in ``CNT_SRESET_LOST``, and the bit on the next train; a comparator of
+       the waiting chip that never fires is counted only in that next train
+   * - ``status``
+     - ``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE`` read in IDLE, in a
+       3,000-bunch ACQUISITION with three columns committed in a chip of
+       depth 8, in CONVERSION while ``ADC_SETTLE`` runs, in CONVERTED, in
+       READOUT while the first chip sends eight columns, and in DONE, where
+       the new depth is in force; then a full memory at 12 bits read during
+       its conversion, with ``FREE_COLUMNS`` 0 and ``AQ_LEVEL`` 1
    * - ``reset_traffic``
      - ``i_rst_n`` pulled in the first train of ``smoke``; every column must
        be erased, the line released, and the whole case replayed
@@ -304,12 +385,15 @@ Scope and limits
 
 The model covers the train phases and their wrong-phase edges, capture with
 speculation, saturation, blind and dropped hits, the noise veto, the map with
-suppression and subtraction per gain, masked channels, the chain record, the
-hold limit, no-map records, the power enables, saturation and busy, and soft
-resets of either domain in every phase, including while another chip or the
+suppression and subtraction per gain, masked channels, the chain record with
+its fault flags, the hold limit, no-map records, the power enables,
+saturation and busy, the column fault counters, the status registers, and
+soft resets of either domain in every phase, including while another chip or the
 same chip holds the token. It does not cover:
 
 * a soft reset in the few bunches in which the train event starts streaming;
 * a token that arrives during a soft-reset handshake;
 * ``CTRL.PWR_FORCE``, the statistics run and the core counters of the
-  indirect window.
+  indirect window;
+* ``CNT_FRAMES``, and ``AQ_LEVEL`` and ``FREE_COLUMNS`` while the columns of a
+  train are streamed and returned.

@@ -13,6 +13,9 @@ from gr_stim import StimWriter, number  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
     CHIPS,
+    CONV_FAULT,
+    PED_STALE,
+    PHASE_NAMES,
     SRESET_BUNCHES,
     TOKEN_BUNCHES,
     column_cycles,
@@ -270,20 +273,63 @@ def case_train_saturation(scenario):
 
 @case(seed=4)
 def case_train_cmp_faults(scenario):
-    """A comparator that never fires and one stuck high, on charge and on time."""
+    """Comparator timeouts and stuck comparators, a masked channel that would time out, and pedestal entries of
+    another resolution, in two trains at 12 and 10 bits with the column counters read back."""
     scenario.prologue()
-    first, last = scenario.acquisition(40, 200)
+
+    # Chip 0 only suppresses, channel 5 always, with an entry measured at 10 bits; chip 3 only subtracts,
+    # channel 7 with an entry measured at 12 bits, and holds an 8-bit entry for a gain it does not subtract
+    scenario.indirect_write(0, 5, ped_entry(ped=16 * 50, thr=16 * 4000, res_tag=2))
+    scenario.indirect_write(3, 7, ped_entry(ped=16 * 50, res_tag=4))
+    scenario.indirect_write(3, CHANNELS + 6, ped_entry(ped=16 * 50, res_tag=0))
+    scenario.write(0, "PED_CTRL", 0b0100)
+    scenario.write(3, "PED_CTRL", 0b0001)
+    scenario.write(1, "CH_MASK", 1 << 20, nbytes=3)
+
+    # Train at 12 bits: two faulty columns in chip 1 beside a clean one, two in chip 2
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
     scenario.hit(first + 10, 1, [3, 4, 5])
     scenario.amem(first + 10, 1, 3, (4200.0, 0.3), 700)
     scenario.amem(first + 10, 1, 4, (-1.0, 0.3), 900)
     scenario.amem(first + 10, 1, 7, 1200, (5000.0, 0.5))
     scenario.amem(first + 10, 1, 8, 1300, (-1.0, 0.5))
+    scenario.hit(first + 30, 1, [6])
+    scenario.amem(first + 30, 1, 20, (4200.0, 0.3), (4200.0, 0.3))
+    scenario.hit(first + 50, 1, [9])
     scenario.hit(first + 40, 2, [10])
     scenario.amem(first + 40, 2, 10, (4200.0, 0.3), (-1.0, 0.5))
-    bunch, _bound = scenario.conversion(260)
-    scenario.readout(bunch)
+    scenario.hit(first + 80, 2, [12])
+    scenario.amem(first + 80, 2, 11, 1500, (-1.0, 0.5))
+    scenario.random_hits(0, first, last, 2)
+    scenario.random_hits(3, first, last, 1)
+    bunch, _bound = scenario.conversion(start + 212)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    for chip in range(CHIPS):
+        scenario.read(chip, "CNT_CONV_TIMEOUT", 4)
+        scenario.read(chip, "CNT_PED_STALE", 2)
+
+    # Train at 10 bits: chip 0's entry now matches and chip 3's does not; chip 2 starts from cleared counters
+    scenario.write(0, "RESOLUTION", 10)
+    scenario.write(3, "RESOLUTION", 10)
+    scenario.write(2, "CNT_CONV_TIMEOUT", 0, nbytes=4)
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
+    scenario.hit(first + 20, 2, [14])
+    scenario.amem(first + 20, 2, 14, 800, (4200.0, 0.3))
+    for chip in (0, 1, 3):
+        scenario.random_hits(chip, first, last, 1)
+    bunch, _bound = scenario.conversion(start + 212, resolution=10)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    for chip in (0, 2, 3):
+        scenario.read(chip, "CNT_CONV_TIMEOUT", 4)
+        scenario.read(chip, "CNT_PED_STALE", 2)
     scenario.end()
-    return {"records": 4}
+    return {"records": 8, "conv_fault": {0: [1, 2], 1: [2]}, "ped_stale": {0: [0], 1: [3]},
+            "counters": {(1, "CNT_CONV_TIMEOUT"): 1, (1, "CNT_CONV_STUCK"): 1, (2, "CNT_CONV_TIMEOUT"): 1,
+                         (2, "CNT_CONV_STUCK"): 0, (0, "CNT_PED_STALE"): 2, (3, "CNT_PED_STALE"): 1}}
 
 
 @case(seed=5)
@@ -326,14 +372,15 @@ def case_train_suppression(scenario):
 
 @case(seed=7)
 def case_train_hold_limit(scenario):
-    """A hold limit of 2,000 bunch clocks cuts the three-column record of chip 1."""
+    """A hold limit of 2,000 bunch clocks cuts the three-column record of chip 1, which keeps its fault flag."""
     scenario.prologue()
+    scenario.amdef(0, 1, 35, (4200.0, 0.3), 700)
     scenario.write(1, "HOLD_LIMIT", 2000)
     bunch = scenario.train(scenario.cursor + 20, 200, [1, 3, 1, 0])
     scenario.cursor = bunch + 20
     scenario.read(1, "CNT_TRUNCATED", 2)
     scenario.end()
-    return {"records": 4, "cut": [1]}
+    return {"records": 4, "cut": [1], "conv_fault": {0: [1]}}
 
 
 @case(seed=8)
@@ -402,9 +449,11 @@ def sreset_case(scenario, value):
     stop = scenario.write(2, "SOFT_RESET", value, at=bunch + 40)
     bunch = scenario.wait_readout(stop + 200)
 
-    # Chip 1 is reset while it holds the token: its record is closed
+    # Chip 1 is reset while it holds the token: its record is closed and keeps the fault flag of a
+    # comparator that never fires from this train on
     scenario.cursor = bunch + 20
     bunch = scenario.train(bunch + 20, 200, [1, 3, 1, 1])
+    scenario.amdef(bunch + 20, 1, 35, (4200.0, 0.3), 700)
     first, last = scenario.acquisition(bunch + 20, 200)
     for chip, count in enumerate((1, 3, 2, 1)):
         scenario.random_hits(chip, first, last, count)
@@ -413,13 +462,16 @@ def sreset_case(scenario, value):
     stop = scenario.write(1, "SOFT_RESET", value, at=bunch + 40)
     bunch = scenario.wait_readout(stop + 200)
 
-    # The next train of both chips carries the soft-reset bit
+    # The next train of both chips carries the soft-reset bit; only chip 2 sent a no-map record
     scenario.cursor = bunch + 20
     bunch = scenario.train(bunch + 20, 200, [1, 1, 1, 1])
     scenario.cursor = bunch + 20
-    scenario.read(1, "CNT_TRUNCATED", 2)
+    scenario.read(1, "CNT_TRUNCATED", 6)
+    scenario.read(1, "CNT_CONV_TIMEOUT", 2)
+    scenario.read(2, "CNT_SRESET_LOST", 2)
     scenario.end()
-    return {"records": 16}
+    return {"records": 16, "conv_fault": {2: [1], 3: [1]},
+            "counters": {(1, "CNT_SRESET_LOST"): 0, (2, "CNT_SRESET_LOST"): 1, (1, "CNT_CONV_TIMEOUT"): 4}}
 
 
 @case(seed=10)
@@ -496,6 +548,8 @@ def case_train_sreset_acq(scenario):
 def case_train_sreset_conv(scenario):
     """Soft resets during conversion: chip 2 converting, chip 1 waiting for ADC_SETTLE."""
     scenario.prologue()
+    # A comparator of chip 1 never fires, so a conversion that never starts must count nothing
+    scenario.amdef(0, 1, 35, (4200.0, 0.3), 700)
     scenario.write(1, "ADC_SETTLE", 2500)
     start = scenario.cursor + 20
     length = 1400
@@ -522,9 +576,81 @@ def case_train_sreset_conv(scenario):
     bunch = scenario.readout(bunch + 20)
     scenario.cursor = bunch + 20
     scenario.write(1, "ADC_SETTLE", ADC_SETTLE)
-    scenario.train(scenario.cursor + 20, 200, [1, 1, 1, 1])
+    bunch = scenario.train(scenario.cursor + 20, 200, [1, 1, 1, 1])
+    scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_SRESET_LOST", 2)
+    scenario.read(2, "CNT_SRESET_LOST", 2)
+    scenario.read(1, "CNT_CONV_TIMEOUT", 2)
     scenario.end()
-    return {"records": 12, "soft_reset": [1, 2]}
+    return {"records": 12, "soft_reset": [1, 2], "conv_fault": {2: [1]},
+            "counters": {(1, "CNT_SRESET_LOST"): 2, (2, "CNT_SRESET_LOST"): 2, (1, "CNT_CONV_TIMEOUT"): 1}}
+
+
+@case(seed=18)
+def case_train_status(scenario):
+    """FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE read in every phase, with depth 8 in chip 1."""
+    scenario.prologue()
+    scenario.write(1, "DEPTH", 8)
+    scenario.write(2, "ADC_SETTLE", 3500)
+
+    # IDLE, with chip 1's new depth not yet in force
+    scenario.read(1, "FREE_COLUMNS", 3)
+
+    # ACQUISITION, chip 1 with three columns committed and two open
+    start = scenario.cursor + 20
+    length = 3000
+    first, _last = scenario.acquisition(start, length)
+    for offset in (10, 30, 50):
+        scenario.hit(first + offset, 1, [offset // 10])
+    for offset in (20, 60):
+        scenario.hit(first + offset, 2, [offset // 10, 30])
+    scenario.hit(first + 90, 2, [35])
+    scenario.read(1, "FREE_COLUMNS", 3, at=first + 100)
+    for index in range(8):
+        scenario.hit(first + 2500 + 20 * index, 0, [index, index + 9])
+    scenario.hit(first + 2700, 3, [17])
+
+    # CONVERSION, chip 2 still waiting for ADC_SETTLE with three columns committed
+    fall = start + length + 12
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+    scenario.read(2, "FREE_COLUMNS", 3, at=fall + 20)
+    scenario.add(fall + 3500 + 3, "wait conv")
+
+    # CONVERTED, then READOUT while chip 0 sends its eight columns and DONE after the chain
+    scenario.cursor = fall + 3500 + 10
+    scenario.read(3, "FREE_COLUMNS", 3)
+    bunch = scenario.readout(scenario.cursor + 10, hold=0)
+    scenario.cursor = bunch + 10
+    scenario.read(0, "FREE_COLUMNS", 3)
+    scenario.read(1, "TRAIN_PHASE", 1)
+    bunch = scenario.wait_readout(scenario.cursor + 10)
+    scenario.cursor = bunch + 20
+    scenario.read(0, "FREE_COLUMNS", 3)
+    scenario.read(1, "FREE_COLUMNS", 3)
+
+    # Chip 3 fills its memory at 12 bits near full scale and waits 400 bunches for the ADC; FREE_COLUMNS is
+    # fetched before the conversion starts, AQ_LEVEL while the last columns wait to be streamed, and
+    # TRAIN_PHASE while the conversion still runs
+    scenario.write(2, "ADC_SETTLE", ADC_SETTLE)
+    scenario.write(3, "ADC_SETTLE", 400)
+    for channel in range(CHANNELS):
+        scenario.amdef(scenario.cursor, 3, channel, (4093.2, 0.2), (4093.2, 0.2))
+    start = scenario.cursor + 20
+    fall = start + 1332
+    first, _last = scenario.acquisition(start, 1320)
+    for index in range(16):
+        scenario.hit(first + 3 * index, 3, scenario.rng.sample(range(CHANNELS), 3))
+    scenario.read(3, "FREE_COLUMNS", 3, at=start + 20)
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+    scenario.add(fall + 1100, "wait conv")
+    scenario.cursor = fall + 1110
+    scenario.end()
+    return {"records": 4, "columns": 15,
+            "status": [(1, 16, 0, "IDLE"), (1, 3, 0, "ACQUISITION"), (2, 13, 0, "CONVERSION"), (3, 16, 0, "CONVERTED"),
+                       (0, 16, 0, "READOUT"), (1, None, None, "CONVERTED"), (0, 16, 0, "DONE"), (1, 8, 0, "DONE"),
+                       (3, 0, 1, "CONVERSION")]}
 
 
 # Checks of each case against its intent
@@ -553,7 +679,31 @@ def check_case(name, model, intent):
     for chip in intent.get("cut", []):
         if not any(record.chip == chip and record.eoe >> 27 & 1 for record in model.records):
             problems.append(f"chip {chip} record not cut")
+    for key, bit in (("conv_fault", CONV_FAULT), ("ped_stale", PED_STALE)):
+        if key not in intent:
+            continue
+        for chip in range(len(model.chips)):
+            records = [record for record in model.records if record.chip == chip]
+            for index, record in enumerate(records):
+                if bool(record.eoe & bit) != (chip in intent[key].get(index, [])):
+                    problems.append(f"chip {chip} record {index}: {key} bit {int(bool(record.eoe & bit))}")
+    for (chip, name), value in intent.get("counters", {}).items():
+        if model.chips[chip].counters[name] != value:
+            problems.append(f"chip {chip} {name} {model.chips[chip].counters[name]}, intended {value}")
+    if "status" in intent:
+        seen = [status_read(result) for result in model.read_results if result[2] in (0x48, 0x4A)]
+        if seen != intent["status"]:
+            problems.append(f"status reads {seen}, intended {intent['status']}")
     return problems
+
+
+def status_read(result):
+    """Chip, FREE_COLUMNS, AQ_LEVEL and phase name of a read from 0x48 or of TRAIN_PHASE alone."""
+    chip, _start, address, nbytes, value, mask = result
+    fields = [(value >> (8 * index)) & 0xFF if (mask >> (8 * index)) & 0xFF else None for index in range(nbytes)]
+    fields = [None] * (address - 0x48) + fields
+    phase = fields[2] if len(fields) > 2 else None
+    return chip, fields[0], fields[1], None if phase is None else PHASE_NAMES[phase]
 
 
 def generate(name, out, model_out=None):

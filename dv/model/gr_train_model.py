@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import itertools
 import math
 import os
 import sys
@@ -57,6 +58,10 @@ SRESET_BUNCHES = STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES
 I2C_START_BUNCHES = 12
 I2C_STOP_BUNCHES = 38
 
+# Entries of the stream crossing, and the stream entries that the core may hold beyond it at most
+STREAM_DEPTH = 8
+CORE_HELD = 4
+
 # Bunch clocks after an edge that a registered output may take to follow it
 PIN_SLACK = 2
 PINS = ["pwr_analog", "pwr_adc", "pwr_link", "chip_sat", "busy"]
@@ -71,9 +76,19 @@ SHADOWED = ["DEPTH", "TRIG_CTRL", "CH_MASK", "FE_SETTLE", "ADC_SETTLE", "HOLD_LI
 
 # Counters whose train-build meaning the specification gives
 TRAIN_COUNTERS = ["CNT_FCMD_SEC", "CNT_FCMD_DED", "CNT_BLIND", "CNT_VETO", "CNT_AUTOMASK", "CNT_TRUNCATED",
-                  "CNT_WRONG_PHASE", "CNT_DROPPED_HITS"]
+                  "CNT_WRONG_PHASE", "CNT_DROPPED_HITS", "CNT_CONV_TIMEOUT", "CNT_CONV_STUCK", "CNT_PED_STALE",
+                  "CNT_SRESET_LOST"]
+
+# Column counters made by the core, and the column flag each one counts
+FAULT_COUNTERS = {"CNT_CONV_TIMEOUT": "timeout", "CNT_CONV_STUCK": "stuck", "CNT_PED_STALE": "stale"}
+
+# Status registers of the train build
+STATUS_REGISTERS = {0x48: "FREE_COLUMNS", 0x49: "AQ_LEVEL", 0x4A: "TRAIN_PHASE"}
 
 # End-of-event bits
+EOE_MARKER = 0b11 << 30
+CONV_FAULT = 1 << 29
+PED_STALE = 1 << 28
 TRUNCATED = 1 << 27
 NO_MAP = 1 << 26
 SOFT_RESET = 1 << 25
@@ -87,9 +102,41 @@ def i2c_read_span(nbytes):
     return I2C_BIT_BUNCHES * (9 * (nbytes + 3) + 6)
 
 
+def i2c_read_stop(nbytes):
+    """Bunches from the START of a read to the bunch of its STOP, a repeated START included."""
+    return I2C_START_BUNCHES + I2C_BIT_BUNCHES * (9 * (nbytes + 3) + 1) + I2C_STOP_BUNCHES
+
+
+def read_windows(start, address, nbytes):
+    """Bunches in which the chip may fetch each byte of a read that starts at this bunch.
+
+    The first byte is fetched at the SCL edge that ends the read address byte, and each further byte at the
+    rising SCL edge of the master's ACK of the byte before, half a bit earlier than a whole byte later. A
+    byte of a multi-byte field comes from the latch taken with the field's first byte when the read holds it.
+    """
+    fetch = start + I2C_START_BUNCHES + I2C_BIT_BUNCHES * (3 * 9 + 1)
+    windows = []
+    for index in range(nbytes):
+        name = REG_AT.get((address + index) & 0xFF)
+        first = index
+        if name is not None and REG[name][1] > 1 and address <= REG[name][0] <= address + index:
+            first = REG[name][0] - address
+        at = fetch + 9 * I2C_BIT_BUNCHES * first
+        early = I2C_BIT_BUNCHES // 2 if first else 0
+        windows.append((at - early - MARGIN, at + MARGIN))
+    return windows
+
+
 def i2c_write_stop(nbytes):
     """Bunches from the START of a write to the bunch of its STOP."""
     return I2C_START_BUNCHES + 9 * I2C_BIT_BUNCHES * (nbytes + 2) + I2C_STOP_BUNCHES
+
+
+def near_full_scale(stored, resolution):
+    """A stored value between 2^R - 2 and about 2^R LSB may or may not fire before the run ends."""
+    value = stored / (1 << (12 - resolution))
+    full = (1 << resolution) - 1
+    return full - 1 < value < full + 3
 
 
 def record_bits(columns):
@@ -226,6 +273,7 @@ class Record:
         self.token = None
         self.first_bit = None
         self.readout = False
+        self.counts = []
 
     def bits(self):
         return HEADER_BITS + WORD_BITS * self.cut_high + EOE_BITS
@@ -282,6 +330,12 @@ class Chip:
         self.handshake = None
         self.busy = 0
         self.conv_start = None
+        self.first_return = None
+        self.conv_floor = None
+        self.queue_one = None
+        self.pending_faults = {}
+        self.unknown_counters = set()
+        self.queue_unknown_until = RESET_SYNC_BUNCHES + 2
         self.pins = {name: [(RESET_SYNC_BUNCHES, 0)] for name in PINS}
 
     def pin(self, name, bunch, level):
@@ -336,6 +390,7 @@ class Chip:
                 indirect |= byte & 3
             elif access == "WC":
                 self.counters[name] = 0
+                self.unknown_counters.discard(name)
         if indirect == 2:
             target, index = self.get_reg("IND_ADDR") >> 12, self.get_reg("IND_ADDR") & 0xFFF
             if target == 0 and index < 2 * CHANNELS:
@@ -353,7 +408,10 @@ class Chip:
             addr = (address + index) & 0xFF
             name = REG_AT.get(addr)
             byte, known = 0, 0xFF
-            if name == "STATUS":
+            if addr in STATUS_REGISTERS:
+                field = self.status_value(STATUS_REGISTERS[addr])
+                byte, known = (0, 0) if field is None else (field, 0xFF)
+            elif name == "STATUS":
                 # TRAIN_PHASE, with SRESET and CORE_RESET low outside a handshake
                 byte, known = int(self.phase not in (IDLE, DONE)) << 4, 0x1C
             elif name is not None:
@@ -367,6 +425,10 @@ class Chip:
         return value, mask
 
     def read_value(self, name):
+        if name in self.unknown_counters:
+            return None
+        if name in FAULT_COUNTERS and self.converting() and self.pending_faults.get(FAULT_COUNTERS[name]):
+            return None
         if name in self.counters:
             return self.counters[name] if name in TRAIN_COUNTERS else None
         if name == "EVENT_COUNT":
@@ -376,6 +438,35 @@ class Chip:
         if name in ("BCID", "STATUS", "IND_STATUS", "IND_DATA"):
             return None
         return self.get_reg(name)
+
+    def converting(self):
+        """The core converts this chip's train event at a time the model does not know."""
+        return self.phase == CONVERSION and self.model.bunch >= self.conv_start
+
+    def converting_before(self, bunch):
+        return self.converting() and self.model.bunch < bunch - MARGIN
+
+    def in_handshake(self):
+        return self.handshake is not None and self.handshake[0] <= self.model.bunch <= self.handshake[1] + 2
+
+    def status_value(self, name):
+        """FREE_COLUMNS, AQ_LEVEL or TRAIN_PHASE as the model knows it now, or None."""
+        if name == "TRAIN_PHASE":
+            return None if self.converting() and not self.converting_before(self.conv_floor) else self.phase
+        if name == "AQ_LEVEL":
+            # The queue holds a CONFIG entry for one bunch clock after a boundary or a bunch soft reset, and the
+            # train's EVENT entry until its last COLUMN entry has entered the crossing
+            one = self.queue_one
+            if one and self.converting() and one[0] + MARGIN <= self.model.bunch < one[1] - MARGIN:
+                return 1
+            if self.converting() or self.in_handshake() or self.model.bunch <= self.queue_unknown_until:
+                return None
+            return 0
+        if self.in_handshake() or self.converting() and not self.converting_before(self.first_return):
+            return None
+        if self.phase in (ACQUISITION, CONVERSION):
+            return bin(self.free & ((1 << self.shadow["DEPTH"]) - 1)).count("1")
+        return self.shadow["DEPTH"]
 
     # Stored values
 
@@ -399,7 +490,9 @@ class Chip:
             if self.phase not in (IDLE, DONE):
                 self.wrong(bunch, "rise of start-acquisition")
                 return
-            stop = self.model.open_transaction(bunch)
+            stop, near = self.model.open_transaction(bunch)
+            if near and not self.boundary_settled(bunch, stop):
+                self.model.note(f"bunch {bunch}: phase boundary at the edge of an I2C transaction", ambiguous=True)
             if stop is None:
                 self.load_shadows()
                 self.core_cfg = self.snapshot()
@@ -408,6 +501,7 @@ class Chip:
                 self.model.note(f"bunch {bunch}: chip {self.index} boundary inside an I2C transaction, "
                                 f"applied after its STOP at bunch {stop}")
             self.phase = ACQUISITION
+            self.queue_unknown_until = bunch + 2
             self.pin("pwr_analog", bunch, 1)
             self.rise = bunch
             self.acquiring_from = bunch + self.shadow["FE_SETTLE"]
@@ -425,6 +519,14 @@ class Chip:
                 return
             self.acq_fall = bunch
             self.pin("pwr_analog", bunch, 0)
+
+    def boundary_settled(self, bunch, stop):
+        """Loading the shadows now or at the STOP gives the values already in force."""
+        shadow, core_cfg = dict(self.shadow), dict(self.core_cfg)
+        self.load_shadows()
+        settled = self.shadow == shadow and self.snapshot() == core_cfg
+        self.shadow = shadow
+        return settled and not self.model.writes_between(self.index, bunch, stop)
 
     def conv_edge(self, bunch, acq_level):
         if self.phase != ACQUISITION or acq_level:
@@ -447,15 +549,38 @@ class Chip:
                                    self.core_cfg["ramp_reset"], self.core_cfg["ramp_settle"])
                      for _column in self.committed)
         self.conv_end = start + 4 + int(math.ceil(cycles / CORE_PER_BUNCH))
+        floors = list(itertools.accumulate(self.column_floor(column) / CORE_PER_BUNCH for column in self.committed))
+        held = len(self.committed) - STREAM_DEPTH - CORE_HELD
+        self.first_return = start + int(floors[0]) if floors else start
+        self.conv_floor = start + int(floors[-1]) if floors else start
+        self.queue_one = (start, start + int(floors[held - 1])) if held > 0 else None
         self.map = self.build_map(number % TRAIN_MOD)
+        self.pending_faults = dict(self.map["faults"])
         self.sreset_flag = False
         self.trains.append(self.map)
+
+    def column_floor(self, column):
+        """Core cycles that a column takes at least: both runs last until the latest enabled comparator fires."""
+        cfg = self.core_cfg
+        full = (1 << cfg["res"]) - 1
+        cycles = 2 * (cfg["ramp_reset"] + cfg["ramp_settle"])
+        enabled = [channel for channel in range(CHANNELS) if not (cfg["ch_mask"] >> channel) & 1]
+        for run in (0, 2):
+            fires = []
+            for channel in enabled:
+                cell = self.stored(column["bunch"], channel)
+                fires.append(max(0.0, cell[run] / (1 << (12 - cfg["res"])) + cell[run + 1]))
+            cycles += min(full, int(max(fires, default=0.0)))
+        return cycles + len(enabled)
 
     def end_conversion(self, bunch):
         """The core has reported the end of the train event by this bunch."""
         self.phase = CONVERTED
         self.pin("pwr_adc", bunch, 0)
         self.pin("chip_sat", bunch, 0)
+        for name, flag in FAULT_COUNTERS.items():
+            self.count(name, self.pending_faults.get(flag, 0))
+        self.pending_faults = {}
 
     def ecr(self):
         self.train_counter = 0
@@ -539,16 +664,23 @@ class Chip:
             self.model.note(f"chip {self.index} train {number}: saturation depends on the edge", ambiguous=True)
         words = [(column["wrap"] << 12) | column["bcid"] for column in self.committed]
         hits = 0
+        faults = {"timeout": 0, "stuck": 0, "stale": 0}
         for column in self.committed:
             times, charges = [], []
+            flags = set()
             for channel in range(CHANNELS):
                 if (cfg["ch_mask"] >> channel) & 1:
                     times.append(0)
                     charges.append(0)
                     continue
                 q, dq, t, dt = self.stored(column["bunch"], channel)
-                charge, _flag = convert(q, dq, res)
-                time_code, _flag = convert(t, dt, res)
+                charge, charge_flag = convert(q, dq, res)
+                time_code, time_flag = convert(t, dt, res)
+                flags.update(flag for flag in (charge_flag, time_flag) if flag)
+                for value in (q, t):
+                    if near_full_scale(value, res):
+                        self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: "
+                                        "stored value near full scale, timeout undecided", ambiguous=True)
                 gain = (column["gain"] >> channel) & 1
                 hit = (column["hit"] >> channel) & 1
                 written = charge
@@ -556,6 +688,8 @@ class Chip:
                 suppress = (cfg["ped_sup"] >> gain) & 1
                 if subtract or suppress:
                     entry = self.ped[gain * CHANNELS + channel]
+                    if entry >> 61 not in (7, res - 8):
+                        flags.add("stale")
                     ped = (entry >> 32) & 0xFFFF
                     thr = entry & 0xFFFF
                     if suppress and abs(16 * charge - thr) < 32:
@@ -573,10 +707,15 @@ class Chip:
             words.extend(times)
             words.extend(charges)
             self.columns_file.append((number, column["bunch"], res))
-        eoe = ((0xE << 28) | (int(self.sreset_flag) << 25) | (int(self.saturated) << 24) | (hits << 14)
-               | number)
+            for flag in flags:
+                faults[flag] += 1
+        eoe = EOE_MARKER | (int(self.sreset_flag) << 25) | (int(self.saturated) << 24) | (hits << 14) | number
+        if faults["timeout"] or faults["stuck"]:
+            eoe |= CONV_FAULT
+        if faults["stale"]:
+            eoe |= PED_STALE
         return {"number": number, "columns": list(self.committed), "words": words, "eoe": eoe, "res": res,
-                "hits": hits, "saturated": self.saturated}
+                "hits": hits, "saturated": self.saturated, "faults": faults}
 
     # Resets
 
@@ -595,6 +734,14 @@ class Chip:
         if self.phase == CONVERSION and bunch - 2 <= self.conv_start + 4 and last >= self.conv_start - 1:
             self.model.note(f"bunch {bunch}: chip {self.index} soft reset near the start of the train event",
                             ambiguous=True)
+        if self.phase == CONVERSION:
+            # Columns converted before the reset are counted, the rest never are; a conversion still waiting for
+            # ADC_SETTLE counts nothing
+            if last < self.conv_start:
+                self.pending_faults = {}
+            self.unknown_counters.update(name for name, flag in FAULT_COUNTERS.items()
+                                         if self.pending_faults.get(flag))
+            self.pending_faults = {}
         if self.phase in (CONVERSION, CONVERTED):
             self.phase = CONVERTED
             self.map_lost = True
@@ -625,11 +772,13 @@ class Chip:
             limit = self.shadow["HOLD_LIMIT"]
             fit = hold_words(limit)
             if record.cut(fit, fit, 0):
-                self.count("CNT_TRUNCATED")
+                record.counts.append("CNT_TRUNCATED")
                 record.note += f", cut by the hold limit {limit}"
             return record
-        eoe = (0xE << 28) | NO_MAP | (int(self.map_lost) * SOFT_RESET) | self.last_train
+        eoe = EOE_MARKER | NO_MAP | (int(self.map_lost) * SOFT_RESET) | self.last_train
         record = Record(self.index, self.chip_id, [], [], eoe, 12, f"no map in {PHASE_NAMES[self.phase]}")
+        if self.map_lost:
+            record.counts.append("CNT_SRESET_LOST")
         if self.phase == CONVERTED:
             self.phase = READOUT
             record.readout = True
@@ -651,24 +800,46 @@ class TrainModel:
         self.conv_level = 1
         self.chain = None
         self.holder = None
-        self.open_writes = []
+        self.open_transactions = []
+        self.write_times = []
         self.pin_levels = (0, 1)
         self.readouts = 0
+        self.bunch = 0
 
     def note(self, text, ambiguous=False):
         self.notes.append(text)
         if ambiguous:
             self.ambiguous.append(text)
 
-    def open_transaction(self, bunch):
-        """STOP bunch of the I2C transaction open at this bunch, if any."""
-        stops = [stop for start, stop in self.open_writes if start <= bunch <= stop]
-        if stops and min(abs(bunch - stops[0]), abs(bunch - self.open_start(bunch))) < 4:
-            self.note(f"bunch {bunch}: phase boundary at the edge of an I2C transaction", ambiguous=True)
-        return max(stops) if stops else None
+    def sample_read(self, read, bunch):
+        """The chip fetches each byte of a read inside its window, so the byte must hold there."""
+        _key, chip, address, nbytes, _span = read["line"]
+        value, mask = self.chips[chip].read(address, nbytes)
+        for index, (first, last) in enumerate(read["windows"]):
+            if not first <= bunch <= last:
+                continue
+            seen = ((value >> (8 * index)) & 0xFF, (mask >> (8 * index)) & 0xFF)
+            if read["bytes"][index] is None:
+                read["bytes"][index] = seen
+            elif seen != read["bytes"][index] and not read.get("varies"):
+                read["varies"] = True
+                self.note(f"bunch {read['start']}: read of chip {chip} register {address + index:02x} changes while "
+                          f"it is fetched (bunch {bunch})", ambiguous=True)
+        if bunch == read["last"]:
+            value = sum(byte << (8 * index) for index, (byte, _known) in enumerate(read["bytes"]))
+            mask = sum(known << (8 * index) for index, (_byte, known) in enumerate(read["bytes"]))
+            self.read_results.append((chip, read["start"], address, nbytes, value, mask))
 
-    def open_start(self, bunch):
-        return max(start for start, stop in self.open_writes if start <= bunch <= stop)
+    def open_transaction(self, bunch):
+        """STOP bunch of the I2C transaction open at this bunch, if any, and whether the bunch is near its edges."""
+        spans = [(start, stop) for start, stop in self.open_transactions if start <= bunch <= stop]
+        if not spans:
+            return None, False
+        near = any(min(bunch - start, stop - bunch) < 4 for start, stop in spans)
+        return max(stop for _start, stop in spans), near
+
+    def writes_between(self, chip, first, last):
+        return any(first <= bunch <= last for bunch, index in self.write_times if index == chip)
 
     # Chain progress
 
@@ -700,6 +871,9 @@ class TrainModel:
                         chip.pin(name, bunch, 0)
                 if record.readout:
                     chip.busy = 0
+                # The counts of a record reach the counters as the chip releases the line
+                for name in record.counts:
+                    chip.count(name)
                 self.holder = None
                 chain["at"] = end if end is not None else bunch
                 chain["next"] = chip.index + 1
@@ -749,7 +923,7 @@ class TrainModel:
 
         truncated = record.eoe & TRUNCATED
         if record.cut(sent(bunch), sent(last + 1), SOFT_RESET) and not truncated:
-            chip.count("CNT_TRUNCATED")
+            record.counts.append("CNT_TRUNCATED")
         record.note += ", closed by a soft reset"
 
         # The token then moves on at a time the model does not know
@@ -776,17 +950,28 @@ class TrainModel:
         for bunch, line in stim.lines:
             lines[bunch].append(line)
         writes_at = collections.defaultdict(list)
-        reads_at = collections.defaultdict(list)
+        reads = []
+        waits = [bunch for bunch, line in stim.lines if line[0] == "wait"]
         for bunch, line in stim.lines:
             if line[0] == "wr":
                 # A soft reset acts at the STOP, every other write is taken at the end of its span
                 soft_reset = line[2] <= REG["SOFT_RESET"][0] < line[2] + line[3]
-                writes_at[bunch + (i2c_write_stop(line[3]) if soft_reset else line[5])].append((bunch, line))
-                self.open_writes.append((bunch, bunch + i2c_write_stop(line[3]) + STOP_DETECT_BUNCHES))
+                applied = bunch + (i2c_write_stop(line[3]) if soft_reset else line[5])
+                writes_at[applied].append((bunch, line))
+                self.write_times.append((applied, line[1]))
+                self.open_transactions.append((bunch, bunch + i2c_write_stop(line[3]) + STOP_DETECT_BUNCHES))
             elif line[0] == "rd":
-                reads_at[bunch + line[4]].append((bunch, line))
+                self.open_transactions.append((bunch, bunch + i2c_read_stop(line[3]) + STOP_DETECT_BUNCHES))
+                windows = read_windows(bunch, line[2], line[3])
+                first, last = min(window[0] for window in windows), max(window[1] for window in windows)
+                reads.append({"start": bunch, "line": line, "first": first, "last": last, "windows": windows,
+                              "bytes": [None] * line[3]})
+                if any(bunch <= wait <= last for wait in waits):
+                    self.note(f"bunch {bunch}: read of chip {line[1]} register {line[2]:02x} across a wait line",
+                              ambiguous=True)
 
         for bunch in range(stim.end + 1):
+            self.bunch = bunch
             # Register accesses end at their span
             for start, line in writes_at.get(bunch, []):
                 _key, chip, address, nbytes, value, _span = line
@@ -797,10 +982,10 @@ class TrainModel:
                     chip.deferred = None
                     chip.load_shadows()
                     chip.core_cfg = chip.snapshot()
-            for start, line in reads_at.get(bunch, []):
-                _key, chip, address, nbytes, _span = line
-                value, mask = self.chips[chip].read(address, nbytes)
-                self.read_results.append((chip, start, address, nbytes, value, mask))
+                    chip.queue_unknown_until = bunch + 2
+            for read in reads:
+                if read["first"] <= bunch <= read["last"]:
+                    self.sample_read(read, bunch)
 
             # Inputs of this bunch
             acq, conv = self.pin_levels
@@ -865,6 +1050,10 @@ class TrainModel:
         if what == "conv":
             for chip in self.chips:
                 if chip.phase == CONVERSION:
+                    if bunch < chip.conv_start + 2:
+                        # Saturation rises only when the conversion starts, so the wait may end before it
+                        self.note(f"bunch {bunch}: wait for the conversion of chip {chip.index}, which starts at "
+                                  f"bunch {chip.conv_start}", ambiguous=True)
                     chip.end_conversion(bunch)
         elif what == "token":
             if self.chain is None:

@@ -10,10 +10,16 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from gen_train_cases import CASES, TrainScenario, check_case  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
+    CONV_FAULT,
+    EOE_MARKER,
+    NO_MAP,
+    PED_STALE,
+    SOFT_RESET,
     TrainStimulus,
     TrainModel,
     column_cycles,
     hold_words,
+    read_windows,
     record_bits,
 )
 
@@ -59,6 +65,16 @@ class RecordTest(unittest.TestCase):
         self.assertGreaterEqual(hold_words(20000), 16 * 73)
 
 
+    def test_read_windows(self):
+        print("test: a read fetches its first byte 1,412 bunches after the START, a latched field with its first byte")
+        windows = read_windows(100, 0x54, 4)
+        self.assertEqual(windows[0], (100 + 1412 - 24, 100 + 1412 + 24))
+        self.assertEqual(windows[1], windows[0])
+        self.assertEqual(windows[2], (100 + 1412 + 900 - 25 - 24, 100 + 1412 + 900 + 24))
+        self.assertEqual(read_windows(100, 0x55, 2)[0], windows[0])
+        self.assertEqual(read_windows(100, 0x48, 3)[1], (100 + 1412 + 450 - 25 - 24, 100 + 1412 + 450 + 24))
+
+
 class TrainTest(unittest.TestCase):
     def test_one_column(self):
         print("test: one hit gives one column with BCID, 36 time and 36 charge words")
@@ -69,8 +85,8 @@ class TrainTest(unittest.TestCase):
         self.assertEqual(len(first.words), 1 + 2 * CHANNELS)
         self.assertEqual(first.words[1 + 3], (1 << 13) | 809)
         self.assertEqual(first.words[1 + CHANNELS + 3], (1 << 13) | 1609)
-        self.assertEqual(first.eoe, (0xE << 28) | (1 << 14))
-        self.assertEqual(model.records[1].eoe, 0xE << 28)
+        self.assertEqual(first.eoe, EOE_MARKER | (1 << 14))
+        self.assertEqual(model.records[1].eoe, EOE_MARKER)
         self.assertEqual(len(model.records[1].words), 0)
 
     def test_veto_keeps_new_hit(self):
@@ -84,15 +100,17 @@ class TrainTest(unittest.TestCase):
     def test_token_before_train(self):
         print("test: a token before any train gives no-map records")
         model = run_lines(["0 acq 0", "0 conv 1", "20 token", "21 wait readout", "100 end 10"])
-        self.assertEqual([record.eoe for record in model.records], [(0xE << 28) | (1 << 26)] * 2)
+        self.assertEqual([record.eoe for record in model.records], [EOE_MARKER | NO_MAP] * 2)
 
     def test_soft_reset_loses_map(self):
         print("test: a soft reset while converted loses the map and flags the next train")
         model = run_lines(["0 acq 0", "0 conv 1", "10 acq 1", "50 disc 1 3 20 40", "200 acq 0", "220 conv 0",
                            "224 conv 1", "230 wait conv", "240 wr 1 03 1 01 1550", "1700 token",
                            "1701 wait readout", "1800 end 1000"])
-        self.assertEqual(model.records[1].eoe, (0xE << 28) | (1 << 26) | (1 << 25))
+        self.assertEqual(model.records[1].eoe, EOE_MARKER | NO_MAP | SOFT_RESET)
         self.assertTrue(model.chips[1].sreset_flag)
+        self.assertEqual(model.chips[1].counters["CNT_SRESET_LOST"], 1)
+        self.assertEqual(model.chips[0].counters["CNT_SRESET_LOST"], 0)
 
     def test_capture_edges(self):
         print("test: columns open from BCID 2 to the second bunch after acquisition ends")
@@ -111,6 +129,54 @@ class TrainTest(unittest.TestCase):
         stop = 260 + 1400 - (251 - 1) - 16
         self.assertEqual((record.cut_low, record.cut_high), (-(-stop // 16), -(-(stop + 21) // 16)))
         self.assertEqual(record.eoe >> 25 & 0b101, 0b101)
+
+    def test_conversion_faults(self):
+        print("test: a timeout and a stuck comparator set the conversion fault and count once per column")
+        model = one_train(["50 disc 0 3 20 40", "50 amem 0 3 4200 0.3 -1 0.5", "50 amem 0 4 4200 0.3 800 0.2",
+                           "60 disc 0 5 20 40", "60 amem 0 6 900 0.2 -1 0.5", "70 disc 0 7 20 40"])
+        chip = model.chips[0]
+        self.assertEqual(model.records[0].eoe & (CONV_FAULT | PED_STALE), CONV_FAULT)
+        self.assertEqual(chip.counters["CNT_CONV_TIMEOUT"], 1)
+        self.assertEqual(chip.counters["CNT_CONV_STUCK"], 2)
+        self.assertEqual(chip.counters["CNT_PED_STALE"], 0)
+        self.assertEqual(model.records[1].eoe & CONV_FAULT, 0)
+
+    def test_masked_channel_not_counted(self):
+        print("test: a masked channel that would time out neither flags nor counts")
+        model = run_lines(["0 acq 0", "0 conv 1", "2 wr 0 10 1 08 1550", "1600 acq 1", "1640 disc 0 4 20 40",
+                           "1640 amem 0 3 4200 0.3 4200 0.3", "1800 acq 0", "1820 conv 0", "1824 conv 1",
+                           "1840 wait conv", "1850 token", "1851 wait readout", "2000 end 1000"])
+        self.assertEqual(len(model.records[0].columns), 1)
+        self.assertEqual(model.records[0].eoe & CONV_FAULT, 0)
+        self.assertEqual(model.chips[0].counters["CNT_CONV_TIMEOUT"], 0)
+
+    def test_stale_pedestal(self):
+        print("test: an entry of another resolution flags and counts only when its gain is processed")
+        entry = (2 << 61) | (12 << 48)
+        lines = ["0 acq 0", "0 conv 1", f"2 wr 0 30 11 {3 | entry << 16 | 2 << 80:022x} 6050",
+                 "6100 wr 0 23 1 04 1550", f"7700 wr 1 30 11 {39 | entry << 16 | 2 << 80:022x} 6050",
+                 "13800 wr 1 23 1 01 1550", "15400 acq 1", "15450 disc 0 1 20 40", "15460 disc 0 2 20 40",
+                 "15450 disc 1 3 20 40", "15600 acq 0", "15620 conv 0", "15624 conv 1", "15640 wait conv",
+                 "15650 token", "15651 wait readout", "15800 end 1000"]
+        model = run_lines(sorted(lines, key=lambda line: int(line.split()[0])))
+        self.assertEqual([record.eoe & PED_STALE for record in model.records], [PED_STALE, 0])
+        self.assertEqual(model.chips[0].counters["CNT_PED_STALE"], 2)
+        self.assertEqual(model.chips[1].counters["CNT_PED_STALE"], 0)
+
+    def test_status_registers(self):
+        print("test: FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE follow the phases")
+        lines = ["0 acq 0", "0 conv 1", "20 rd 0 48 3 3000", "3100 acq 1", "3130 disc 0 1 20 40",
+                 "3200 rd 0 48 3 3000", "6300 acq 0", "6320 conv 0", "6324 conv 1", "6340 wait conv",
+                 "6350 rd 0 48 3 3000", "9400 token", "9401 wait readout", "9500 rd 0 4a 1 2100", "11700 end 100"]
+        model = run_lines(lines)
+        self.assertEqual([(value, mask) for *_rest, value, mask in model.read_results],
+                         [(0x000010, 0xFFFFFF), (0x01000D, 0xFFFFFF), (0x030010, 0xFFFFFF), (5, 0xFF)])
+        self.assertEqual(model.ambiguous, [])
+
+    def test_status_read_across_change(self):
+        print("test: a status read whose value changes while it is fetched makes the case ambiguous")
+        model = run_lines(["0 acq 0", "0 conv 1", "20 rd 0 4a 1 2100", "1420 acq 1", "3000 end 100"])
+        self.assertTrue(any("changes while" in text for text in model.ambiguous))
 
     def test_wrong_phase(self):
         print("test: wrong-phase edges are counted")

@@ -134,6 +134,20 @@ module tb_daq
     return i_dout_oe[chip] === 1'b1;
   endfunction
 
+  // Name the end-of-event fields that differ
+  function automatic string eoe_fields(logic [31:0] seen, logic [31:0] model);
+    string text = "";
+    for (int field = 0; field < EOE_FIELDS; field++) begin
+      int high = EOE_FIELD_HIGH[field];
+      int low = EOE_FIELD_LOW[field];
+      logic [31:0] mask = ((32'd1 << (high - low + 1)) - 1) << low;
+      if (((seen ^ model) & mask) !== '0)
+        text = {text, text == "" ? "" : ", ", $sformatf("%s %0h, expected %0h", EOE_FIELD_NAMES[field],
+                                                        (seen & mask) >> low, (model & mask) >> low)};
+    end
+    return text;
+  endfunction
+
   // Compare one received record with the next expected one
   function automatic void check_record(int chip);
     record_t record;
@@ -168,7 +182,8 @@ module tb_daq
     if (header !== record.header)
       error($sformatf("chip %0d record %0d: header %04x, expected %04x", chip, records, header, record.header));
     if (eoe !== record.eoe)
-      error($sformatf("chip %0d record %0d: end-of-event word %08x, expected %08x", chip, records, eoe, record.eoe));
+      error($sformatf("chip %0d record %0d: end-of-event word %08x, expected %08x (%s)", chip, records, eoe,
+                      record.eoe, eoe_fields(eoe, record.eoe)));
     if (words < record.cut_low || words > record.cut_high)
       error($sformatf(
             "chip %0d record %0d: %0d map words, expected %0d to %0d of %0d",

@@ -16,6 +16,22 @@ package tb_train_pkg;
   localparam int EOE_BITS = 32;
   localparam logic [2:0] HEADER_MARKER = 3'b101;
 
+  // End-of-event fields, most significant first
+  localparam int EOE_FIELDS = 9;
+  localparam string EOE_FIELD_NAMES[EOE_FIELDS] = '{
+      "marker",
+      "conversion fault",
+      "stale pedestal",
+      "truncated",
+      "no map",
+      "soft reset",
+      "saturated",
+      "hit count",
+      "train number"
+  };
+  localparam int EOE_FIELD_HIGH[EOE_FIELDS] = '{31, 29, 28, 27, 26, 25, 24, 23, 13};
+  localparam int EOE_FIELD_LOW[EOE_FIELDS] = '{30, 29, 28, 27, 26, 25, 24, 14, 0};
+
   // Outputs checked against the model's pins.txt, in its order
   localparam int PIN_COUNT = 5;
   localparam int PIN_SLACK = 2;
