@@ -561,9 +561,11 @@ def command_run(args):
     if args.record:
         write_table(rows)
         print(f"results recorded in {TABLE}")
+    # A row that cannot run is no pass: prune it and draw the unit again
     gone = [row["id"] for row in selected if outcomes[row["id"]][0] in ("no-build", "line-gone")]
     if gone:
-        print(f"note: {' '.join(gone)} do not build or lost their line; remove them with 'prune' "
+        bad += len(gone)
+        print(f"error: {' '.join(gone)} do not build or lost their line; remove them with 'prune' "
               "and draw again")
     print(f"{killed} passed, {bad} failed")
     print("PASS: mutants" if bad == 0 else "FAIL: mutants")
