@@ -8,6 +8,7 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # Simulator
 SIM_COMPILE ?= $(TOOLS_DIR)sim compile
 SIM_RUN ?= $(TOOLS_DIR)sim run
+SIM_GATES ?= $(TOOLS_DIR)sim gates
 
 # Structural lint by the synthesis tool
 SYNTH_LINT_EXE ?= gatesyn
