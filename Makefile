@@ -87,7 +87,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  stats-k10 train-full synth tmr-check pnr coverage formal versions clean loss mutants-eqy
+  stats-k10 train-full synth tmr-check gates pnr coverage formal versions clean loss mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab, formal, coverage and the mutants of MUTANT_UNITS"
@@ -106,6 +106,7 @@ help:
 	@echo "make formal                  proofs of the crossings, column states and soft-reset handshake"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
+	@echo "make gates                   smoke runs of both synthesized netlists from unknown values (outside CI)"
 	@echo "make versions                versions of the tools"
 
 # Run every step even after a failure, so one CI run reports them all
@@ -298,6 +299,45 @@ synth:
 tmr-check:
 	@$(PYTHON) scripts/tmr_check.py $(BUILD)/synth/$(SYNTH_TOP).v
 
+# Gate-level runs of both synthesized netlists from unknown values (outside CI)
+GATES_DIR := $(BUILD)/gates
+GATE_RUNS ?= cont_top/smoke train_top/smoke
+CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+$(BUILD)/synth/%.v: rtl/%.f syn/%.sdc $(RTL_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$*
+
+gates:
+	@for model in $(CELL_MODELS); do $(call require_file,$$model); done
+	@status=0; \
+	for run in $(GATE_RUNS); do \
+	  unit=$${run%/*}; name=$${run#*/}; top=gr_$$unit; work=$(GATES_DIR)/$$unit; \
+	  echo "gates $$unit/$$name (netlist $(BUILD)/synth/$$top.v)"; \
+	  if ! $(MAKE) -s --no-print-directory $(BUILD)/synth/$$top.v; then \
+	    echo "  FAIL  $$unit/$$name: no netlist"; status=1; continue; \
+	  fi; \
+	  mkdir -p $$work; \
+	  if ! dv/units/$$unit/prepare $$work > $$work/prepare.log 2>&1; then \
+	    cat $$work/prepare.log; echo "  FAIL  $$unit/$$name: model outputs"; status=1; continue; \
+	  fi; \
+	  line=$$(grep -E "^$$name\s" dv/units/$$unit/tests.txt || true); \
+	  if [ -z "$$line" ]; then echo "  FAIL  $$unit/$$name: not in tests.txt"; status=1; continue; fi; \
+	  set -- $${line%%#*}; \
+	  log=$$work/$$name.log; start=$$(date +%s); code=0; \
+	  echo "  run   $${@:4} (seed $$3), log in $$log"; \
+	  $(SIM_GATES) dv/units/$$unit/gates.f $$2 $$work $$3 $${@:4} +unit_work=$$work \
+	    $(BUILD)/synth/$$top.v $(CELL_MODELS) > $$log 2>&1 || code=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$code -eq 0 ] && grep -q PASS $$log && ! grep -q FAIL $$log; then \
+	    echo "  PASS  $$unit/$$name in $$seconds s"; \
+	  else \
+	    grep -E 'ERROR|FAIL' $$log | head -20; \
+	    echo "  FAIL  $$unit/$$name (exit $$code) in $$seconds s, see $$log"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make gates"; else echo "FAIL: make gates"; fi; \
+	exit $$status
+
 # Line and branch coverage of the RTL over every unit run in Verilator
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
@@ -360,4 +400,4 @@ versions:
 	done
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal $(BUILD)/gates

@@ -3,7 +3,11 @@
 module tb_cont_top;
   import tb_cont_pkg::*;
 
+`ifdef GR_GATES
+  localparam int RESET_BUNCHES = 4;
+`else
   localparam int RESET_BUNCHES = 16;
+`endif
   localparam int TAIL_BUNCHES = 300;
   localparam int PROGRESS_BUNCHES = 10000;
 

@@ -3,7 +3,11 @@
 module tb_train_top;
   import tb_train_pkg::*;
 
+`ifdef GR_GATES
+  localparam int RESET_BUNCHES = 4;
+`else
   localparam int RESET_BUNCHES = 16;
+`endif
   localparam int TAIL_BUNCHES = 100;
   localparam int PROGRESS_BUNCHES = 5000;
   localparam int COL_W = $clog2(COLUMNS);
