@@ -576,24 +576,6 @@ while a frame is on the line, registers read right after), ``random_start``
 (the design started from random register state) and register reads right
 after each soft reset in ``sreset_bunch`` and ``sreset_core``.
 
-Planned for the train build, which is not built yet:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Test
-     - What it covers
-   * - ``train_full``
-     - a full memory at 12 bits, conversion within 139,000 core cycles, chain
-       readout within 4 ms, four chips on one line, only one driving
-   * - ``train_saturation``
-     - saturation mid-train, blind bunches and dropped hits counted
-   * - ``train_token_reset``
-     - a bunch soft reset of chip 2 while chip 1 reads out, and one while
-       chip 2 holds the token: chip 2 sends an empty flagged record or closes
-       its record, passes the token, and chips 3 and 4 still send
-   * - ``train_hold_limit``
-     - a hold limit shorter than the record: truncated record within the
-       limit, token passed
+The train build's tests, its model and its test plan are described in
+``doc/verification_train.rst``.
 
