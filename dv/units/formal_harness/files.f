@@ -5,10 +5,15 @@ rtl/xdom/gr_sync_bit.sv
 rtl/xdom/gr_afifo.sv
 rtl/xdom/gr_sreset_hs.sv
 rtl/bx/gr_colmgr.sv
+rtl/bx/gr_l1m_pending.sv
+rtl/bx/gr_l1m_queue.sv
+rtl/bx/gr_l1m_stream.sv
+rtl/bx/gr_l1m.sv
 rtl/bx/gr_dchain.sv
 dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
+dv/formal/formal_l1m_order.sv
 dv/formal/formal_dchain.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv

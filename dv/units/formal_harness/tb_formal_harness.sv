@@ -45,7 +45,30 @@ module tb_formal_harness;
   int unsigned bx_half;
   int unsigned bx_phase = 0;
 
+  // Accept order stimulus
+  logic l1m_clk = 1'b0;
+  logic order_accept = 1'b0;
+  logic order_ecr = 1'b0;
+  logic order_running = 1'b0;
+  logic order_boundary = 1'b0;
+  logic order_cfg_load = 1'b0;
+  logic [7:0] order_latency = 8'd2;
+  logic [1:0] order_window = 2'd1;
+  logic order_commit_valid = 1'b0;
+  col_t order_commit_col = '0;
+  logic order_quiesce = 1'b0;
+  logic order_bx_reset = 1'b0;
+  logic order_second_done = 1'b0;
+  logic order_s_ready = 1'b0;
+  logic order_pick = 1'b0;
+  int unsigned order_stall = 0;
+  int unsigned order_handshake = 0;
+
   // Activity seen
+  int unsigned order_checked = 0;
+  int unsigned order_overflows = 0;
+  int unsigned order_unknown = 0;
+  int unsigned order_flagged = 0;
   int unsigned fifo_reads = 0;
   int unsigned fifo_clears = 0;
   int unsigned col_selects = 0;
@@ -106,6 +129,24 @@ module tb_formal_harness;
       .i_up_idle  (up_idle)
   );
 
+  formal_l1m_order u_l1m_order (
+      .i_clk         (l1m_clk),
+      .i_accept      (order_accept),
+      .i_ecr         (order_ecr),
+      .i_running     (order_running),
+      .i_boundary    (order_boundary),
+      .i_cfg_load    (order_cfg_load),
+      .i_latency     (order_latency),
+      .i_window      (order_window),
+      .i_commit_valid(order_commit_valid),
+      .i_commit_col  (order_commit_col),
+      .i_quiesce     (order_quiesce),
+      .i_bx_reset    (order_bx_reset),
+      .i_second_done (order_second_done),
+      .i_s_ready     (order_s_ready),
+      .i_pick        (order_pick)
+  );
+
   // Return true with a chance of percent in a hundred
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -116,6 +157,7 @@ module tb_formal_harness;
     if (chance(write_rate)) fifo_wclk = ~fifo_wclk;
     if (chance(read_rate)) fifo_rclk = ~fifo_rclk;
     col_clk  = ~col_clk;
+    l1m_clk  = ~l1m_clk;
     core_clk = ~core_clk;
     bx_phase = bx_phase + 1;
     if (bx_phase >= bx_half) begin
@@ -210,6 +252,46 @@ module tb_formal_harness;
     up_idle   = chance(70);
   endtask
 
+  // Drive a handshake: quiesce for a few bunches, with a bunch reset inside
+  // it now and then, and a second done pulse after some of them
+  task automatic drive_handshake(ref int unsigned phase, ref logic quiesce, ref logic bx_reset,
+                                 input int unsigned start_percent);
+    bx_reset = 1'b0;
+    if (phase == 0) begin
+      quiesce = 1'b0;
+      if (chance(start_percent)) phase = $urandom_range(4, 12);
+    end else begin
+      quiesce = 1'b1;
+      bx_reset = chance(40);
+      phase--;
+    end
+  endtask
+
+  // Drive the accept queue, stalling the stream long enough to overflow it
+  task automatic drive_order();
+    order_accept = chance(35);
+    order_ecr = !order_accept && chance(3);
+    order_running = chance(97);
+    order_boundary = chance(3);
+    order_cfg_load = chance(3);
+    if (order_cfg_load) begin
+      order_latency = 8'($urandom_range(1, 6));
+      order_window  = 2'($urandom_range(3));
+    end
+    order_commit_valid = chance(50);
+    order_commit_col = col_t'($urandom_range(COLUMNS - 1));
+    drive_handshake(order_handshake, order_quiesce, order_bx_reset, 1);
+    order_second_done = chance(30);
+    if (order_stall != 0) begin
+      order_stall--;
+      order_s_ready = 1'b0;
+    end else begin
+      order_s_ready = chance(70);
+      if (chance(1)) order_stall = $urandom_range(20, 120);
+    end
+    order_pick = chance(20);
+  endtask
+
   // Count the activity that the checks saw
   always @(posedge fifo_rclk) begin
     if (u_afifo_b2c.checking && u_afifo_b2c.read) fifo_reads++;
@@ -217,6 +299,14 @@ module tb_formal_harness;
   end
   always @(posedge col_clk) if (u_colmgr.col_sel_en) col_selects++;
   always @(posedge bx_clk) if (u_sreset_hs.sreset_done) hs_done++;
+  always @(posedge l1m_clk) begin
+    if (u_l1m_order.rst_n && u_l1m_order.watch_write) order_checked++;
+    if (u_l1m_order.rst_n && u_l1m_order.event_write) begin
+      if (u_l1m_order.written.flags.overflow) order_overflows++;
+      if (u_l1m_order.written.flags.bcid_unknown) order_unknown++;
+      if (u_l1m_order.written.flags.soft_reset) order_flagged++;
+    end
+  end
 
   initial begin
     void'($value$plusargs("steps=%d", steps));
@@ -233,6 +323,9 @@ module tb_formal_harness;
       drive_fifo();
       drive_colmgr();
       drive_sreset();
+      if (l1m_clk) begin
+        drive_order();
+      end
       if (step % 1000 == 0)
         $display(
             "tb_formal_harness: step %0d, FIFO reads %0d, clears %0d, columns selected %0d, handshakes %0d",
@@ -244,7 +337,11 @@ module tb_formal_harness;
         );
     end
 
-    if (fifo_reads == 0 || fifo_clears == 0 || col_selects == 0 || hs_done == 0) begin
+    $display(
+        "tb_formal_harness: accept order checks %0d, overflow records %0d, beyond the FIFO %0d, soft_reset %0d",
+        order_checked, order_overflows, order_unknown, order_flagged);
+    if (fifo_reads == 0 || fifo_clears == 0 || col_selects == 0 || hs_done == 0 || order_checked == 0
+        || order_overflows == 0 || order_flagged == 0) begin
       $display("FAIL: tb_formal_harness saw too little activity");
       $fatal(1);
     end
