@@ -14,6 +14,7 @@ dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
 dv/formal/formal_l1m_order.sv
+dv/formal/formal_l1m_colmgr.sv
 dv/formal/formal_dchain.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv

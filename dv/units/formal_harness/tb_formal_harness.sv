@@ -64,11 +64,31 @@ module tb_formal_harness;
   int unsigned order_stall = 0;
   int unsigned order_handshake = 0;
 
+  // Release and streaming stimulus
+  logic both_hit_any = 1'b0;
+  logic both_veto = 1'b0;
+  logic both_running = 1'b0;
+  ncol_t both_depth = ncol_t'(COLUMNS);
+  logic both_accept = 1'b0;
+  logic both_boundary = 1'b0;
+  logic both_cfg_load = 1'b0;
+  logic [7:0] both_latency = 8'd2;
+  logic [1:0] both_window = 2'd1;
+  logic both_ret_valid = 1'b0;
+  ret_t both_ret_data = '0;
+  logic both_quiesce = 1'b0;
+  logic both_free_core = 1'b0;
+  logic both_bx_reset = 1'b0;
+  logic both_s_ready = 1'b0;
+  int unsigned both_handshake = 0;
+
   // Activity seen
   int unsigned order_checked = 0;
   int unsigned order_overflows = 0;
   int unsigned order_unknown = 0;
   int unsigned order_flagged = 0;
+  int unsigned both_sent = 0;
+  int unsigned both_released = 0;
   int unsigned fifo_reads = 0;
   int unsigned fifo_clears = 0;
   int unsigned col_selects = 0;
@@ -145,6 +165,25 @@ module tb_formal_harness;
       .i_second_done (order_second_done),
       .i_s_ready     (order_s_ready),
       .i_pick        (order_pick)
+  );
+
+  formal_l1m_colmgr u_l1m_colmgr (
+      .i_clk           (l1m_clk),
+      .i_hit_any       (both_hit_any),
+      .i_noise_veto    (both_veto),
+      .i_running       (both_running),
+      .i_depth         (both_depth),
+      .i_accept        (both_accept),
+      .i_boundary      (both_boundary),
+      .i_cfg_load      (both_cfg_load),
+      .i_latency       (both_latency),
+      .i_window        (both_window),
+      .i_ret_valid     (both_ret_valid),
+      .i_ret_data      (both_ret_data),
+      .i_quiesce       (both_quiesce),
+      .i_free_core_cols(both_free_core),
+      .i_bx_reset      (both_bx_reset),
+      .i_s_ready       (both_s_ready)
   );
 
   // Return true with a chance of percent in a hundred
@@ -292,6 +331,43 @@ module tb_formal_harness;
     order_pick = chance(20);
   endtask
 
+  // Drive the column manager and the accept matching together, returning
+  // columns the core holds
+  task automatic drive_both();
+    colmask_t core;
+    int unsigned column;
+
+    core = u_l1m_colmgr.core;
+    both_hit_any = chance(60);
+    both_veto = chance(10);
+    both_running = chance(95);
+    if (chance(2)) both_depth = ncol_t'($urandom_range(1, COLUMNS));
+    both_accept = chance(30);
+    both_boundary = chance(3);
+    both_cfg_load = chance(3);
+    if (both_cfg_load) begin
+      both_latency = 8'($urandom_range(1, 6));
+      both_window  = 2'($urandom_range(3));
+    end
+    drive_handshake(both_handshake, both_quiesce, both_bx_reset, 1);
+    both_free_core = both_quiesce && chance(20);
+    both_s_ready = chance(60);
+
+    both_ret_valid = 1'b0;
+    both_ret_data = '0;
+    column = $urandom_range(COLUMNS - 1);
+    if (!both_quiesce && !both_free_core) begin
+      if (chance(5)) begin
+        both_ret_valid = 1'b1;
+        both_ret_data.kind = RET_EVENT_END;
+      end else if (core[column] && chance(40)) begin
+        both_ret_valid = 1'b1;
+        both_ret_data.kind = RET_COLUMN;
+        both_ret_data.col = col_t'(column);
+      end
+    end
+  endtask
+
   // Count the activity that the checks saw
   always @(posedge fifo_rclk) begin
     if (u_afifo_b2c.checking && u_afifo_b2c.read) fifo_reads++;
@@ -306,6 +382,8 @@ module tb_formal_harness;
       if (u_l1m_order.written.flags.bcid_unknown) order_unknown++;
       if (u_l1m_order.written.flags.soft_reset) order_flagged++;
     end
+    if (u_l1m_colmgr.rst_n && u_l1m_colmgr.sent_valid) both_sent++;
+    if (u_l1m_colmgr.rst_n && u_l1m_colmgr.release_mask != '0) both_released++;
   end
 
   initial begin
@@ -325,6 +403,7 @@ module tb_formal_harness;
       drive_sreset();
       if (l1m_clk) begin
         drive_order();
+        drive_both();
       end
       if (step % 1000 == 0)
         $display(
@@ -340,8 +419,9 @@ module tb_formal_harness;
     $display(
         "tb_formal_harness: accept order checks %0d, overflow records %0d, beyond the FIFO %0d, soft_reset %0d",
         order_checked, order_overflows, order_unknown, order_flagged);
+    $display("tb_formal_harness: columns streamed %0d, releases %0d", both_sent, both_released);
     if (fifo_reads == 0 || fifo_clears == 0 || col_selects == 0 || hs_done == 0 || order_checked == 0
-        || order_overflows == 0 || order_flagged == 0) begin
+        || order_overflows == 0 || order_flagged == 0 || both_sent == 0 || both_released == 0) begin
       $display("FAIL: tb_formal_harness saw too little activity");
       $fatal(1);
     end
