@@ -87,10 +87,10 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  stats-k10 train-full synth tmr-check pnr coverage formal versions clean loss mutants-eqy
+  stats-k10 train-full synth tmr-check pnr coverage formal formal-faults versions clean loss mutants-eqy
 
 help:
-	@echo "make ci                      lint, test, elab, formal, coverage and the mutants of MUTANT_UNITS"
+	@echo "make ci                      lint, test, elab, formal, formal-faults, coverage and the mutants of MUTANT_UNITS"
 	@echo "make test                    every unit in the simulator and in Verilator"
 	@echo "make test-unit UNIT=name     one unit in the simulator (RUNS=a,b for some runs)"
 	@echo "make verilate-unit UNIT=name one unit's first run in Verilator"
@@ -103,7 +103,8 @@ help:
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
 	@echo "make train-full              full-memory train conversion and readout targets (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
-	@echo "make formal                  proofs of the crossings, column states and soft-reset handshake"
+	@echo "make formal                  every proof in dv/formal, with the depth of each bounded one"
+	@echo "make formal-faults           planted faults that the simulator twins of the proofs must catch"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
 	@echo "make versions                versions of the tools"
@@ -111,7 +112,7 @@ help:
 # Run every step even after a failure, so one CI run reports them all
 ci:
 	@status=0; failed=""; \
-	for step in lint test elab formal coverage $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
+	for step in lint test elab formal formal-faults coverage $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
 	  target=$${step%@*}; unit=$${step#*@}; \
 	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
 	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \
@@ -347,6 +348,10 @@ formal:
 	if [ $$status -eq 0 ]; then echo "PASS: make formal"; else echo "FAIL: make formal"; fi; \
 	exit $$status
 
+# Planted faults of the proof harnesses, each in a copy under $(BUILD)/formal_faults
+formal-faults:
+	@$(PYTHON) scripts/formal_faults.py --jobs $(JOBS)
+
 # Steps not written yet
 
 pnr:
@@ -360,4 +365,5 @@ versions:
 	done
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal \
+	  $(BUILD)/formal_faults
