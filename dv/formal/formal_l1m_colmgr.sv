@@ -4,7 +4,8 @@ module formal_l1m_colmgr
   import gr_pkg::*;
 #(
     parameter int CHANNELS = 2,
-    parameter int COLUMNS  = 4
+    parameter int COLUMNS  = 4,
+    parameter int FILL     = 0
 ) (
     input logic       i_clk,
     input logic       i_hit_any,
@@ -189,6 +190,21 @@ module formal_l1m_colmgr
         assume (int'(i_ret_data.col) < COLUMNS);
         assume (core[i_ret_data.col]);
       end
+    end
+  end
+
+  // Start with FILL accepts against a stalled stream, so that a short free
+  // run after them meets a full queue and overflow records
+  logic [7:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!hard_rst_n) age_r <= '0;
+    else if (age_r != '1) age_r <= age_r + 1'b1;
+  end
+
+  always_comb begin
+    if (hard_rst_n && int'(age_r) < FILL) begin
+      assume (i_running && i_accept && !i_s_ready && !i_quiesce && !i_cfg_load && !i_boundary);
     end
   end
 

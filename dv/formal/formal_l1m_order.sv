@@ -4,7 +4,9 @@ module formal_l1m_order
   import gr_pkg::*;
 #(
     parameter int CHANNELS = 2,
-    parameter int COLUMNS  = 4
+    parameter int COLUMNS  = 4,
+    parameter int FILL     = 0,
+    parameter int DRAIN    = 0
 ) (
     input logic       i_clk,
     input logic       i_accept,
@@ -236,6 +238,24 @@ module formal_l1m_order
     if (hard_rst_n) begin
       assume (!(i_accept && i_ecr));
       if (!i_cfg_load) assume ({i_latency, i_window} == setting_r);
+    end
+  end
+
+  // Start with FILL accepts against a stalled stream, then let the stream
+  // drain for DRAIN bunches, so that a short free run after them reaches
+  // the overflow records
+  logic [7:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!hard_rst_n) age_r <= '0;
+    else if (age_r != '1) age_r <= age_r + 1'b1;
+  end
+
+  always_comb begin
+    if (hard_rst_n && int'(age_r) < FILL + DRAIN) begin
+      assume (i_running && !i_ecr && !i_quiesce && !i_cfg_load && !i_boundary && !i_commit_valid);
+      if (int'(age_r) < FILL) assume (i_accept && !i_s_ready);
+      else assume (!i_accept && i_s_ready);
     end
   end
 
