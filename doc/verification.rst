@@ -556,3 +556,274 @@ Planned for the train build, which is not built yet:
      - a hold limit shorter than the record: truncated record within the
        limit, token passed
 
+
+Formal proofs
+-------------
+
+The proofs in ``dv/formal`` run with SymbiYosys. Run them all with:
+
+.. code-block:: sh
+
+   make formal
+
+Each job gets at most ``FORMAL_LIMIT`` seconds (1,800 by default) and counts
+as proved only when SymbiYosys ends with PASS. A job in prove mode is
+unbounded. A job in bmc mode checks every trace from reset up to its depth in
+clock cycles, and ``make formal`` prints that depth with the result.
+
+Each harness (``dv/formal/formal_*.sv``) holds the units under proof, drives
+their inputs within the assumptions listed below and states each property
+twice. Yosys reads an immediate assertion, which is all that ``read_slang``
+passes to the proof. The simulator runs the same property as a concurrent
+assertion in ``dv/units/formal_harness`` under random stimulus, and
+``make formal-faults`` (see `Planted faults`_) shows that each of these
+assertions fails on a deliberate bug.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 18 22 36 12 12
+
+   * - Job
+     - Units and size
+     - Properties
+     - Result
+     - Run time
+   * - ``formal_afifo_b2c``, ``formal_afifo_c2b``
+     - ``gr_afifo``, 4 entries of 3 bits, each direction
+     - entries read in write order, none lost or duplicated, no read of an
+       empty and no write of a full FIFO, pointers move forward, through the
+       soft-reset clear
+     - unbounded
+     - 41 s and 49 s
+   * - ``formal_colmgr``
+     - ``gr_colmgr``, 4 columns, ``gr_l1m`` left out
+     - every column in exactly one state, freed once and from one source,
+       at most one open and one waiting column, a free column is selected
+     - unbounded
+     - 5 s
+   * - ``formal_sreset_hs``
+     - ``gr_sreset_hs``
+     - the handshake ends within 12 bunch clocks plus the drain, and the
+       clears rise and fall in the order of ``doc/crossings.rst``
+     - unbounded
+     - 3 s
+   * - ``formal_l1m_order``
+     - ``gr_l1m`` with its queue and stream writer, 16-entry accept queue,
+       8-entry overflow FIFO, 4 columns
+     - ``p_event_accepted``, ``p_order``, ``p_follow``,
+       ``p_reset_flagged``
+     - bounded, depth 10
+     - 21 s
+   * - ``formal_l1m_order_full``
+     - as ``formal_l1m_order``, after 24 accepts against a stalled stream
+       and 21 bunches of draining
+     - as ``formal_l1m_order``
+     - bounded, depth 54
+     - 39 s
+   * - ``formal_l1m_colmgr``
+     - ``gr_colmgr`` and ``gr_l1m``, 4 columns
+     - ``p_release_held``, ``p_sent_held``
+     - bounded, depth 10
+     - 20 s
+   * - ``formal_l1m_colmgr_full``
+     - as ``formal_l1m_colmgr``, after 18 accepts against a stalled stream
+     - as ``formal_l1m_colmgr``
+     - bounded, depth 19
+     - 52 s
+   * - ``formal_dchain``
+     - three ``gr_dchain`` chained as on the board, hold limit 0 to 96
+     - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
+     - unbounded (k-induction, length 4)
+     - 5 s
+
+The run times are from one run of ``make formal`` on the eight-core machine
+while other jobs were running. The whole target takes about four minutes.
+
+Accept order
+~~~~~~~~~~~~
+
+``formal_l1m_order`` takes ``gr_l1m`` of the continuous build with 2
+channels and 4 columns. The accept queue (16 entries) and the overflow FIFO
+(8 entries) are sized by package constants, so the proof runs at the size of
+the design. The harness numbers the accepts as ``gr_fcmd`` does. Its counter
+holds the number of the next accept, steps on every accept while running,
+returns to 0 at ECR and is kept through a soft reset. These inputs are free in
+every cycle:
+
+* accept, ECR (never in the bunch of an accept), running, boundary and load;
+* latency and window, which change only at a load, so CONFIG entries and
+  ``config_change`` records both occur;
+* commits of columns that ``gr_l1m`` does not hold;
+* the quiesce of a soft-reset handshake, a bunch soft reset (the unit's
+  reset) in any cycle inside the quiesce, and a second ``sreset_done`` pulse.
+  The first pulse comes in the bunch after the quiesce ends, as in
+  ``gr_sreset_hs``;
+* the stream FIFO's ready.
+
+The harness picks any one accept that ``gr_l1m`` takes and counts the events
+ahead of it in the stream. Counting rather than comparing numbers keeps the
+check exact across ECR, when numbers repeat.
+
+.. list-table:: Accept order properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_event_accepted``
+     - An EVENT entry is written only while an accept is in flight, so no
+       event is invented or sent twice.
+   * - ``p_order``
+     - The EVENT entry in the place of the picked accept carries its number.
+       A record beyond the overflow FIFO carries the number after the
+       previous EVENT entry instead, as specified.
+   * - ``p_follow``
+     - The next EVENT entry carries the number of the next accept taken, or
+       the number after the picked one for a record beyond the overflow
+       FIFO. Accepts lost in a handshake leave the gap that the counter left.
+   * - ``p_reset_flagged``
+     - The first EVENT entry written after each handshake carries
+       ``soft_reset``, unless it is a record beyond the overflow FIFO.
+
+The proof is bounded at 10 cycles from reset, which holds at most eight
+accepts, so it never fills the queue. Each further free cycle makes the check
+about five times slower, because the solver has to count accepts against
+entries. PDR did not finish in 15 minutes, nor did k-induction with the
+layout of the queue and of the overflow records written as an invariant.
+
+``formal_l1m_order_full`` reaches the full queue with the same harness
+(``FILL`` and ``DRAIN``). It starts with 24 accepts in 24 bunches while the
+stream is stalled, which fill the queue with a CONFIG entry and 14 events and
+leave 8 records in the overflow FIFO and 2 beyond it. The stream then drains
+for 21 bunches, and the last 7 bunches up to depth 54 are free. No load,
+handshake, ECR or commit falls in the first 45 bunches, which are fixed
+except for the accept that the harness picks. The free bunches meet the last
+stored records, the records beyond the overflow FIFO, new events behind them,
+and handshakes, bunch soft resets and ECR among them.
+
+The simulator twin runs without the fixed start: its runs stall the stream
+for up to 120 bunches and report the overflow records and the records beyond
+the overflow FIFO that they checked.
+
+In a core soft reset the events queued in ``gr_l1m`` survive. The first frame
+after the handshake then carries ``soft_reset``, and the gap left by accepts
+lost during the handshake can come after that frame rather than before it.
+
+Column release and streaming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_colmgr`` leaves ``gr_l1m`` out and assumes that it releases only held
+columns and streams only a held column that it does not release in the same
+bunch. ``formal_l1m_colmgr`` connects ``gr_l1m`` to ``gr_colmgr`` at 4
+columns, as in ``gr_core``, and checks these two assumptions:
+
+.. list-table:: Column release properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_release_held``
+     - Every column that ``gr_l1m`` releases is held, pending or queued.
+   * - ``p_sent_held``
+     - A column streamed is held and not released in the same bunch. A
+       column already streamed is in the core, so none is streamed twice.
+
+Hits, vetoes, running, the active depth, accepts, loads, backpressure, the
+quiesce, the bunch soft reset of both units together and the freeing of core
+columns during the quiesce are free. The core returns only columns it holds.
+The harness reads the falling-edge veto cell as a rising-edge flop
+(``dv/formal/formal_cell_sync.sv``), so one proof step is one bunch clock.
+The veto input is free, so this drops no sequence of the cell's output.
+
+The proof is bounded at 10 cycles, for the reason given for the accept order.
+It covers releases at expiry, at a latency change and at a cut, and
+streaming of several columns per event, but not a full queue.
+``formal_l1m_colmgr_full`` starts with 18 accepts, one per bunch, against a
+stalled stream, with hits, vetoes, the depth and returns free. The queue is
+full from the 15th of them, so the last accepts become overflow records whose
+columns are released at once.
+
+Chain readout
+~~~~~~~~~~~~~
+
+``formal_dchain`` chains three ``gr_dchain`` units as on the board, each
+``o_end_readout`` driving the next ``i_start_readout``. The FIFO data, map
+valid and map lost, hold, cut and ``sreset_done`` of each chip are free in
+every cycle. A chip's unit reset may come in any cycle once its hold has
+found it idle, as the drain of a bunch soft reset ensures. The DAQ raises
+``i_start_readout`` of the first chip only when no chip holds or waits for the
+token, or while the first chip sends, to test a second rise. The hold limit
+is free and constant from 0 to 96.
+
+.. list-table:: Chain properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_one_driver``
+     - At most one ``o_dout_oe`` is high in every cycle.
+   * - ``p_token_bound``
+     - A chip that took the token pulses ``o_end_readout`` within
+       ``max(HOLD_LIMIT, 50)`` edges. 50 edges are the no-map record (48
+       bits), the released cycle and the pulse.
+   * - ``p_end_after_token``
+     - Every ``o_end_readout`` follows a token taken, within that bound.
+
+Only ``i_rst_n`` clears the count of a token taken, so a soft reset that
+ended a record without its pulse would fail the proof. The induction holds
+because the harness also asserts that the token is in exactly one place,
+that ``o_dout_oe`` and ``o_end_readout`` follow the state of the record, and
+that the edges still to come in the record never pass the limit. The proof
+leaves out the contents of the record, which ``dv/units/dchain`` checks bit
+by bit, and hold limits above 96.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/formal/faults.tsv`` lists deliberate test bugs. Each row gives a file,
+a line of text and its replacement, the harness run that must fail and the
+assertion message it must fail with. ``make formal-faults`` applies each row to
+a copy of the tree under ``build/formal_faults``, runs the named run in the
+simulator and passes only if that run fails with that message. It first runs
+the same runs on the unchanged tree, which must pass. It takes about 10
+seconds and runs in ``make ci``.
+
+The proofs see most of these faults too. ``queued_number`` and
+``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, ``release_taken``
+and ``release_sent`` fail ``formal_l1m_colmgr`` at steps 7 and 9, and the
+three chain faults leave ``formal_dchain`` unproved. ``unknown_number`` needs
+a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Fault
+     - Change
+     - Caught by
+   * - ``unknown_number``
+     - a record beyond the overflow FIFO repeats the previous number
+     - ``a_order``, ``a_follow``
+   * - ``queued_number``
+     - a queued event stores its number plus one
+     - ``a_order``, ``a_follow``
+   * - ``reset_flag_lost``
+     - ``sreset_done`` no longer sets the ``soft_reset`` flag
+     - ``a_reset_flagged``
+   * - ``release_taken``
+     - the columns of every accept are released, not only of an overflow
+     - ``a_sent_held``
+   * - ``release_sent``
+     - a cut releases the columns already streamed
+     - ``a_release_held``
+   * - ``token_early``
+     - end-readout pulses eight bits before the end of the record
+     - ``a_one_driver``
+   * - ``limit_late``
+     - a map word is admitted one edge past the hold limit
+     - ``a_end_after_token``
+   * - ``token_under_hold``
+     - a chip takes the token during a soft-reset hold
+     - ``a_token_bound``
