@@ -621,15 +621,10 @@ assertions fails on a deliberate bug.
      - bounded, depth 54
      - 39 s
    * - ``formal_l1m_colmgr``
-     - ``gr_colmgr`` and ``gr_l1m``, 4 columns
+     - ``gr_colmgr`` and ``gr_l1m``, 4 columns, 16-entry accept queue
      - ``p_release_held``, ``p_sent_held``
-     - bounded, depth 10
-     - 20 s
-   * - ``formal_l1m_colmgr_full``
-     - as ``formal_l1m_colmgr``, after 18 accepts against a stalled stream
-     - as ``formal_l1m_colmgr``
-     - bounded, depth 19
-     - 52 s
+     - unbounded (k-induction, length 1)
+     - 110 to 150 s
    * - ``formal_dchain``
      - three ``gr_dchain`` chained as on the board, hold limit 0 to 96
      - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
@@ -637,7 +632,7 @@ assertions fails on a deliberate bug.
      - 5 s
 
 The run times are from one run of ``make formal`` on the eight-core machine
-while other jobs were running. The whole target takes about four minutes.
+while other jobs were running. The whole target takes about five minutes.
 
 Accept order
 ~~~~~~~~~~~~
@@ -736,13 +731,15 @@ The harness reads the falling-edge veto cell as a rising-edge flop
 (``dv/formal/formal_cell_sync.sv``), so one proof step is one bunch clock.
 The veto input is free, so this drops no sequence of the cell's output.
 
-The proof is bounded at 10 cycles, for the reason given for the accept order.
-It covers releases at expiry, at a latency change and at a cut, and
-streaming of several columns per event, but not a full queue.
-``formal_l1m_colmgr_full`` starts with 18 accepts, one per bunch, against a
-stalled stream, with hits, vetoes, the depth and returns free. The queue is
-full from the 15th of them, so the last accepts become overflow records whose
-columns are released at once.
+The proof is unbounded. The induction holds because the harness also
+asserts the ownership that the Murphi model checks (``doc/column_protocol.rst``)
+in the terms of the RTL. Every column is in exactly one state of
+``gr_colmgr`` and at most one column is open and one waiting. The held
+columns are exactly those in the pending list and those that the queued
+events have not yet streamed, each once. The pointers of the pending list,
+the queue and the stream writer are consistent. So every release path is
+covered at any queue level: expiry, a latency or window change, an overflow
+record and a cut by a handshake.
 
 Chain readout
 ~~~~~~~~~~~~~
@@ -791,9 +788,9 @@ the same runs on the unchanged tree, which must pass. It takes about 10
 seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
-``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, ``release_taken``
-and ``release_sent`` fail ``formal_l1m_colmgr`` at steps 7 and 9, and the
-three chain faults leave ``formal_dchain`` unproved. ``unknown_number`` needs
+``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, and
+``release_taken``, ``release_sent`` and the three chain faults leave
+``formal_l1m_colmgr`` and ``formal_dchain`` unproved. ``unknown_number`` needs
 a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
 
 .. list-table:: Planted faults

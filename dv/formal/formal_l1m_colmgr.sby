@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS gr_pkg.sv formal_cell_sync.sv gr_colmgr.sv gr_l1m_pending.sv gr_l1m_queue.sv gr_l1m_stream.sv gr_l1m.sv formal_l1m_colmgr.sv --top formal_l1m_colmgr

@@ -4,8 +4,7 @@ module formal_l1m_colmgr
   import gr_pkg::*;
 #(
     parameter int CHANNELS = 2,
-    parameter int COLUMNS  = 4,
-    parameter int FILL     = 0
+    parameter int COLUMNS  = 4
 ) (
     input logic       i_clk,
     input logic       i_hit_any,
@@ -193,19 +192,90 @@ module formal_l1m_colmgr
     end
   end
 
-  // Start with FILL accepts against a stalled stream, so that a short free
-  // run after them meets a full queue and overflow records
-  logic [7:0] age_r;
+  // Strengthen the induction: every column is in exactly one state of
+  // gr_colmgr, and a held column is either in the pending list or in a queued
+  // event that has not streamed it, exactly once
+  colmask_t pending_mask;
+  colmask_t queued_mask;
+  logic own_legal;
 
-  always_ff @(posedge i_clk) begin
-    if (!hard_rst_n) age_r <= '0;
-    else if (age_r != '1) age_r <= age_r + 1'b1;
+  // Count the states a column is in
+  function automatic logic [2:0] count_states(int column);
+    return 3'(u_colmgr.free_r[column]) + 3'(u_colmgr.open_r[column]) + 3'(u_colmgr.wait_r[column])
+        + 3'(u_colmgr.held_r[column]) + 3'(u_colmgr.core_r[column]);
+  endfunction
+
+  always_comb begin
+    logic [1:0] slot;
+    logic [3:0] entry_slot;
+    logic [1:0] phase;
+
+    // Column states
+    own_legal = 1'b1;
+    for (int column = 0; column < COL_MAX; column++) begin
+      if (column < COLUMNS) begin
+        if (count_states(column) != 3'd1) own_legal = 1'b0;
+      end else if (u_colmgr.free_r[column] || u_colmgr.open_r[column] || u_colmgr.wait_r[column]
+                   || u_colmgr.held_r[column] || u_colmgr.core_r[column]) begin
+        own_legal = 1'b0;
+      end
+    end
+    if ((u_colmgr.open_r & (u_colmgr.open_r - 1'b1)) != '0) own_legal = 1'b0;
+    if ((u_colmgr.wait_r & (u_colmgr.wait_r - 1'b1)) != '0) own_legal = 1'b0;
+
+    // Pending list, with the pointer widths of 4 columns
+    pending_mask = '0;
+    if (u_l1m.u_pending.count_r > 3'(COLUMNS)) own_legal = 1'b0;
+    if (u_l1m.u_pending.tail_r != 2'(u_l1m.u_pending.head_r + 2'(u_l1m.u_pending.count_r))) own_legal = 1'b0;
+    for (int index = 0; index < COLUMNS; index++) begin
+      if (3'(index) < u_l1m.u_pending.count_r) begin
+        slot = 2'(u_l1m.u_pending.head_r + 2'(index));
+        if (int'(u_l1m.u_pending.col_r[slot]) >= COLUMNS) own_legal = 1'b0;
+        if (pending_mask[u_l1m.u_pending.col_r[slot]]) own_legal = 1'b0;
+        pending_mask[u_l1m.u_pending.col_r[slot]] = 1'b1;
+      end
+    end
+    if (pending_mask != u_l1m.u_pending.members_r) own_legal = 1'b0;
+
+    // Queued columns not yet streamed
+    queued_mask = '0;
+    phase = u_l1m.u_stream.phase_r;
+    for (int entry = 0; entry < AQ_DEPTH; entry++) begin
+      if (5'(entry) < u_l1m.u_queue.count_r) begin
+        entry_slot = 4'(u_l1m.u_queue.head_r + 4'(entry));
+        if (!u_l1m.u_queue.is_cfg_r[entry_slot]) begin
+          if (u_l1m.u_queue.ncol_r[entry_slot] > 3'(MAX_MATCH)) own_legal = 1'b0;
+          for (int index = 0; index < MAX_MATCH; index++) begin
+            if (3'(index) < u_l1m.u_queue.ncol_r[entry_slot]
+                && !(entry == 0 && (phase == 2'd2 || (phase == 2'd1 && 2'(index) < u_l1m.u_stream.index_r)))) begin
+              if (int'(u_l1m.u_queue.cols_r[entry_slot][index]) >= COLUMNS) own_legal = 1'b0;
+              if (queued_mask[u_l1m.u_queue.cols_r[entry_slot][index]]) own_legal = 1'b0;
+              queued_mask[u_l1m.u_queue.cols_r[entry_slot][index]] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    if ((pending_mask & queued_mask) != '0) own_legal = 1'b0;
+    if (u_colmgr.held_r != (pending_mask | queued_mask)) own_legal = 1'b0;
+
+    // Queue and stream positions
+    if (u_l1m.u_queue.count_r > 5'(AQ_DEPTH)) own_legal = 1'b0;
+    if (u_l1m.u_queue.tail_r != 4'(u_l1m.u_queue.head_r + 4'(u_l1m.u_queue.count_r))) own_legal = 1'b0;
+    if (u_l1m.u_queue.count_r == 5'(AQ_DEPTH)
+        && !u_l1m.u_queue.is_cfg_r[4'(u_l1m.u_queue.head_r + 4'(AQ_DEPTH - 1))]) own_legal = 1'b0;
+    if (phase == 2'd3) own_legal = 1'b0;
+    if (phase != 2'd0 && u_l1m.u_queue.count_r == '0) own_legal = 1'b0;
+    entry_slot = u_l1m.u_queue.head_r;
+    if (phase == 2'd1 && (u_l1m.u_queue.is_cfg_r[entry_slot] || u_l1m.u_queue.ncol_r[entry_slot] == '0
+        || 3'(u_l1m.u_stream.index_r) >= u_l1m.u_queue.ncol_r[entry_slot]))
+      own_legal = 1'b0;
+    if (phase == 2'd2 && (u_l1m.u_stream.left_r == '0 || u_l1m.u_stream.left_r > u_l1m.u_queue.ovf_r[entry_slot]))
+      own_legal = 1'b0;
   end
 
   always_comb begin
-    if (hard_rst_n && int'(age_r) < FILL) begin
-      assume (i_running && i_accept && !i_s_ready && !i_quiesce && !i_cfg_load && !i_boundary);
-    end
+    if (rst_n) q_own : assert (own_legal);
   end
 
   always_comb begin
