@@ -14,7 +14,7 @@ RTL = "rtl/"
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^\s*cover ([^:\n]+): (\d+)\s*$", re.MULTILINE)
-EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+EXTRA = re.compile(r"^(.*?)\s+\+(\d+)$")
 
 
 def fail(message):
@@ -61,9 +61,44 @@ def span(text):
     return numbers
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def matching(text, anchor, first=0):
+    return [number for number in range(first, len(text)) if anchor in text[number]]
+
+
+def find_anchor(name, anchor):
+    """Lines (1-based) that an anchor names: TEXT, LABEL >> TEXT, either with +N."""
+    text = [squeeze(line) for line in Path(name).read_text().splitlines()]
+    extra = 0
+    match = EXTRA.match(anchor)
+    if match:
+        anchor, extra = match.group(1), int(match.group(2))
+    label, _, target = anchor.rpartition(">>")
+    label, target = squeeze(label), squeeze(target)
+    start = 0
+    if label:
+        found = matching(text, label)
+        if len(found) != 1:
+            return None, f"label '{label}' matches {len(found)} lines of {name}"
+        start = found[0] + 1
+        found = matching(text, target, start)[:1]
+    else:
+        found = matching(text, target)
+    if len(found) != 1:
+        return None, f"'{target}' matches {len(found)} lines of {name}{' after the label' if label else ''}"
+    first = found[0] + 1
+    if first + extra > len(text):
+        return None, f"'{anchor} +{extra}' runs past the end of {name}"
+    return (first, first + extra), ""
+
+
 def read_exclusions():
     """Ranges left out of the figures: the assertion blocks, then the listed ones."""
     ranges = defaultdict(list)
+    listed = []
     for path in sorted(Path(RTL).rglob("*.sv")):
         start = None
         depth = 0
@@ -78,19 +113,40 @@ def read_exclusions():
                 if depth == 0:
                     ranges[str(path)].append((start, number))
                     start = None
-    if EXCLUSIONS.is_file():
-        for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            match = EXCLUSION.match(line)
-            if not match:
-                fail(f"{EXCLUSIONS}:{number}: expected '<file>:<first>[-<last>] <reason>'")
-            name, first, last = match.group(1), int(match.group(2)), int(match.group(3) or match.group(2))
-            if not Path(name).is_file() or last > len(Path(name).read_text().splitlines()):
-                fail(f"{EXCLUSIONS}:{number}: {name}:{first}-{last} is not in the RTL")
-            ranges[name].append((first, last))
-    return ranges
+    if not EXCLUSIONS.is_file():
+        fail(f"{EXCLUSIONS} not found")
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        where = f"{EXCLUSIONS}:{number}"
+        if len(fields) != 3 or not fields[0] or not fields[1]:
+            fail(f"{where}: expected '<file> | <anchor> | <reason>'")
+        name, anchor, reason = fields
+        if not re.search(r"[A-Za-z]", reason):
+            fail(f"{where}: the exclusion of '{anchor}' has no reason")
+        if not name.startswith(RTL) or not Path(name).is_file():
+            fail(f"{where}: {name} is not an RTL file")
+        span_, problem = find_anchor(name, anchor)
+        if span_ is None:
+            fail(f"{where}: {problem}")
+        ranges[name].append(span_)
+        listed.append((where, name, span_, anchor))
+    return ranges, listed
+
+
+def check_exclusions(points, listed):
+    """Every listed range must hold a point that no run reached."""
+    problems = []
+    for where, name, (first, last), anchor in listed:
+        inside = [count for (path, number, *_), count in points.items()
+                  if path == name and first <= number <= last]
+        if not inside:
+            problems.append(f"{where}: '{anchor}' holds no coverage point")
+        elif all(count > 0 for count in inside):
+            problems.append(f"{where}: '{anchor}' is reached by the runs, so it is no longer excluded")
+    return problems
 
 
 def figures(points, lines, excluded):
@@ -161,7 +217,8 @@ def main():
     args = parser.parse_args()
     build = Path(args.build_dir)
     tool = args.verilator_coverage
-    excluded = read_exclusions()
+    excluded, listed = read_exclusions()
+    print(f"coverage: {len(listed)} exclusions read", flush=True)
 
     # Merge each unit's runs, then every unit
     print(f"coverage: merging the runs of {len(args.units)} units", flush=True)
@@ -233,9 +290,12 @@ def main():
 
     for item in missing:
         print(f"  MISSING  {item}")
+    stale = check_exclusions(points, listed)
+    for item in stale:
+        print(f"  EXCLUSION  {item}")
     line_hit, line_all, branch_hit, branch_all = total
     line_pct, branch_pct = percent(line_hit, line_all), percent(branch_hit, branch_all)
-    ok = not missing and not never and line_pct >= args.minimum and branch_pct >= args.minimum
+    ok = not missing and not never and not stale and line_pct >= args.minimum and branch_pct >= args.minimum
     print(f"{'PASS' if ok else 'FAIL'}: coverage lines {line_pct:.1f} %, branches {branch_pct:.1f} % "
           f"(at least {args.minimum:g} % each)")
     return 0 if ok else 1
