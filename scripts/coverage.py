@@ -9,6 +9,7 @@ from collections import defaultdict
 from pathlib import Path
 
 EXCLUSIONS = Path("dv/coverage_exclusions.txt")
+COVER_PLAN = Path("dv/cover_points.txt")
 UNITS_DIR = Path("dv/units")
 RTL = "rtl/"
 
@@ -149,6 +150,22 @@ def check_exclusions(points, listed):
     return problems
 
 
+def read_plan():
+    """Cover points that the test plan requires, as (unit, name)."""
+    if not COVER_PLAN.is_file():
+        fail(f"{COVER_PLAN} not found")
+    plan = []
+    for number, raw in enumerate(COVER_PLAN.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        unit, _, name = line.partition(" ")
+        if not name.strip() or not (UNITS_DIR / unit).is_dir():
+            fail(f"{COVER_PLAN}:{number}: expected '<unit> <cover point>' with a unit of {UNITS_DIR}")
+        plan.append((unit, name.strip()))
+    return plan
+
+
 def figures(points, lines, excluded):
     """Per-file line and branch counts, and the uncovered lines of each file."""
     def kept(name, number):
@@ -218,7 +235,8 @@ def main():
     build = Path(args.build_dir)
     tool = args.verilator_coverage
     excluded, listed = read_exclusions()
-    print(f"coverage: {len(listed)} exclusions read", flush=True)
+    plan = read_plan()
+    print(f"coverage: {len(listed)} exclusions and {len(plan)} planned cover points read", flush=True)
 
     # Merge each unit's runs, then every unit
     print(f"coverage: merging the runs of {len(args.units)} units", flush=True)
@@ -266,6 +284,8 @@ def main():
                 key = (unit, match.group(1).strip())
                 covers[key] = covers.get(key, 0) + int(match.group(2))
     never = [f"{unit}: {name}" for (unit, name), count in covers.items() if count == 0]
+    never += [f"{unit}: {name} (not printed by any run)" for unit, name in plan if (unit, name) not in covers]
+    unplanned = sorted(f"{unit}: {name}" for unit, name in covers if (unit, name) not in plan)
 
     # Summary by unit and by file
     total = totals(files)
@@ -276,8 +296,10 @@ def main():
     for name in sorted(files):
         out.append(row(name, totals({name: files[name]})))
     out += ["-" * len(row("", total)), row("total", total), ""]
-    out.append(f"Testbench cover points: {len(covers) - len(never)} of {len(covers)} reached")
+    reached = sum(1 for unit, name in plan if covers.get((unit, name), 0) > 0)
+    out.append(f"Cover points of the test plan: {reached} of {len(plan)} reached")
     out += [f"  never reached  {item}" for item in never]
+    out += [f"  not in the plan  {item}" for item in unplanned]
     out += ["", "Uncovered lines"]
     for name in sorted(files):
         if files[name]["missed"]:
