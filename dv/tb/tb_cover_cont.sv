@@ -1,0 +1,129 @@
+// Continuous build cover points
+
+module tb_cover_cont
+  import gr_pkg::*;
+(
+    input logic            i_clk_bx,
+    input logic            i_clk_core,
+    input logic            i_bx_rst_n,
+    input logic            i_core_rst_n,
+    input logic            i_noise_veto,
+    input logic            i_hit_any,
+    input fcmd_dec_t       i_dec,
+    input logic            i_running,
+    input logic            i_quiesce,
+    input bcid_t           i_bcid,
+    input logic      [7:0] i_latency,
+    input logic      [1:0] i_window,
+    input logic            i_cfg_load,
+    input core_cfg_t       i_core_cfg,
+    input logic      [4:0] i_aq_level,
+    input colmask_t        i_core_cols,
+    input logic            i_c_valid,
+    input logic            i_c_ready,
+    input core_ent_t       i_c_data
+);
+
+  localparam int AGE_MAX = 1 << 16;
+
+  int veto_new_hit;
+  int window_bcid_wrap;
+  int window_resync;
+  int resolution_in_flight;
+  int cmp_never_fires;
+
+  logic veto_fall;
+  bcid_t bcid_last;
+  int wrap_age;
+  int wrap_age_r;
+  int resync_age;
+  int resync_age_r;
+  int span;
+  logic accept_taken;
+  logic res_known;
+  res_t res_in_force;
+
+  initial begin
+    veto_new_hit = 0;
+    window_bcid_wrap = 0;
+    window_resync = 0;
+    resolution_in_flight = 0;
+    cmp_never_fires = 0;
+  end
+
+  // Sample the veto where the column manager does
+  always @(negedge i_clk_bx) veto_fall <= i_noise_veto;
+
+  // Age the last BCID wrap and the last RESYNC in bunches, 0 in their own bunch
+  assign wrap_age = (bcid_last == '1 && i_bcid == '0) ? 0 : wrap_age_r + 1;
+  assign resync_age = i_dec.resync ? 0 : resync_age_r + 1;
+
+  // Take the bunches from the first of the window to the accept
+  assign span = ((i_latency == 8'd0) ? 1 : int'(i_latency)) + int'(i_window);
+  assign accept_taken = i_dec.accept && i_running && !i_quiesce;
+
+  always @(posedge i_clk_bx) begin
+    bcid_last <= i_bcid;
+    if (!i_bx_rst_n) begin
+      wrap_age_r   <= AGE_MAX;
+      resync_age_r <= AGE_MAX;
+      res_known    <= 1'b0;
+    end else begin
+      wrap_age_r   <= (wrap_age < AGE_MAX) ? wrap_age : AGE_MAX;
+      resync_age_r <= (resync_age < AGE_MAX) ? resync_age : AGE_MAX;
+
+      // Count a vetoed bunch that holds a valid hit
+      if (i_running && i_hit_any && veto_fall) veto_new_hit <= veto_new_hit + 1;
+
+      // Count an accept whose window starts before a wrap or a RESYNC
+      if (accept_taken && wrap_age < span) window_bcid_wrap <= window_bcid_wrap + 1;
+      if (accept_taken && resync_age > 0 && resync_age < span) window_resync <= window_resync + 1;
+
+      // Count a new resolution loaded behind queued or converting events
+      if (i_cfg_load || !res_known) begin
+        if (res_known && i_core_cfg.res_code != res_in_force && (i_aq_level != '0 || i_core_cols != '0))
+          resolution_in_flight <= resolution_in_flight + 1;
+        res_in_force <= i_core_cfg.res_code;
+        res_known <= 1'b1;
+      end
+    end
+  end
+
+  // Count the columns that end with a comparator timeout
+  always @(posedge i_clk_core) begin
+    if (i_core_rst_n && i_c_valid && i_c_ready && i_c_data.tag == CORE_COL_END
+        && i_c_data.payload[COL_END_TIMEOUT])
+      cmp_never_fires <= cmp_never_fires + 1;
+  end
+
+  final begin
+    $display("  cover veto_new_hit: %0d", veto_new_hit);
+    $display("  cover window_bcid_wrap: %0d", window_bcid_wrap);
+    $display("  cover window_resync: %0d", window_resync);
+    $display("  cover resolution_in_flight: %0d", resolution_in_flight);
+    $display("  cover cmp_never_fires: %0d", cmp_never_fires);
+  end
+
+endmodule
+
+bind gr_cont_top tb_cover_cont u_cover (
+    .i_clk_bx    (i_clk_bx),
+    .i_clk_core  (i_clk_core),
+    .i_bx_rst_n  (u_core.u_colmgr.i_rst_n),
+    .i_core_rst_n(u_core.u_wilk.i_rst_n),
+    .i_noise_veto(i_noise_veto),
+    .i_hit_any   (u_core.u_colmgr.i_hit_any),
+    .i_dec       (u_core.u_l1m.i_dec),
+    .i_running   (u_core.u_l1m.i_running),
+    .i_quiesce   (u_core.u_l1m.i_quiesce),
+    .i_bcid      (u_core.u_l1m.i_bcid),
+    .i_latency   (u_core.u_l1m.i_latency),
+    .i_window    (u_core.u_l1m.i_window),
+    .i_cfg_load  (u_core.u_l1m.i_cfg_load),
+    .i_core_cfg  (u_core.u_l1m.i_core_cfg),
+    .i_aq_level  (u_core.u_l1m.o_aq_level),
+    .i_core_cols (u_core.u_colmgr.core_r),
+    .i_c_valid   (u_core.u_wilk.o_c_valid),
+    .i_c_ready   (u_core.u_wilk.i_c_ready),
+    .i_c_data    (u_core.u_wilk.o_c_data)
+);

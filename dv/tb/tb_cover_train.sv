@@ -1,0 +1,94 @@
+// Train build cover points
+
+module tb_cover_train
+  import gr_pkg::*;
+(
+    input logic      i_clk_bx,
+    input logic      i_clk_core,
+    input logic      i_bx_rst_n,
+    input logic      i_core_rst_n,
+    input logic      i_noise_veto,
+    input logic      i_hit_any,
+    input logic      i_running,
+    input logic      i_col_sat,
+    input logic      i_ramp_start,
+    input res_t      i_ramp_range,
+    input logic      i_c_valid,
+    input logic      i_c_ready,
+    input core_ent_t i_c_data
+);
+
+  int veto_new_hit;
+  int saturation_mid_train;
+  int resolution_next_train;
+  int cmp_never_fires;
+
+  logic veto_fall;
+  logic col_sat_last;
+  logic ramp_start_last;
+  logic range_known;
+  res_t range_last;
+
+  initial begin
+    veto_new_hit = 0;
+    saturation_mid_train = 0;
+    resolution_next_train = 0;
+    cmp_never_fires = 0;
+  end
+
+  // Sample the veto where the column manager does
+  always @(negedge i_clk_bx) veto_fall <= i_noise_veto;
+
+  always @(posedge i_clk_bx) begin
+    col_sat_last <= i_col_sat;
+    if (i_bx_rst_n) begin
+      // Count a vetoed bunch that holds a valid hit
+      if (i_running && i_hit_any && veto_fall) veto_new_hit <= veto_new_hit + 1;
+
+      // Count the columns running short while the train still acquires
+      if (i_running && i_col_sat && !col_sat_last) saturation_mid_train <= saturation_mid_train + 1;
+    end
+  end
+
+  // Count a ramp whose range differs from the one before it, and the
+  // columns that end with a comparator timeout
+  always @(posedge i_clk_core) begin
+    ramp_start_last <= i_ramp_start;
+    if (!i_core_rst_n) begin
+      range_known <= 1'b0;
+    end else begin
+      if (i_ramp_start && !ramp_start_last) begin
+        if (range_known && i_ramp_range != range_last)
+          resolution_next_train <= resolution_next_train + 1;
+        range_known <= 1'b1;
+        range_last  <= i_ramp_range;
+      end
+      if (i_c_valid && i_c_ready && i_c_data.tag == CORE_COL_END && i_c_data.payload[COL_END_TIMEOUT])
+        cmp_never_fires <= cmp_never_fires + 1;
+    end
+  end
+
+  final begin
+    $display("  cover veto_new_hit: %0d", veto_new_hit);
+    $display("  cover saturation_mid_train: %0d", saturation_mid_train);
+    $display("  cover resolution_next_train: %0d", resolution_next_train);
+    $display("  cover cmp_never_fires: %0d", cmp_never_fires);
+  end
+
+endmodule
+
+bind gr_train_top tb_cover_train u_cover (
+    .i_clk_bx    (i_clk_bx),
+    .i_clk_core  (i_clk_core),
+    .i_bx_rst_n  (u_core.u_colmgr.i_rst_n),
+    .i_core_rst_n(u_core.u_wilk.i_rst_n),
+    .i_noise_veto(i_noise_veto),
+    .i_hit_any   (u_core.u_colmgr.i_hit_any),
+    .i_running   (u_core.u_colmgr.i_running),
+    .i_col_sat   (u_core.u_colmgr.o_chip_sat),
+    .i_ramp_start(o_ramp_start),
+    .i_ramp_range(o_ramp_range),
+    .i_c_valid   (u_core.u_wilk.o_c_valid),
+    .i_c_ready   (u_core.u_wilk.i_c_ready),
+    .i_c_data    (u_core.u_wilk.o_c_data)
+);
