@@ -261,6 +261,7 @@ module tb_l1m_env
   int n_change;
   int n_change_flag;
   int n_kept;
+  int n_kept_taken;
   int n_sr_skip;
   int n_deferred;
   int n_replace;
@@ -618,6 +619,7 @@ module tb_l1m_env
     if (model.ev_unknown) n_unknown++;
     if (model.ev_change) n_change++;
     if (model.ev_kept) n_kept++;
+    if (model.ev_kept && model.ev_taken_cols != 0) n_kept_taken++;
     if (model.ev_sr_skip) n_sr_skip++;
     if (model.ev_deferred) n_deferred++;
     if (model.ev_replace) n_replace++;
@@ -829,6 +831,13 @@ module tb_l1m_env
         stall_lo = 20;
         stall_hi = 300;
       end
+      "kept_take": begin
+        latency_choices = '{1, 2};
+        window_choices = '{0};
+        hit_pct = 60;
+        accept_pct = 30;
+        resync_pct = 10;
+      end
       "sreset": begin
         sreset_gap = 400;
         accept_pct = 10;
@@ -1037,6 +1046,10 @@ module tb_l1m_env
         require("CONFIG replaced", n_replace);
         require("column kept at a boundary", n_kept);
         require("deferred loads with a change", n_deferred);
+      end
+      "kept_take": begin
+        require("column kept at a boundary", n_kept);
+        require("kept column taken at the load", n_kept_taken);
       end
       "sreset": begin
         require("bunch soft resets", n_sreset_bunch);
