@@ -120,11 +120,11 @@ def read_exclusions():
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        fields = [field.strip() for field in line.split(" | ")]
+        fields = [field.strip() for field in re.split(r"\s+\|(?:\s+|$)", line, maxsplit=2)]
         where = f"{EXCLUSIONS}:{number}"
-        if len(fields) != 3 or not fields[0] or not fields[1]:
+        if len(fields) < 2 or not fields[0] or not fields[1]:
             fail(f"{where}: expected '<file> | <anchor> | <reason>'")
-        name, anchor, reason = fields
+        name, anchor, reason = (fields + [""])[:3]
         if not re.search(r"[A-Za-z]", reason):
             fail(f"{where}: the exclusion of '{anchor}' has no reason")
         if not name.startswith(RTL) or not Path(name).is_file():
