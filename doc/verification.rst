@@ -556,3 +556,129 @@ Planned for the train build, which is not built yet:
      - a hold limit shorter than the record: truncated record within the
        limit, token passed
 
+
+Coverage
+--------
+
+``make coverage`` builds the testbench of every unit folder under
+``dv/units`` in Verilator with line coverage, runs every line of each
+``tests.txt`` and merges the coverage files of all runs. ``JOBS`` sets how
+many runs go at once. The line and branch figures count the RTL under
+``rtl/`` alone, summed over every instance. The target fails when:
+
+* fewer than 90 % of the lines or of the branches are covered;
+* a cover point of the test plan is printed by no run or stays at 0, or a
+  testbench prints a cover point that no run reaches;
+* an exclusion has no reason, its anchor matches no line or several, or the
+  runs reach every coverage point of the lines it names;
+* a run leaves no coverage file, or an RTL module is in no unit's file list.
+
+The figures per unit and per file and the uncovered lines are written to
+``build/coverage/summary.txt``, the cover-point counts to
+``build/coverage/cover_points.txt``, and the annotated sources to
+``build/coverage/annotated``.
+
+Exclusions
+~~~~~~~~~~
+
+Every ```ifndef SYNTHESIS`` block is left out, because it holds the
+assertions and their helper logic. Any other line left out is listed in
+``dv/coverage_exclusions.txt`` with its reason, one exclusion a line:
+
+.. code-block:: text
+
+   rtl/core/gr_wilk.sv | default: state_nxt = ST_IDLE; | default arm: state_r steps only between the five named states
+
+The middle field is text of the excluded line, so the exclusion follows the
+line when the file is edited. When the text occurs more than once, name a
+label line before it (``ST_END: begin >> default: begin``). A trailing
+``+N`` adds the N lines that follow. Only lines that no legal stimulus can
+reach are excluded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Kind
+     - Exclusions
+     - Why no legal stimulus reaches them
+   * - Default arm of a state machine
+     - 13
+     - the state register leaves reset in a named state and steps only
+       between named states
+   * - Entry the core stream never carries
+     - 3
+     - ``gr_wilk`` and ``gr_ped`` send only the named core tags, every column
+       follows its EVENT entry, and a map holds only its own columns
+   * - Clamp above the legal range
+     - 3
+     - ``gr_cfg_regs`` limits the resolution code to 12 bits, and no record
+       takes 65,535 bunch clocks
+   * - Column above the build
+     - 2
+     - ``gr_l1m`` reads only columns that ``gr_colmgr`` committed
+   * - Commit during a cut of the train event
+     - 1
+     - no column commits once the train event is queued
+
+Cover points
+~~~~~~~~~~~~
+
+A testbench prints each of its cover points at the end of a run as
+``cover <name>: <count>``, and ``make coverage`` adds the counts of the
+unit's runs. ``dv/cover_points.txt`` lists the cover points of the test plan:
+those of the column manager and matching testbenches, and the corner cases of
+the requirements at each top. The corner cases are counted by
+``tb_cover_cont`` and ``tb_cover_train``, which the file lists of
+``cont_top`` and ``train_top`` bind into ``gr_cont_top`` and
+``gr_train_top``. They watch ports of the top and of the units inside the
+core. In the train testbench each of the four chips counts its own cases,
+and the counts are added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 44 22
+
+   * - Cover point
+     - Build
+     - Counted when
+     - Reached by
+   * - ``veto_new_hit``
+     - both
+     - a bunch with a valid hit is decided while the noise veto sampled in
+       that bunch is high, during a run or an acquisition
+     - ``veto``, ``saturation``
+   * - ``window_bcid_wrap``
+     - continuous
+     - an accept is taken whose first window bunch lies before the bunch in
+       which the BCID wraps to 0
+     - ``bcid_wrap``, ``latency_255``, ``loss_short``
+   * - ``window_resync``
+     - continuous
+     - an accept is taken whose first window bunch lies before a RESYNC
+     - ``resync_latency``
+   * - ``resolution_in_flight``
+     - continuous
+     - a load changes the resolution while the accept queue holds an entry
+       or a column is in the core
+     - ``resolution``
+   * - ``saturation_mid_train``
+     - train
+     - the column manager raises saturation while the train still acquires
+     - ``saturation``, ``full``
+   * - ``resolution_next_train``
+     - train
+     - a ramp starts at another range than the ramp before it
+     - ``resolution``
+   * - ``cmp_never_fires``
+     - both
+     - a column leaves ``gr_wilk`` with its timeout flag
+     - ``cmp_errors``, ``cmp_faults``
+
+The continuous build has no trains, so saturation mid-train is a train
+case. The train build takes no accepts and has no window, so both window
+cases belong to the continuous build. In the train build the resolution is
+loaded at the rise of start-acquisition, which a chip takes only in IDLE or
+DONE, once the previous train has been converted and read out. No event is
+in flight then, so ``resolution_next_train`` checks instead that the next
+train converts at the new resolution.

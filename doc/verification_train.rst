@@ -299,6 +299,10 @@ cycles from the fall of ``i_start_conv_n`` to the fall of its
 end-readout, and prints both figures. The measured figures are in the
 README.
 
+The corner cases of the requirements are counted at the train top by cover
+points. The coverage section of ``doc/verification.rst`` lists them with the
+runs that reach them.
+
 Scope and limits
 ----------------
 
