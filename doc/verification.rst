@@ -688,7 +688,8 @@ and the counts are added.
      - both
      - a bunch with a valid hit is decided while the noise veto sampled in
        that bunch is high, during a run or an acquisition
-     - ``veto``, ``saturation``
+     - ``veto``, and in the train build ``saturation`` and
+       ``first_access``
    * - ``window_bcid_wrap``
      - continuous
      - an accept is taken whose first window bunch lies before the bunch in
@@ -710,11 +711,12 @@ and the counts are added.
    * - ``resolution_next_train``
      - train
      - a ramp starts at another range than the ramp before it
-     - ``resolution``
+     - ``resolution``, ``cmp_faults``
    * - ``cmp_never_fires``
      - both
      - a column leaves ``gr_wilk`` with its timeout flag
-     - ``cmp_errors``, ``cmp_faults``
+     - ``cmp_errors``, and in the train build ``cmp_faults``,
+       ``hold_limit`` and ``sreset_bunch``
 
 The continuous build has no trains, so saturation mid-train is a train
 case. The train build takes no accepts and has no window, so both window
