@@ -137,12 +137,12 @@ def read_exclusions():
     return ranges, listed
 
 
-def check_exclusions(points, listed):
+def check_exclusions(points, lines, listed):
     """Every listed range must hold a point that no run reached."""
     problems = []
     for where, name, (first, last), anchor in listed:
-        inside = [count for (path, number, *_), count in points.items()
-                  if path == name and first <= number <= last]
+        inside = [count for key, count in points.items()
+                  if key[0] == name and any(first <= number <= last for number in lines[key] | {key[1]})]
         if not inside:
             problems.append(f"{where}: '{anchor}' holds no coverage point")
         elif all(count > 0 for count in inside):
@@ -312,7 +312,7 @@ def main():
 
     for item in missing:
         print(f"  MISSING  {item}")
-    stale = check_exclusions(points, listed)
+    stale = check_exclusions(points, lines, listed)
     for item in stale:
         print(f"  EXCLUSION  {item}")
     line_hit, line_all, branch_hit, branch_all = total
