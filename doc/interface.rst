@@ -1668,7 +1668,9 @@ every bunch clock, one bunch clock behind the unit that keeps them, and read
 as they stand. A read byte is fetched at the falling SCL edge that ends the
 address byte (first byte of a read) or at the rising SCL edge of the
 master's ACK of the previous byte, as ``gr_cfg`` sees these edges behind its
-input filter. Each register fits in one byte, so a read latches nothing.
+input filter. Each register fits in one byte, so a read latches nothing. After
+``i_rst_n`` each reads 0 for one bunch clock and then follows its unit, so
+``FREE_COLUMNS`` reads ``DEPTH`` from the second bunch clock on.
 
 * ``FREE_COLUMNS`` counts the free columns below ``DEPTH`` (as in force,
   clamped to 4 and to the column count). A column leaves the count at the
