@@ -23,9 +23,11 @@ SYNTH ?= $(TOOLS_DIR)synth
 
 # Router, run under the stock flow in place of its own executable
 ROUTER_EXE ?= /usr/local/bin/laypnr
+LAYOUT ?= ROUTER=$(ROUTER_EXE) FLOW_HOME=$(FLOW_HOME) $(TOOLS_DIR)layout
 
-# Equivalence checker
+# Equivalence checker, with the reference written by the synthesis tool
 EQUIV_EXE ?= eqcheck
+EQUIV ?= SYNTH=$(SYNTH_LINT_EXE) EQUIV=$(EQUIV_EXE) $(TOOLS_DIR)equiv
 
 # Versions of the four tools
 TOOL_VERSION_COMMANDS ?= \
