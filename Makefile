@@ -87,7 +87,7 @@ require = command -v $(firstword $(1)) >/dev/null 2>&1 || { echo "error: $(first
 require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
-  stats-k10 train-full synth tmr-check gates pnr coverage formal versions clean loss mutants-eqy
+  stats-k10 train-full synth tmr-check gates pnr equiv coverage formal versions clean loss mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab, formal, coverage and the mutants of MUTANT_UNITS"
@@ -107,6 +107,8 @@ help:
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
 	@echo "make gates                   smoke runs of both synthesized netlists from unknown values (outside CI)"
+	@echo "make pnr                     synthesis, layout and equivalence of PNR_TOPS (both tops, outside CI)"
+	@echo "make equiv                   equivalence of the routed netlists of make pnr with the RTL"
 	@echo "make versions                versions of the tools"
 
 # Run every step even after a failure, so one CI run reports them all
@@ -387,11 +389,49 @@ formal:
 	if [ $$status -eq 0 ]; then echo "PASS: make formal"; else echo "FAIL: make formal"; fi; \
 	exit $$status
 
-# Steps not written yet
+# Layout of each top: synthesis, place and route, the report and the
+# equivalence of the routed netlist with the RTL
+PNR_TOPS ?= $(TOPS)
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_CORES ?= 4
+PNR_CLOCKS := i_clk_core i_clk_bx
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+
+# Prove the routed netlist of the shell variable top
+pnr_equiv = EQUIV_THREADS=$(PNR_CORES) $(EQUIV) $$top rtl/$$top.f $(call pnr_results,$$top)/6_final.v \
+  $(PNR_DIR)/$$top/synth/stages $(PNR_DIR)/$$top/equiv "$(PNR_CLOCKS)" $(ASAP7_SLOW_LIBS) $(MACRO_LIBS)
 
 pnr:
-	@echo "make $@: not implemented" >&2
-	@exit 1
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set (platform files)" >&2; exit 2; }
+	@status=0; failed=""; \
+	for top in $(PNR_TOPS); do \
+	  dir=$(PNR_DIR)/$$top; \
+	  echo "=== $$top"; \
+	  start=$$(date +%s); \
+	  if ! SYNTH_THREADS=$(PNR_CORES) $(SYNTH) $$top rtl/$$top.f syn/$$top.sdc $$dir/synth \
+	      $(ASAP7_SLOW_LIBS) $(MACRO_LIBS); then \
+	    status=1; failed="$$failed $$top:synth"; continue; \
+	  fi; \
+	  echo "synthesis of $$top done in $$(( $$(date +%s) - start )) s"; \
+	  LAYOUT_CORES=$(PNR_CORES) $(LAYOUT) $$top $(PNR_CONFIG) $$dir/synth/$$top.v syn/$$top.sdc $$dir/flow \
+	    || { status=1; failed="$$failed $$top:layout"; continue; }; \
+	  $(PYTHON) scripts/pnr_report.py --top $$top --work $$dir/flow | tee $$dir/summary.txt \
+	    || { status=1; failed="$$failed $$top:report"; }; \
+	  $(pnr_equiv) || { status=1; failed="$$failed $$top:equiv"; }; \
+	  echo "$$top done in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make pnr"; else echo "FAIL: make pnr ($${failed# })"; fi; \
+	exit $$status
+
+# Equivalence of each routed netlist of make pnr with its RTL
+equiv:
+	@status=0; \
+	for top in $(PNR_TOPS); do \
+	  $(pnr_equiv) || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make equiv"; else echo "FAIL: make equiv"; fi; \
+	exit $$status
 
 versions:
 	@for command in $(TOOL_VERSION_COMMANDS) "$(VERILATOR) --version" "$(SLANG) --version" \
@@ -400,4 +440,5 @@ versions:
 	done
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal $(BUILD)/gates
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal $(BUILD)/gates \
+	  $(PNR_DIR)

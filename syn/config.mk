@@ -1,14 +1,14 @@
-# Layout settings of gr_cont_top on ASAP7
+# Layout settings of both tops on ASAP7
 
 PROJECT_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = gr_cont_top
-export DESIGN_NICKNAME = gr_cont_top
+export DESIGN_NAME ?= gr_cont_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Sources and constraints
-export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v -E '^\s*($$|[-+#]|//)' $(PROJECT_ROOT)/rtl/gr_cont_top.f))
-export SDC_FILE = $(PROJECT_ROOT)/syn/gr_cont_top.sdc
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v -E '^\s*($$|[-+#]|//)' $(PROJECT_ROOT)/rtl/$(DESIGN_NAME).f))
+export SDC_FILE = $(PROJECT_ROOT)/syn/$(DESIGN_NAME).sdc
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
@@ -27,3 +27,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Routed nets and worst slack of each corner and clock, beside the flow's reports
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/report_final.tcl
+
+# Hold buffering after the clock tree, with room for the routed wires
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/repair_hold.tcl
