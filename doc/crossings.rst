@@ -536,7 +536,7 @@ phases against the rules above.
      - Runs
      - Result
    * - ``tb_xdom`` in the simulator
-     - 10 in ``tests.txt``, 125 more seeds
+     - 11 in ``tests.txt``, 125 more seeds
      - all pass
    * - ``tb_xdom`` in Verilator
      - 5 seeds

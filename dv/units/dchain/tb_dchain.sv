@@ -89,6 +89,7 @@ module tb_dchain;
   int maps_made;
   int produce_from;
   int produced;
+  int produce_limit;
   bit producing;
   upw_t fifo[$];
   int fifo_time[$];
@@ -132,6 +133,7 @@ module tb_dchain;
       map_words.push_back('{sof: 1'b0, eof: index == words - 1, data: word_t'(data)});
     end
     produced = 0;
+    produce_limit = map_words.size();
     maps_made++;
   endfunction
 
@@ -169,7 +171,7 @@ module tb_dchain;
       producing = 1'b0;
     end else if (producing && cycle >= produce_from) begin
       for (int count = 0; count < 4; count++) begin
-        if (fifo.size() < FIFO_DEPTH && produced < map_words.size()) begin
+        if (fifo.size() < FIFO_DEPTH && produced < produce_limit) begin
           fifo.push_back(map_words[produced]);
           fifo_time.push_back(cycle);
           produced++;
@@ -516,6 +518,39 @@ module tb_dchain;
     check_drained(what);
   endtask
 
+  // Hold map word `sent` back until `resume` bunch clocks after it was due.
+  // The record closes as at the hold limit, and the rest of the map is dropped.
+  task automatic underrun_case(string what, int ncol, int sent, int resume);
+    int due;
+    hold_limit = 16'(LIMIT_4MS);
+    make_map(ncol);
+    produce_limit = 2 + sent;
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    producing = 1'b1;
+    produce_from = cycle;
+    repeat (4) @(negedge clk);
+    fork
+      give_token();
+      begin
+        wait (token_edge >= 0);
+        due = token_edge + 17 + CHAIN_WORD_W * sent;
+        @(negedge clk);
+        while (cycle < due + resume) @(negedge clk);
+        produce_limit = map_words.size();
+      end
+    join
+    wait_end(LIMIT_4MS + 100);
+    expect_record(1'b0, 1'b1, sent, 1'b1, 1'b0);
+    compare(what);
+    if (end_edge - token_edge != line_bits.size() + 2)
+      fail($sformatf("%s: end-readout %0d bunch clocks after the token for %0d bits", what,
+                     end_edge - token_edge, line_bits.size()));
+    check_drained(what);
+  endtask
+
   // A second rise of the token while the record goes out
   task automatic token_while_holding();
     int wrong_before;
@@ -608,6 +643,12 @@ module tb_dchain;
         map_present = 1'b0;
         no_map_case("token after readout", 1'b0, -1);
         token_while_holding();
+      end
+      "underrun": begin
+        underrun_case("first map word missing", 2, 0, 60);
+        underrun_case("map word 37 missing", 2, 37, 1);
+        underrun_case("last map word missing", 1, WORDS_PER_COLUMN - 1, 40);
+        map_case("full map after an underrun", 1, LIMIT_4MS, 0, 0);
       end
       "late_words": begin
         late_case("header one bunch clock late", 1, 1'b1);

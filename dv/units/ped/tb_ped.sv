@@ -970,11 +970,25 @@ module tb_ped #(
     end
   endtask
 
+  // Read the channel enable mask back
+  task automatic check_mask(chmask_t expected, string when);
+    logic [63:0] data;
+    read_access(IND_STATISTICS, STAT_MASK, data);
+    if (chmask_t'(data) != expected) begin
+      $error("%s: enable mask reads %h, expected %h", when, data, expected);
+      errors++;
+    end
+  endtask
+
   // Gain select, mask, abort, resolution change, soft reset and table writes during a run
   task automatic test_control();
     logic [63:0] data;
     int dummy[];
     chmask_t present;
+    chmask_t mask;
+
+    $display("statistics control: enable mask after the hard reset");
+    check_mask('0, "after the hard reset");
 
     $display("statistics control: K clamp, gain and mask, unfilled buckets, abort");
     write_access(IND_STATISTICS, STAT_CONTROL, 64'd2);
@@ -984,7 +998,9 @@ module tb_ped #(
 
     // Run with some buckets that cannot fill, then abort
     push_config(2'b11, 2'b00, 12);
-    write_access(IND_STATISTICS, STAT_MASK, random_mask(60));
+    mask = random_mask(60);
+    write_access(IND_STATISTICS, STAT_MASK, mask);
+    check_mask(mask, "after a mask write");
     write_access(IND_STATISTICS, STAT_CONTROL, 64'd4 | (64'd1 << 8));
     write_access(IND_STATISTICS, STAT_CONTROL, 64'd7 | (64'd1 << 4) | (64'd1 << 8));
     read_access(IND_STATISTICS, STAT_CONTROL, data);
@@ -1004,12 +1020,21 @@ module tb_ped #(
     check_table("after an aborted run");
 
     $display("statistics control: run to completion with gain 1, table write during the run");
-    write_access(IND_STATISTICS, STAT_MASK, random_mask(70));
+    mask = random_mask(70);
+    write_access(IND_STATISTICS, STAT_MASK, mask);
     write_access(IND_STATISTICS, STAT_CONTROL, 64'd5 | (64'd1 << 4) | (64'd1 << 8));
+    check_mask(mask, "at the start of a run");
     for (int column = 0; column < 40; column++) begin
       push_column(all_channels(), random_mask(95), 12, 1'b0, dummy);
       if (column == 5) begin
         write_access(IND_PED_TABLE, CHANNELS + 1, random_entry());
+      end
+
+      // A mask written during the run reads back at once and waits for the next start
+      if (column == 8) begin
+        mask = random_mask(40);
+        write_access(IND_STATISTICS, STAT_MASK, mask);
+        check_mask(mask, "after a mask write during a run");
       end
     end
     wait_drained();
@@ -1049,6 +1074,7 @@ module tb_ped #(
     read_access(IND_STATISTICS, STAT_UNFILLED, data);
     check_counters();
     check_table("after a soft reset");
+    check_mask(all_channels(), "after a soft reset");
 
     $display("abort in the middle of a column");
     push_config(2'b11, 2'b11, 12);

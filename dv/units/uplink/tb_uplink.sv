@@ -82,6 +82,43 @@ module tb_uplink;
     return stim[frame_base[frame]+2+frame_length(frame)+kept-2];
   endfunction
 
+  // CRC register after the words, from zero and without the final inversion
+  function automatic word_t crc_raw(word_t words[$]);
+    word_t state;
+    state = '0;
+    foreach (words[index]) begin
+      for (int byte_index = 3; byte_index >= 0; byte_index--) begin
+        state ^= 32'(words[index][8*byte_index+:8]);
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          state = state[0] ? (state >> 1) ^ 32'hEDB8_8320 : state >> 1;
+        end
+      end
+    end
+    return state;
+  endfunction
+
+  // Give a frame another event number. Header 0 and the low bits in its end
+  // of event change, so every stored CRC changes by the CRC of that difference,
+  // because every CRC of the frame covers the same number of words.
+  function automatic void renumber(int frame, evnum_t evnum);
+    word_t delta[$];
+    word_t head0;
+    word_t crc_delta;
+    int length;
+    length = frame_length(frame);
+    head0 = frame_word(frame, 0);
+    delta.push_back(head0 ^ {head0[31:EVNUM_W], evnum});
+    repeat (length - 2) delta.push_back('0);
+    delta.push_back(32'(head0[15:0] ^ evnum[15:0]));
+    crc_delta = crc_raw(delta);
+    stim[frame_base[frame]+2] = {head0[31:EVNUM_W], evnum};
+    stim[frame_base[frame]+2+length-1] ^= delta[length-1];
+    stim[frame_base[frame]+1] ^= crc_delta;
+    for (int kept = 2; kept < length; kept++) begin
+      stim[frame_base[frame]+2+length+kept-2] ^= crc_delta;
+    end
+  endfunction
+
   function automatic word_t cut_eoe(int frame);
     eoe_word_t eoe;
     eoe = '{
@@ -123,6 +160,7 @@ module tb_uplink;
   bit bx_reset_mode;
   bit gap_exact_mode;
   bit gap_random;
+  bit jump_mode;
   int release_max;
   int max_cycles;
 
@@ -171,6 +209,8 @@ module tb_uplink;
   int frames_cut;
   int frames_dropped;
   int lost_checks;
+  int lost_clamped;
+  int jumps;
   int exact_gaps;
   int resets_done;
 
@@ -242,9 +282,11 @@ module tb_uplink;
           expected_lost = (difference > 24'hFFFF) ? 16'hFFFF : difference[15:0];
           if (!lost_valid) fail("no lost count at the first frame after a soft reset");
           else if (lost_count != expected_lost) begin
-            fail($sformatf("lost count %0d, expected %0d", lost_count, expected_lost));
+            fail($sformatf("lost count %0d, expected %0d (event %06h after %06h)", lost_count,
+                           expected_lost, evnum_t'(word), expect_evnum - evnum_t'(1)));
           end
           lost_checks++;
+          if (difference > 24'hFFFF) lost_clamped++;
           lost_pending = 1'b0;
         end
         expect_evnum = evnum_t'(word) + 1;
@@ -356,6 +398,23 @@ module tb_uplink;
       frames_dropped += floor_frame - next_frame;
       next_frame = floor_frame;
     end
+    if (jump_mode && floor_frame < frame_count) jump_evnum(floor_frame);
+  endfunction
+
+  // Number the first frame after the soft reset far from the last one: just
+  // past and exactly at the largest gap of 16 bits, below the last number as
+  // after an event-counter reset, and far above
+  function automatic void jump_evnum(int frame);
+    evnum_t evnum;
+    case (jumps % 5)
+      0: evnum = expect_evnum + evnum_t'(24'h01_0000);
+      1: evnum = expect_evnum + evnum_t'(24'h00_FFFF);
+      2: evnum = '0;
+      3: evnum = expect_evnum - evnum_t'($urandom_range(1000, 2));
+      default: evnum = expect_evnum + evnum_t'($urandom_range(24'hFF_0000, 24'h02_0000));
+    endcase
+    renumber(frame, evnum);
+    jumps++;
   endfunction
 
   function automatic void step_sequence();
@@ -526,11 +585,13 @@ module tb_uplink;
     bx_reset_mode = $test$plusargs("bxreset");
     gap_exact_mode = $test$plusargs("gap_exact");
     gap_random = $test$plusargs("gap_random");
+    jump_mode = $test$plusargs("jump");
 
     load_frames(path, frames_limit);
     max_cycles = 400 * frame_count + 20000;
-    $display("tb_uplink: throttle %0d%%, starve %0d, cut %0d, bx reset %0d, exact gap %0d",
-             throttle_percent, starve_mode, cut_mode, bx_reset_mode, gap_exact_mode);
+    $display(
+        "tb_uplink: throttle %0d%%, starve %0d, cut %0d, bx reset %0d, exact gap %0d, jumps %0d",
+        throttle_percent, starve_mode, cut_mode, bx_reset_mode, gap_exact_mode, jump_mode);
 
     // Quiet inputs, then both resets
     errors = 0;
@@ -557,6 +618,8 @@ module tb_uplink;
     gap_clean = 1'b0;
     next_frame = 0;
     lost_pending = 1'b0;
+    lost_clamped = 0;
+    jumps = 0;
     expect_evnum = '0;
     seq = SEQ_NONE;
     next_reset = $urandom_range(600, 100);
@@ -576,11 +639,12 @@ module tb_uplink;
     if (starve_mode && frames_cut == 0) fail("no frame was padded in the starve run");
     if ((cut_mode || bx_reset_mode) && lost_checks == 0) fail("no lost count was checked");
     if (gap_exact_mode && exact_gaps == 0) fail("no gap was checked exactly");
+    if (jump_mode && lost_clamped < 3) fail($sformatf("only %0d lost counts clamped", lost_clamped));
 
     $display("tb_uplink: %0d frames, %0d cut, %0d dropped", frames_done, frames_cut,
              frames_dropped);
-    $display("tb_uplink: %0d soft resets, %0d lost counts, %0d exact gaps", resets_done,
-             lost_checks, exact_gaps);
+    $display("tb_uplink: %0d soft resets, %0d lost counts (%0d clamped), %0d exact gaps",
+             resets_done, lost_checks, lost_clamped, exact_gaps);
     if (errors == 0) $display("PASS: tb_uplink");
     else $display("FAIL: tb_uplink, %0d errors", errors);
     $finish;

@@ -30,6 +30,7 @@ module tb_xdom;
   int cycles;
   int soft_resets;
   int hard_resets;
+  bit mb_race;
   longint max_cycles;
   int errors;
 
@@ -40,6 +41,7 @@ module tb_xdom;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("soft_resets=%d", soft_resets)) soft_resets = 1;
     if (!$value$plusargs("hard_resets=%d", hard_resets)) hard_resets = 1;
+    mb_race = $test$plusargs("mb_race");
     max_cycles = 3 * cycles + 20000;
   end
 
@@ -222,6 +224,10 @@ module tb_xdom;
   // Core clear, read by the scoreboards
   logic core_xclr;
   assign core_xclr = dut.core_xclr;
+
+  // Mailbox request level as the core side sees it, read by the responder
+  logic mb_core_level;
+  assign mb_core_level = dut.u_mailbox.req_csync;
 
   // A side is blocked while in reset or clear; the bunch side also while quiesced
   logic bx_blocked;
@@ -542,11 +548,16 @@ module tb_xdom;
   end
 
   // Mailbox responder, core domain. A request pending at an abort is dropped.
+  // In the race run it holds every other answer until the request level falls
+  // at a soft reset and answers in that core cycle, unless the abort comes first.
+  localparam int RACE_HOLD = 200;
   int mb_delay;
   bit mb_serving;
+  bit mb_holding;
   logic [REQ_W-1:0] mb_serving_data;
   int mb_core_requests;
   int mb_core_dropped;
+  int mb_races;
 
   always @(posedge clk_core) begin
     if (mb_creq_valid && core_rst_n) begin
@@ -558,6 +569,8 @@ module tb_xdom;
       mb_serving = 1'b1;
       mb_serving_data = mb_creq_data;
       mb_delay = $urandom_range(0, 3) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 6);
+      mb_holding = mb_race && $urandom_range(0, 1) == 1;
+      if (mb_holding) mb_delay = RACE_HOLD;
     end
     #DRIVE;
     mb_crsp_valid = 1'b0;
@@ -565,7 +578,12 @@ module tb_xdom;
       if (mb_serving) mb_core_dropped++;
       mb_serving = 1'b0;
     end else if (mb_serving) begin
-      if (mb_delay == 0) begin
+      if (mb_race && !mb_core_level) begin
+        mb_crsp_valid = 1'b1;
+        mb_crsp_data = answer(mb_serving_data);
+        mb_serving = 1'b0;
+        mb_races++;
+      end else if (mb_delay == 0) begin
         mb_crsp_valid = 1'b1;
         mb_crsp_data = answer(mb_serving_data);
         mb_serving = 1'b0;
@@ -632,6 +650,11 @@ module tb_xdom;
     end else begin
       if (bx_sreq) bx_requests.push_back(bx_cycle);
       if (core_sreq) core_requests.push_back(bx_cycle);
+
+      // Count a done pulse before a new handshake opens, because the core
+      // pulse of a handshake that resets both domains can meet the next hold
+      if (sreset_done) check_done();
+
       // Give every pending request to the handshake that starts now
       if (up_hold && !hold_q) begin
         if (handshake_open) close_handshake();
@@ -665,7 +688,6 @@ module tb_xdom;
         free_pulses++;
         if (!core_abort) error("columns freed before the core aborted");
       end
-      if (sreset_done) check_done();
       hold_q <= up_hold;
       quiesce_q <= bx_quiesce;
     end
@@ -747,7 +769,14 @@ module tb_xdom;
     wait (resets_on);
     request_count = 0;
     while (resets_on) begin
-      repeat ($urandom_range(150, 1200)) @(posedge clk_bx);
+      if (mb_race) begin
+        repeat ($urandom_range(40, 200)) @(posedge clk_bx);
+        for (int waited = 0; waited < 300 && !(mb_serving && mb_holding); waited++) begin
+          @(posedge clk_bx);
+        end
+      end else begin
+        repeat ($urandom_range(150, 1200)) @(posedge clk_bx);
+      end
       if (!resets_on) break;
       // Cover bunch, core and both first, then draw
       choice = request_count < 3 ? request_count : $urandom_range(0, 5);
@@ -1083,6 +1112,7 @@ module tb_xdom;
       if (bx_first_writes == 0 || core_first_writes == 0)
         error("no access in the first cycle after a clear");
       if (mb_not_ready == 0) error("no mailbox request met a reset");
+      if (mb_race && mb_races == 0) error("no mailbox answer met the falling request");
     end
     if (hard_resets != 0 && hard_count < 3) error("too few external resets");
 
@@ -1096,8 +1126,8 @@ module tb_xdom;
         "tb_xdom: counts %0d sent, %0d taken, largest step %0d, longest latency %0d bunch cycles",
         count_sent, count_got, count_step_max, count_latency_max);
     $display(
-        "tb_xdom: mailbox %0d requests, %0d answers, %0d not ready, %0d in a first cycle, %0d dropped by the core",
-        mb_requests, mb_answers, mb_not_ready, mb_first, mb_core_dropped);
+        "tb_xdom: mailbox %0d requests, %0d answers, %0d not ready, %0d in a first cycle, %0d dropped by the core, %0d answered as the request fell",
+        mb_requests, mb_answers, mb_not_ready, mb_first, mb_core_dropped, mb_races);
     $display(
         "tb_xdom: handshakes %0d (%0d cut by reset), bunch %0d, core %0d, both at once %0d, during a handshake %0d, free pulses %0d, longest %0d bunch cycles",
         handshakes, handshakes_cut, bx_done, core_done, both_at_once, during_handshake,
