@@ -9,6 +9,11 @@ suppresses empty channels, and sends framed events on a 32-bit uplink. The
 train build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
+This is release 1.0. Both tops are laid out at full size on ASAP7 with every
+net routed, no router DRC violation and no negative setup or hold slack at
+the slow and fast corners, and each routed netlist is proved equal to its
+RTL.
+
 Continuous build (`gr_cont_top`):
 
 ```
@@ -71,6 +76,11 @@ Train build (`gr_train_top`):
 - I2C configuration with a triplicated, majority-voted register file,
   shadows loaded at phase boundaries, status counters and an indirect window
   to the core.
+- Conversion faults and stale pedestals counted per converted column in the
+  core of both builds, and flagged in the continuous frame header and in the
+  end-of-event word of the chain record.
+- Read-only status of the free columns, the accept-queue level and the train
+  phase.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side.
@@ -92,11 +102,22 @@ make ci
 
 This lints both tops, runs every unit test and both top-level testbenches in
 the simulator and in Verilator, checks the design for latches, loops and
-undriven or multiply driven nets, runs the formal proofs, measures line and
-branch coverage, and runs the mutants of the units listed in `MUTANT_UNITS`.
-It takes about half an hour on eight cores. `make help` lists the other
-targets, and `tools/README.rst` names the tool behind each step. The Murphi
-models need the Debian package `rumur` (`make model`, outside CI).
+undriven or multiply driven nets, runs the formal proofs and the planted
+faults of their simulator twins, measures line and branch coverage, and runs
+the mutants of the units listed in `MUTANT_UNITS`. It takes about half an
+hour on eight cores. `make help` lists the other targets, and
+`tools/README.rst` names the tool behind each step.
+
+These targets run outside CI, because they take longer or need more than the
+checks above:
+
+| Target | What it runs |
+|---|---|
+| `make synth` | synthesis of one top at the slow corner (`SYNTH_TOP=gr_train_top` for the train top) |
+| `make pnr` | synthesis, place and route under the stock OpenROAD-flow-scripts, the report check and the equivalence proof of the routed netlist, for both tops |
+| `make gates` | `cont_top/smoke` and `train_top/smoke` on the synthesized netlists, started from unknown values |
+| `make model` | the Murphi models (Debian package `rumur`) |
+| `make loss`, `make stats-k10`, `make train-full` | the long target runs |
 
 To run one unit, give its folder under `dv/units/`:
 
@@ -130,17 +151,28 @@ at present.
 | Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +472.0 ps | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +328.5 ps | 0 or more | `make synth` (outside CI) |
 | Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,233.5 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 83,980 (20,250 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +476.1 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.4 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 52,677 (13,871 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_cont_top` after synthesis | 82,951 (20,325 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +456.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,288.4 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 53,320 (14,048 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis, each top | 589 bits in three copies each | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator | 98.8 % (2,530 of 2,560) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 97.0 % (930 of 959) | 90 % | `make coverage` |
-| Testbench cover points | 57 of 57 reached | all | `make coverage` |
-| Formal proofs: FIFO order and no loss, column states, soft-reset handshake within 12 bunch clocks | 4 of 4 proved unbounded | all proved | `make formal` (about one minute, in CI) |
+| RTL line coverage over every unit run in Verilator | 100 % (2,567 of 2,567, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
+| Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
+| Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 8 of 8 | all | `make formal-faults` (in CI) |
+| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 153,127 cells (64,536 hold buffers), 19,440 µm², 57.6 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 94,524 cells (37,615 hold buffers), 13,218 µm², 54.4 % | --- | `make pnr` |
+| Routed nets and router DRC violations, each top | every net routed (150,428 and 92,112), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +762.6 / +42.9 ps, +2,134.4 / +125.4 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,331.0 / +8.7 ps, +2,378.2 / +6.7 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +754.3 / +44.4 ps, +2,214.8 / +115.6 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,368.7 / +9.5 ps, +2,419.1 / +3.8 ps | 0 or more | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -158,44 +190,62 @@ at present.
   I2C START in the first bunch after each reset, vetoes, BCID wraps and
   resyncs in the window, resolution changes in flight, comparator faults,
   window 3, truncation, suppression, and pedestal statistics runs read back
-  through the indirect window, aborted and overlapped by table writes.
+  through the indirect window, aborted and overlapped by table writes. Every
+  run ends by reading the counters, and the status registers are read in
+  traffic and at rest.
 - The train top-level testbench (`dv/units/train_top`) puts four
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
-  chip's record bit by bit with the train model. Its 17 runs cover random
+  chip's record bit by bit with the train model, the fault flags of the
+  end-of-event word included. Its 18 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
   limit, wrong-phase edges, chips without a map, each soft reset alone in
   every phase and while a chip holds the token, `i_rst_n` in a train, a random
-  start state, first-bunch accesses, and a 5,000-bunch train across the BCID
-  wrap.
+  start state, first-bunch accesses, a 5,000-bunch train across the BCID
+  wrap, and the status registers read in every train phase. The fault
+  counters and the lost-train count are read back through I2C.
+- Cover points of the test plan (`dv/cover_points.txt`), among them each
+  corner case of the requirements at the top of each build where it applies:
+  a noise veto in the bunch of a new hit, saturation mid-train, a window
+  across the BCID wrap or a resync, a resolution change with events in
+  flight, and a comparator that never fires.
 - Three Murphi models: the column ownership protocol, the crossing clear and
   the token chain (`make model`).
 - Formal proofs at small sizes (`dv/formal`, `make formal`) of the
   asynchronous FIFO (order, nothing lost or duplicated, pointers), the column
-  manager (each column in one state, freed once, progress) and the soft-reset
-  handshake (bounded completion, clear order). The same properties run in the
-  simulator as concurrent assertions (`dv/units/formal_harness`).
+  manager (each column in one state, freed once, progress), the soft-reset
+  handshake (bounded completion, clear order), the accept stream (events in
+  accept order with consecutive numbers, bounded), the column manager with
+  the matching unit (no column both released and streamed, none streamed
+  twice) and three chained readout units (one driver, end-readout within the
+  hold limit). The same properties run in the simulator as concurrent
+  assertions (`dv/units/formal_harness`), and `make formal-faults` shows
+  that each of them fails on a deliberate fault in a copy of the RTL.
 - Mutants (`dv/mutants`): 38 rows across every unit; each is killed by its
   recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
   waived with its reason. CI runs all of them.
 
 ## Known issues
 
-- Place and route and the equivalence check of a routed netlist are not run
-  yet (`make pnr` exits with an error). The gate-level run of the synthesized
-  netlist has not been done.
-- The minimum output delays in `syn/gr_cont_top.sdc` and
-  `syn/gr_train_top.sdc` ask the bunch-domain outputs to hold 1 ns after the
-  clock edge, which layout will have to meet with delay cells; hold is not
-  checked by synthesis.
-- In the train build the conversion flags and `ped_stale` have no field in
-  the chain record; they are counted only in the core counters of the
-  indirect window, and `CNT_CONV_TIMEOUT`, `CNT_CONV_STUCK` and
-  `CNT_PED_STALE` stay at 0.
+- The proof of accept order is bounded (depth 10 from reset, depth 54 from a
+  full accept queue). The unbounded attempts (property-directed reachability,
+  and k-induction with the queue layout as an invariant) gave no answer
+  within 15 minutes.
+- After a core soft reset the `soft_reset` flag can stand on an event that
+  was queued before the handshake. The accepts taken during the handshake
+  are numbered and lost, so their event-number gap comes after the flagged
+  frame, and `CNT_SRESET_LOST`, which measures the gap at that frame, does
+  not count them. The receiver still sees the gap in the event numbers. The
+  specification allows this placement of the flag.
+- The SDCs apply the clock uncertainty to hold as well as setup, so the
+  fast corner needs many hold buffers (64,536 of 153,127 cells in
+  `gr_cont_top` and 37,615 of 94,524 in `gr_train_top`, `make pnr`).
+- The equivalence checker did not find a one-gate change planted in a copy
+  of a routed netlist within 25 minutes; it ended with no answer, which
+  `make pnr` counts as a failure.
+- At the fast corner the platform's Liberty has no timing for the A to Y
+  arcs of XOR2x1, XOR2x2 and XNOR2x2, so the router skips those arcs there.
 - The mutant M035d (reset value of `col_keep_r` in `gr_evb_writer`) is
   waived: it differs only in states that no legal stream reaches, which the
   equivalence proof cannot show.
-- The uncovered lines and branches (about 1 % and 3 %) are mostly
-  unreachable state-machine default arms and clamps above the legal range,
-  not yet excluded.
