@@ -19,6 +19,10 @@ JOBS ?= $(shell nproc)
 # Give BUILD=build/<name> to keep your outputs apart from other runs in the same tree
 BUILD ?= build
 
+# Build each unit's testbench in Verilator in make test as well; make ci
+# leaves that to make coverage, which builds every unit there and runs every line
+TEST_VERILATOR ?= 1
+
 # Units and tops
 UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
 UNIT_MODULES := gr_xdom gr_fcmd gr_trig gr_colmgr gr_l1m gr_wilk gr_ped gr_evb gr_uplink gr_cfg gr_dchain
@@ -119,8 +123,10 @@ ci:
 	for step in lint test elab formal formal-faults coverage $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
 	  target=$${step%@*}; unit=$${step#*@}; \
 	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
-	  echo "=== make $$target $${unit:+UNIT=$$unit}"; \
-	  $(MAKE) --no-print-directory $$target $${unit:+UNIT=$$unit} || { status=1; failed="$$failed $$step"; }; \
+	  options=$${unit:+UNIT=$$unit}; \
+	  if [ "$$target" = test ]; then options=TEST_VERILATOR=0; fi; \
+	  echo "=== make $$target $$options"; \
+	  $(MAKE) --no-print-directory $$target $$options || { status=1; failed="$$failed $$step"; }; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS: make ci"; else echo "FAIL: make ci ($${failed# })"; fi; \
 	exit $$status
@@ -144,9 +150,10 @@ test:
 	@status=0; \
 	for unit in $(UNITS); do \
 	  $(MAKE) --no-print-directory test-unit UNIT=$$unit || status=1; \
-	  $(MAKE) --no-print-directory verilate-unit UNIT=$$unit || status=1; \
+	  if [ "$(TEST_VERILATOR)" = 1 ]; then $(MAKE) --no-print-directory verilate-unit UNIT=$$unit || status=1; fi; \
 	done; \
-	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) || status=1; \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) \
+	  $(if $(filter 0,$(TEST_VERILATOR)),--no-verilator) || status=1; \
 	exit $$status
 
 # Lint
@@ -360,7 +367,7 @@ coverage:
 	if [ $$status -eq 0 ]; then echo "PASS: make coverage"; else echo "FAIL: make coverage"; fi; \
 	exit $$status
 
-# Formal proofs, each given at most FORMAL_LIMIT seconds.
+# Formal proofs, all at once, each given at most FORMAL_LIMIT seconds.
 # A job in bmc mode is bounded and reports its depth, and one in prove mode is unbounded.
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_LIMIT ?= 1800
@@ -369,21 +376,29 @@ formal:
 	@$(call require,sby)
 	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof in dv/formal" >&2; exit 2; }
 	@mkdir -p $(BUILD)/formal
-	@status=0; \
+	@for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal $$job started"; \
+	  rm -f $(BUILD)/formal/$$name.code; \
+	  { code=0; timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$name $$job \
+	      > $(BUILD)/formal/$$name.log 2>&1 || code=$$?; \
+	    echo $$code > $(BUILD)/formal/$$name.code; } & \
+	done; \
+	wait; \
+	status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
 	  log=$(BUILD)/formal/$$name.log; \
 	  mode=$$(sed -n 's/^mode[[:space:]]*//p' $$job | head -1); \
 	  depth=$$(sed -n 's/^depth[[:space:]]*//p' $$job | head -1); \
 	  if [ "$$mode" = bmc ]; then kind="bounded, depth $${depth:-20}"; else kind="unbounded"; fi; \
-	  echo "formal $$job ($$mode)"; \
-	  code=0; timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$name $$job > $$log 2>&1 || code=$$?; \
+	  code=$$(cat $(BUILD)/formal/$$name.code 2>/dev/null || echo missing); \
 	  elapsed=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
-	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	  if [ "$$code" = 0 ] && grep -q 'DONE (PASS' $$log; then \
 	    echo "  PASS  $$name: proved, $$kind, $${elapsed:-?} s"; \
 	  else \
 	    grep -E 'failed assertion|ERROR|counterexample' $$log || tail -20 $$log; \
-	    if [ $$code -eq 124 ]; then echo "  FAIL  $$name: no result within $(FORMAL_LIMIT) s"; \
+	    if [ "$$code" = 124 ]; then echo "  FAIL  $$name: no result within $(FORMAL_LIMIT) s"; \
 	    else echo "  FAIL  $$name: not proved (exit $$code), see $$log"; fi; \
 	    status=1; \
 	  fi; \

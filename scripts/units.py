@@ -353,7 +353,9 @@ def command_summary(args):
             failed = 1
         verilator = "not run"
         verilator_file = BUILD_DIR / unit / "verilator" / "results.tsv"
-        if verilator_file.is_file():
+        if args.no_verilator:
+            verilator = "in coverage"
+        elif verilator_file.is_file():
             row = verilator_file.read_text().split("\t")
             verilator = row[2]
             if row[2] == "PASS":
@@ -403,6 +405,8 @@ def main():
 
     summary = sub.add_parser("summary", help="print the results of earlier runs")
     summary.add_argument("units", nargs="*")
+    summary.add_argument("--no-verilator", action="store_true",
+                         help="the Verilator runs are left to the coverage step")
     summary.set_defaults(handler=command_summary)
 
     args = parser.parse_args()

@@ -104,8 +104,11 @@ This lints both tops, runs every unit test and both top-level testbenches in
 the simulator and in Verilator, checks the design for latches, loops and
 undriven or multiply driven nets, runs the formal proofs and the planted
 faults of their simulator twins, measures line and branch coverage, and runs
-the mutants of the units listed in `MUTANT_UNITS`. It takes about half an
-hour on eight cores. `make help` lists the other targets, and
+the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
+`make ci` are those of the coverage step, which builds every testbench in
+Verilator and runs every line, so `make test` is called there with
+`TEST_VERILATOR=0`. The formal proofs run at the same time. It takes about
+half an hour on eight cores. `make help` lists the other targets, and
 `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
