@@ -107,7 +107,7 @@ faults of their simulator twins, measures line and branch coverage, and runs
 the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
 `make ci` are those of the coverage step, which builds every testbench in
 Verilator and runs every line, so `make test` is called there with
-`TEST_VERILATOR=0`. The formal proofs run at the same time. It takes about
+`TEST_VERILATOR=0`. The formal proofs run side by side. It takes about
 half an hour on eight cores. `make help` lists the other targets, and
 `tools/README.rst` names the tool behind each step.
 
