@@ -66,24 +66,38 @@ Each domain can also be reset alone through the self-clearing bits of
      - ``gr_trig`` (rate counters and automatic masks), ``gr_colmgr`` (every
        column freed and erased), ``gr_l1m`` (pending list, accept queue,
        overflow records), ``gr_uplink`` (after the frame in progress),
-       ``gr_dchain``
+       ``gr_dchain``, ``gr_tplink`` (BCID history)
      - ``gr_cfg`` and its registers, counters and shadows; ``gr_fcmd``
        (BCID, orbit, TS, event counter); the core settings snapshot; the
-       core
+       core; the trigger-primitive bunch count and result array
      - ``o_col_erase`` for every column not free; events accepted before and
        during the handshake are lost and numbered, so the next frame's event
-       number skips them; that frame carries ``soft_reset``
+       number skips them; that frame carries ``soft_reset``; ``o_tp_data``
+       sends the idle word until the link has started again
    * - Core soft reset
      - ``gr_wilk`` (conversion aborted), ``gr_ped`` datapath and any
-       statistics run (aborted, flagged), ``gr_evb`` (derandomizer emptied)
-     - Pedestal tables and accumulators, core counters
+       statistics run (aborted, flagged), ``gr_evb`` (derandomizer emptied),
+       ``gr_tp`` (TOT counters, holding queues, sums)
+     - Pedestal tables and accumulators, core counters, trigger-primitive
+       settings
      - a frame in progress is padded and closed as under `Cut frames`_;
        every column held by the core is freed and erased by ``gr_colmgr``;
-       the next frame carries ``soft_reset``
+       the next frame carries ``soft_reset``; ``o_tp_data`` sends error
+       words for the bunches ``gr_tp`` did not finalize
    * - ``i_rst_n``
      - everything
      - nothing
-     - idle words on the uplink, every column erased
+     - idle words on the uplink and on ``o_tp_data``, every column erased
+   * - ``TP_CTRL.ENABLE`` cleared
+     - nothing
+     - everything
+     - ``o_tp_data`` sends the idle word from the bunch in which it is in
+       force; ``gr_tp`` goes on finalizing into the array
+   * - ``TP_CTRL.ENABLE`` set
+     - nothing
+     - everything
+     - the link starts, sends ``L + 2`` idle words and then describes every
+       bunch from the third one in which it is in force
 
 A soft reset is a handshake. The bunch domain stops writing into the
 crossings and raises a request. The core aborts its conversion, drops its
@@ -275,6 +289,12 @@ unless stated. All outputs are registered.
      - 1
      - bx
      - holds off the start of the next frame
+   * - ``o_tp_data``
+     - out
+     - 32
+     - bx
+     - trigger-primitive word to the second serializer, one every bunch
+       clock (see `Trigger primitives`_)
    * - ``o_busy``
      - out
      - 1
@@ -286,7 +306,7 @@ Ports of gr_train_top
 
 ``gr_train_top`` has the ports of ``gr_cont_top`` with 36-bit ``i_disc``,
 ``i_gain`` and ``i_cmp``, 4-bit ``o_col_sel`` and ``o_rd_col``, and 16-bit
-``o_col_erase``. It has no ``o_up_data`` and ``i_up_throttle``, and adds the
+``o_col_erase``. It has no ``o_up_data``, ``i_up_throttle`` and ``o_tp_data``, and adds the
 DAQ handshake and the chain line. The bunch clock is 5 MHz.
 
 .. list-table::
@@ -948,6 +968,268 @@ one further word are available. If the uplink FIFO runs dry inside a frame,
 the frame is padded and closed the same way, and the words that follow, up to
 the next header 0, are discarded.
 
+Trigger primitives
+------------------
+
+The continuous build sends trigger primitives on a second 32-bit link,
+``o_tp_data``. Every bunch clock it carries one word with the energy sums of
+four trigger cells for one bunch, a fixed latency ``L`` after that bunch. The
+energy of a hit is the time over threshold (TOT) of its discriminator pulse,
+measured in core cycles, so the feature needs no analog pin of its own. The
+train build has no trigger primitives.
+
+``gr_tp`` in the core domain measures the pulses, adds them into per-bunch
+cell sums and compresses each bunch's sums once it can no longer change.
+``gr_tplink`` in the bunch domain sends them. The two meet in a 64-entry
+result array in ``gr_xdom`` (see ``doc/crossings.rst``).
+
+Link words
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Content
+   * - 31
+     - error
+     - the word's sums are incomplete or missing
+   * - 30:28
+     - bcid
+     - ``BCID[2:0]`` of the bunch the word describes
+   * - 27:21
+     - sum3
+     - compressed sum of cell 3
+   * - 20:14
+     - sum2
+     - compressed sum of cell 2
+   * - 13:7
+     - sum1
+     - compressed sum of cell 1
+   * - 6:0
+     - sum0
+     - compressed sum of cell 0
+
+The word that describes bunch ``b`` is on ``o_tp_data`` from the rising
+bunch edge that starts bunch ``b + L`` to the next one. Bunch ``b`` is the
+bunch clock period from its starting rising edge to the next, as for the
+discriminator samples, and its BCID is the one a column captured in bunch
+``b`` carries. A *data word* has the error bit clear, or set when a closure
+of bunch ``b`` was lost. An *error word* describes bunch ``b`` with the error
+bit set and every sum field 0. The *idle word* ``0x8FFF_FFFF`` describes no
+bunch. Its sum fields hold exponent 15, which no compressed sum reaches, so
+no data or error word can equal it.
+
+The link sends the idle word while ``TP_CTRL.ENABLE`` is clear, while the
+bunch domain is in reset, and after each start until the latency is filled.
+The link starts in the first bunch ``t0`` after its reset ends (``i_rst_n``
+or a bunch soft reset) with ``ENABLE`` set, or in the first bunch in which a
+set ``ENABLE`` is in force. It sends the idle word in bunches ``t0`` to
+``t0 + L + 1`` and the word of bunch ``t - L`` in every bunch ``t`` from
+``t0 + L + 2`` on, so the first bunch it describes is ``t0 + 2``.
+
+In bunch ``t`` the link reads array entry ``(t - L) mod 64``. If the
+entry's 9-bit tag equals ``(t - L) mod 512`` it sends the entry as a data
+word. Otherwise it sends an error word for bunch ``t - L`` and adds one to
+``CNT_TP_MISSING``.
+
+Latency
+~~~~~~~
+
+``L`` is ``TP_CTRL.LATENCY`` clamped to 38 to 63 bunches (``F + 3`` to 63,
+with the finalization age ``F`` = 35 below), so the smallest latency is
+0.95 µs. ``TP_CTRL`` is a shadow register, so a new ``L`` or ``ENABLE``
+takes effect at a phase boundary, in the first bunch in which the shadows
+hold it (see `Shadow registers and phase boundaries`_), and acts at once.
+A change of ``L`` never sends a bunch twice:
+
+* When ``L`` grows by ``d``, the next ``d`` bunches would describe bunches
+  already sent. The link sends an error word for each of them instead and
+  does not count it in ``CNT_TP_MISSING``.
+* When ``L`` shrinks by ``d``, the ``d`` bunches between the last one sent
+  and bunch ``t - L`` are never described.
+
+The link keeps the last bunch it has described. A bunch ``t - L`` that is
+not later than that one gets an error word, which is not counted. A change
+of ``L`` together with a change of ``ENABLE`` from clear to set is a start
+and follows the start rule above.
+
+Pulses and energies
+~~~~~~~~~~~~~~~~~~~
+
+Each ``i_disc`` bit also enters the core domain through a two-flop
+synchronizer. A pulse's leading edge is tagged with the bunch in which it
+arrives. An edge that arrives less than one core period before a rising
+bunch edge can be tagged with the next bunch instead. The TOT of a pulse is
+the number of core clock edges that sample it high, saturating at 255
+(664 ns). A pulse closes when it falls or at its 255th high sample,
+whichever comes first. After a saturated closure the channel waits for the
+pulse to fall before it can start another one, so one pulse gives one
+closure. A channel that is high when the core domain leaves reset also waits
+for a fall.
+
+At its closure a pulse's energy is ``max(TOT - OFFSET[ch], 0)``, with an
+8-bit offset per channel. The closure is dropped when its energy is 0, when
+the channel's ``TP_EN`` bit is clear, or when the channel is masked in
+``CH_MASK`` or ``AUTOMASK``. The masks reach the core as synchronized
+levels, one per bit, so a mask change is in force for closures made three
+bunch clocks after the shadow or the automatic mask changes, and either
+value can apply in between.
+
+A kept closure enters its channel's two-deep holding queue as its bunch and
+energy. A closure that finds two closures already queued is lost. It adds
+one to ``CNT_TP_LOST`` and sets the error bit of its own bunch's word.
+
+Cell sums
+~~~~~~~~~
+
+``TP_CELL[ch]`` maps each channel to one of four cells. Each cell takes one
+queued closure per core cycle, round robin over its channels in channel
+order, and adds its energy into the cell's sum for the closure's bunch. A
+sum saturates at 16,383. A cell of ``N`` channels therefore serves each of
+its channels at least once every ``N`` core cycles, and a closure is lost
+only when its channel closes three times within about that period (16 core
+cycles with the default map, in which channels ``16c`` to ``16c + 15`` form
+cell ``c``). A burst of one closure from every channel, with the default map,
+drains in 16 core cycles and loses nothing.
+
+A bunch's sums are finalized ``F`` = 35 bunches after it, when the core's
+copy of the bunch count reaches the bunch's tag plus ``F``. ``F`` covers the
+tag quantization, the longest TOT, a cell's round-robin wait with every
+channel mapped to it and the synchronizers (about 336 core cycles), so no
+closure arrives after its bunch is finalized. Finalization happens every
+bunch, whatever the bunch domain does. Each sum below its cell's threshold
+``TP_THR[c]`` is set to 0, each is compressed to 7 bits, and the bunch's
+entry ``{tag, error, sum3, sum2, sum1, sum0}`` is written into array entry
+``tag mod 64``.
+
+Compression
+~~~~~~~~~~~
+
+A 14-bit sum ``v`` is compressed to a 4-bit exponent ``e`` and a 3-bit
+mantissa ``m``, written as the code ``{e, m}`` (``8 e + m``). Below 8 the code is
+``v`` itself (``e`` = 0). From 8 on, with ``p`` the position of the leading
+one of ``v`` (3 to 13), ``e = p - 2`` and ``m`` is the three bits below the
+leading one, truncated. A code decodes to ``m`` for ``e`` = 0 and to
+``(8 + m) * 2^(e - 1)`` otherwise. Sums below 16 are exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - e
+     - m
+     - Code
+     - Decodes to
+   * - 0
+     - 0
+     - 0
+     - 0x00
+     - 0
+   * - 7
+     - 0
+     - 7
+     - 0x07
+     - 7
+   * - 8
+     - 1
+     - 0
+     - 0x08
+     - 8
+   * - 15
+     - 1
+     - 7
+     - 0x0F
+     - 15
+   * - 16
+     - 2
+     - 0
+     - 0x10
+     - 16
+   * - 17
+     - 2
+     - 0
+     - 0x10
+     - 16
+   * - 31
+     - 2
+     - 7
+     - 0x17
+     - 30
+   * - 32
+     - 3
+     - 0
+     - 0x18
+     - 32
+   * - 1,023
+     - 7
+     - 7
+     - 0x3F
+     - 960
+   * - 1,024
+     - 8
+     - 0
+     - 0x40
+     - 1,024
+   * - 8,191
+     - 10
+     - 7
+     - 0x57
+     - 7,680
+   * - 8,192
+     - 11
+     - 0
+     - 0x58
+     - 8,192
+   * - 16,383
+     - 11
+     - 7
+     - 0x5F
+     - 15,360
+
+The largest code is 0x5F (exponent 11), so codes with exponent 12 to 15
+never occur.
+
+Settings
+~~~~~~~~
+
+The channel offsets, the cell map, the ``TP_EN`` bits and the cell
+thresholds are held in ``gr_tp`` and reached through indirect target 3
+(see `Indirect window`_). They are reset only by ``i_rst_n``. A setting
+written through the window is in force from the next bunch in the core.
+Write them with ``TP_CTRL.ENABLE`` clear, because a write while the link
+runs can mix old and new settings in the words of a few bunches.
+
+Resets and the tag check
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bunch count that tags the pulses runs in the bunch domain, is reset
+only by ``i_rst_n`` and keeps running through both soft resets.
+
+A core soft reset clears the holding queues, the sums and the TOT counters
+of ``gr_tp``. Afterwards ``gr_tp`` writes entries only for bunches that
+start after its reset ends. The bunches whose finalization falls between
+the start of the reset and that point keep their old entries, so the link
+sends error words for them and counts them in ``CNT_TP_MISSING``. These are
+the bunches from about ``F`` bunches before the request reaches the core to
+the end of the handshake. No data word carries part of a bunch.
+
+A bunch soft reset clears ``gr_tplink`` and its BCID history, and the link
+sends the idle word until it has started again. The core keeps finalizing
+and writing the array meanwhile, so no entry is missed and the array is left
+out of the crossing clear of the handshake.
+
+No stale entry can pass the tag check. While the core runs it writes every
+entry once every 64 bunches with its bunch's 9-bit tag, and the link reads
+an entry at most 63 bunches after its bunch, so an entry that was not
+rewritten holds a tag 64 or more bunches older. A core soft reset suspends
+the writes for less than ``F`` + 20 bunches, far from the 512 bunches after
+which a tag would repeat. After ``i_rst_n`` the link describes bunch
+``t0 + 2`` first, which starts after the core domain has left reset, so
+every entry it reads has been written since.
+
 Train build
 -----------
 
@@ -1455,6 +1737,14 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - RW
      - shadow
      - train: hold limit in bunch clocks
+   * - 0x2E
+     - TP_CTRL
+     - 13:0
+     - 0x2800
+     - RW
+     - shadow
+     - bit 0 ENABLE, bits 13:8 LATENCY in bunches (38 to 63, clamped);
+       reads 0 in the train build
    * - 0x30
      - IND_ADDR
      - 15:0
@@ -1635,9 +1925,30 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - WC
      - now
      - train: hits dropped with every column full
+   * - 0x6E
+     - CNT_TP_LOST
+     - 15:0
+     - 0
+     - WC
+     - now
+     - trigger-primitive closures lost to a full holding queue; 0 in the
+       train build
+   * - 0x70
+     - CNT_TP_MISSING
+     - 15:0
+     - 0
+     - WC
+     - now
+     - trigger-primitive error words sent for a missing array entry; 0 in
+       the train build
 
 Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.
+
+Lost closures are passed from the core to ``CNT_TP_LOST`` one per core
+cycle, so a burst of ``n`` losses has reached the register ``n / 9 + 8``
+bunch clocks after its last loss. ``CNT_TP_MISSING`` counts in the bunch of
+the error word. A soft reset never adds to either counter by itself.
 
 ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE`` count
 converted columns, in both builds. A column adds one to each counter whose
@@ -1767,6 +2078,20 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
      - 2 unfilled buckets
      - bit per channel, set for an enabled bucket that did not fill
      - read (a write answers ``ERROR``)
+   * - 3 trigger-primitive settings
+     - 0 to 63 channel ``ch``
+     - bits 7:0 ``OFFSET``, bits 9:8 ``TP_CELL``, bit 10 ``TP_EN``; after
+       ``i_rst_n`` offset 0, cell ``ch / 16``, enabled
+     - read, write
+   * -
+     - 64 to 67 cell ``c`` (index ``64 + c``)
+     - bits 13:0 ``TP_THR``, 0 after ``i_rst_n``
+     - read, write
+
+Target 3 exists only in the continuous build, and the train build answers
+it with ``ERROR``. Another index of target 3 answers ``ERROR``, and bits
+above a field are ignored on a write and read as 0. Target 3 answers
+without waiting for the column in progress.
 
 A control write without the start bit sets K and the gain while no run is
 busy. While a run is busy only the abort bit acts. The mask takes effect at
@@ -1821,6 +2146,12 @@ Errors
        the next frame
    * - indirect access with the core in reset
      - completes with ``NOT_READY``
+   * - trigger-primitive closure with its holding queue full
+     - closure lost, ``CNT_TP_LOST``, error bit in its bunch's word
+   * - trigger-primitive array entry with another tag
+     - error word, ``CNT_TP_MISSING``
+   * - trigger-primitive sum above 16,383
+     - saturated at 16,383
 
 Requests that meet
 ------------------
@@ -1859,6 +2190,15 @@ Requests that meet
      - numbered and lost
    * - counter clear and increment in one bunch
      - the increment is lost
+   * - trigger-primitive setting written while the link runs
+     - in force from the next bunch; the words of a few bunches can mix old
+       and new settings
+   * - trigger-primitive latency changed at a boundary
+     - acts at once; no bunch is described twice
+   * - two closures of one cell in one core cycle
+     - one is added, the other waits its round-robin turn
+   * - closure and finalization of the same bunch
+     - cannot meet: finalization comes ``F`` bunches after the bunch
    * - ECR and accept
      - cannot meet (one command per bunch); the accept after an ECR is
        event 0

@@ -302,7 +302,8 @@ package gr_pkg;
   typedef enum logic [3:0] {
     IND_PED_TABLE = 4'd0,
     IND_CORE_COUNTERS = 4'd1,
-    IND_STATISTICS = 4'd2
+    IND_STATISTICS = 4'd2,
+    IND_TP_SETTINGS = 4'd3
   } ind_target_e;
 
   typedef struct packed {
@@ -334,6 +335,11 @@ package gr_pkg;
   localparam int STAT_MASK = 1;
   localparam int STAT_UNFILLED = 2;
 
+  // Trigger-primitive settings window indices
+  localparam int TP_IND_CHANNEL_BASE = 0;
+  localparam int TP_IND_THR_BASE = 64;
+  localparam int TP_IND_COUNT = 68;
+
   // Register addresses
   localparam logic [7:0] GR_REG_CHIP_ID = 8'h00;
   localparam logic [7:0] GR_REG_BUILD_INFO = 8'h01;
@@ -359,6 +365,7 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_FE_SETTLE = 8'h28;
   localparam logic [7:0] GR_REG_ADC_SETTLE = 8'h2A;
   localparam logic [7:0] GR_REG_HOLD_LIMIT = 8'h2C;
+  localparam logic [7:0] GR_REG_TP_CTRL = 8'h2E;
   localparam logic [7:0] GR_REG_IND_ADDR = 8'h30;
   localparam logic [7:0] GR_REG_IND_DATA = 8'h32;
   localparam logic [7:0] GR_REG_IND_CMD = 8'h3A;
@@ -384,6 +391,8 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_CNT_FRAMES = 8'h66;
   localparam logic [7:0] GR_REG_CNT_PED_STALE = 8'h6A;
   localparam logic [7:0] GR_REG_CNT_DROPPED_HITS = 8'h6C;
+  localparam logic [7:0] GR_REG_CNT_TP_LOST = 8'h6E;
+  localparam logic [7:0] GR_REG_CNT_TP_MISSING = 8'h70;
 
   // Register fields
   localparam int CTRL_RUN = 0;
@@ -408,6 +417,8 @@ package gr_pkg;
   localparam int STATUS_SRESET = 2;
   localparam int STATUS_CORE_RESET = 3;
   localparam int STATUS_TRAIN_PHASE = 4;
+  localparam int TP_CTRL_ENABLE = 0;
+  localparam int TP_CTRL_LATENCY_LSB = 8;
 
   // I2C target address: fixed upper bits, chip-ID straps below
   localparam logic [2:0] I2C_ADDR_BASE = 3'b101;
@@ -496,5 +507,66 @@ package gr_pkg;
     logic [MAP_HITCNT_W-1:0] hit_count;
     train_num_t train;
   } chain_eoe_t;
+
+  // Trigger primitives
+  localparam int TP_CELLS = 4;
+  localparam int TP_CELL_W = 2;
+  localparam int TP_CHANNELS_PER_CELL = CONT_CHANNELS / TP_CELLS;
+  localparam int TP_TOT_W = 8;
+  localparam int TP_TOT_MAX = 255;
+  localparam int TP_OFFSET_W = 8;
+  localparam int TP_SUM_W = 14;
+  localparam int TP_SUM_MAX = 16383;
+  localparam int TP_EXP_W = 4;
+  localparam int TP_MANT_W = 3;
+  localparam int TP_CODE_W = TP_EXP_W + TP_MANT_W;
+  localparam int TP_SLOTS = 64;
+  localparam int TP_SLOT_W = 6;
+  localparam int TP_QUEUE_DEPTH = 2;
+  localparam int TP_FINAL_AGE = 35;
+  localparam int TP_LAT_W = 6;
+  localparam int TP_LAT_MIN = TP_FINAL_AGE + 3;
+  localparam int TP_LAT_MAX = 63;
+  localparam int TP_LAT_RESET = 40;
+  localparam int TP_BCID_W = 3;
+  localparam int TP_START_IDLE = 2;
+  localparam word_t TP_IDLE_WORD = 32'h8FFF_FFFF;
+
+  typedef logic [TP_SUM_W-1:0] tp_sum_t;
+  typedef logic [TP_CODE_W-1:0] tp_code_t;
+  typedef logic [TP_SLOT_W-1:0] tp_slot_t;
+  typedef logic [TP_CELL_W-1:0] tp_cell_t;
+  typedef logic [TP_LAT_W-1:0] tp_lat_t;
+
+  // Result array entry, written by the core and read by the link
+  typedef struct packed {
+    ts_t tag;
+    logic error;
+    tp_code_t [TP_CELLS-1:0] code;
+  } tp_entry_t;
+
+  localparam int TP_ENTRY_W = $bits(tp_entry_t);
+
+  // Link word
+  typedef struct packed {
+    logic error;
+    logic [TP_BCID_W-1:0] bcid;
+    tp_code_t [TP_CELLS-1:0] code;
+  } tp_word_t;
+
+  // Channel entry of the settings window
+  typedef struct packed {
+    logic enable;
+    tp_cell_t cell_index;
+    logic [TP_OFFSET_W-1:0] offset;
+  } tp_channel_cfg_t;
+
+  // Link settings, from the shadow of TP_CTRL
+  typedef struct packed {
+    logic enable;
+    tp_lat_t latency;
+  } tp_ctrl_t;
+
+  localparam tp_ctrl_t TP_CTRL_RESET = '{enable: 1'b0, latency: tp_lat_t'(TP_LAT_RESET)};
 
 endpackage
