@@ -72,14 +72,15 @@ Each domain can also be reset alone through the self-clearing bits of
        core
      - ``o_col_erase`` for every column not free; events accepted before and
        during the handshake are lost and numbered, so the next frame's event
-       number skips them; that frame carries ``soft_reset``
+       number skips them (see `Events lost to a soft reset`_)
    * - Core soft reset
      - ``gr_wilk`` (conversion aborted), ``gr_ped`` datapath and any
        statistics run (aborted, flagged), ``gr_evb`` (derandomizer emptied)
      - Pedestal tables and accumulators, core counters
      - a frame in progress is padded and closed as under `Cut frames`_;
        every column held by the core is freed and erased by ``gr_colmgr``;
-       the next frame carries ``soft_reset``
+       the events in the core and the accepts taken during the handshake
+       are lost (see `Events lost to a soft reset`_)
    * - ``i_rst_n``
      - everything
      - nothing
@@ -108,6 +109,57 @@ which is the one that applies to the events still queued (never the register
 values, which may not have been applied yet). The core therefore
 never converts an event with settings other than those in force when the
 event was accepted.
+
+Events lost to a soft reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the continuous build an event is lost to a soft reset when its accept was
+numbered and no frame will carry its number. These are:
+
+* the events in the core and in the uplink FIFO, complete or not (a frame
+  that has started is cut and sent, so its event is not lost);
+* the head queue entry cut by a core soft reset (see `Column ownership`_);
+* after a bunch soft reset, every event and overflow record in the accept
+  queue;
+* every accept numbered during the handshake. An accept in the bunch clock
+  in which the handshake ends is taken.
+
+The events queued before a core soft reset are kept and sent after it, and
+they are older than the accepts lost during its handshake. The ``soft_reset``
+flag (header 1 bit 15) is therefore placed by the following rule. A soft
+reset is pending from the end of its handshake until a frame carries the
+flag. The flag is set on the first frame that starts after the end of the
+last pending handshake and whose event was accepted after every event lost
+to a pending soft reset, except that a record beyond the overflow FIFO never
+carries it, so the flag passes to the next frame. That frame ends every
+pending soft reset, and no other frame carries the flag. In practice:
+
+* If no accept was numbered during any pending handshake, the flag is on the
+  first frame after the handshake, which after a core soft reset can be an
+  event queued before it.
+* Otherwise the flag is on the frame of the first accept taken after the
+  last handshake that numbered one, and the queued events sent before it
+  carry no flag.
+
+``CNT_SRESET_LOST`` counts the lost events from the gaps in the frames' event
+numbers. The uplink expects each frame's event number to be one more than
+that of the previous frame (0 for the first frame after ``i_rst_n``), modulo
+2^24. Every frame that starts while a soft reset is pending, the flagged
+frame included, adds its gap ``(N - E) mod 2^24`` to the counter, where ``N``
+is its event number and ``E`` the expected one. A gap of 2^23 or more means
+that ``N`` is below ``E``, as after an ECR, and the frame then adds ``N``
+instead (the numbers 0 to ``N - 1``, which no frame carried since the ECR).
+Events lost before the ECR, after the last frame sent before it, are then not
+counted. Each frame's addition is limited to 65,535 and the counter
+saturates. The addition reaches the counter within three bunch clocks after
+the frame's header 0 is sent. Frames that start while no soft reset is
+pending add nothing, whatever their gap. A frame that starts in the bunch
+clock in which a handshake ends counts as starting after it.
+
+In the train build accepts are ignored, so no event is numbered during a
+handshake. The ``soft_reset`` flag is on the first train event sent to the
+core after the soft reset, and ``CNT_SRESET_LOST`` counts the no-map records
+sent with the soft-reset bit (see `Chain readout`_).
 
 Ports of gr_cont_top
 --------------------
@@ -907,7 +959,8 @@ capture order.
      - a comparator was high at ramp start in one of the event's columns
    * - 15
      - ``soft_reset``
-     - first event sent to the core after a soft reset
+     - first frame after the events lost to a soft reset (see `Events lost
+       to a soft reset`_)
    * - 16
      - ``config_change``
      - the window reached back before a latency or window change
@@ -1101,8 +1154,8 @@ once. From the fall of ``i_start_conv_n`` to the fall of ``o_chip_sat`` a
 full memory at 12 bits takes at most 139,000 core cycles.
 
 The EVENT entry carries BCID 0 and the ``data_lost`` flag when the train is
-saturated. It carries ``soft_reset`` as the first event after a soft reset,
-as in the continuous build, and no other flag. Each COLUMN entry carries the
+saturated. It carries ``soft_reset`` when it is the first train event sent
+to the core after a soft reset, and no other flag. Each COLUMN entry carries the
 column's BCID, wrap count, hit and gain bits, bunch offset 0, and ``last`` on
 the last column. The event holds every column committed up to the bunch of
 the conversion start, so the conversion start must come at least two bunches
@@ -1611,9 +1664,9 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - events lost to soft resets (event-number gap at the first frame after
-       a soft reset); in the train build, no-map records with the soft-reset
-       bit
+     - events lost to soft resets, from the event-number gaps of the frames
+       sent while a soft reset is pending (see `Events lost to a soft
+       reset`_); in the train build, no-map records with the soft-reset bit
    * - 0x66
      - CNT_FRAMES
      - 31:0
@@ -1697,7 +1750,14 @@ input filter. Each register fits in one byte, so a read latches nothing. After
   from the start of conversion until the train's last COLUMN entry has
   entered the eight-entry crossing, and 0 otherwise, apart from one bunch
   clock after a rise of ``i_start_acq``, after ``i_rst_n`` and after a bunch
-  soft reset.
+  soft reset. The core takes a COLUMN entry out of the crossing only when it
+  starts that column's conversion, once the previous column's time run has
+  ended and its channels have left ``gr_wilk``, so it never holds more than
+  one COLUMN entry beyond the crossing. In a train of ``n`` filled columns,
+  with ``n`` of 10 or more, the last COLUMN entry therefore enters the
+  crossing no earlier than the end of the time run of column ``n - 9``,
+  counted from 1 in capture order, and ``AQ_LEVEL`` reads 1 at least until
+  then.
 * ``TRAIN_PHASE`` holds the sequencer phase with the codes of the register
   map. It reads 0 in the continuous build.
 
@@ -1771,6 +1831,9 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
 A control write without the start bit sets K and the gain while no run is
 busy. While a run is busy only the abort bit acts. The mask takes effect at
 the next start. A write answer echoes its data, and an error answers data 0.
+The mask and the unfilled buckets have one bit per channel of the build.
+The bits above it (63:36 in the train build) always read 0, and a mask write
+ignores them, although its answer echoes them as written.
 
 A table write during a statistics run lands; the run's finalization later
 overwrites the entries it fills. A start while a run is busy is ignored. K
@@ -1818,7 +1881,7 @@ Errors
      - ignored, ``CNT_WRONG_PHASE``
    * - soft reset in traffic
      - handshake, in-flight events dropped and counted, ``soft_reset`` on
-       the next frame
+       the first frame after the lost events
    * - indirect access with the core in reset
      - completes with ``NOT_READY``
 
@@ -1856,12 +1919,16 @@ Requests that meet
    * - core soft reset during a frame
      - the frame is padded and closed with ``truncated``
    * - accept during a soft-reset handshake
-     - numbered and lost
+     - numbered, lost and counted; the flag moves to the first accept taken
+       after the handshake
    * - counter clear and increment in one bunch
      - the increment is lost
    * - ECR and accept
      - cannot meet (one command per bunch); the accept after an ECR is
        event 0
+   * - ECR while a soft reset is pending
+     - a frame numbered below the expected one adds its own number to
+       ``CNT_SRESET_LOST``
 
 Column ownership
 ----------------
