@@ -700,8 +700,11 @@ check exact across ECR, when numbers repeat.
        the number after the picked one for a record beyond the overflow
        FIFO. Accepts lost in a handshake leave the gap that the counter left.
    * - ``p_reset_flagged``
-     - The first EVENT entry written after each handshake carries
-       ``soft_reset``, unless it is a record beyond the overflow FIFO.
+     - After a handshake exactly one EVENT entry carries ``soft_reset``: the
+       first one written that was accepted after every accept lost in a
+       handshake, unless it is a record beyond the overflow FIFO, which passes
+       the flag on. The harness counts the accepts taken and marks the count
+       at each lost accept.
 
 The proof is bounded at 10 cycles from reset, which holds at most eight
 accepts, so it never fills the queue. Each further free cycle makes the check
@@ -723,9 +726,9 @@ The simulator twin runs without the fixed start: its runs stall the stream
 for up to 120 bunches and report the overflow records and the records beyond
 the overflow FIFO that they checked.
 
-In a core soft reset the events queued in ``gr_l1m`` survive. The first frame
-after the handshake then carries ``soft_reset``, and the gap left by accepts
-lost during the handshake can come after that frame rather than before it.
+In a core soft reset the events queued in ``gr_l1m`` survive. They are older
+than the accepts lost during the handshake, so the flag passes them and goes
+to the first accept taken after it.
 
 Column release and streaming
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,7 +833,12 @@ a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
      - a queued event stores its number plus one
      - ``a_order``, ``a_follow``
    * - ``reset_flag_lost``
-     - ``sreset_done`` no longer sets the ``soft_reset`` flag
+     - a handshake that loses no accept no longer sets the ``soft_reset``
+       flag
+     - ``a_reset_flagged``
+   * - ``reset_flag_kept``
+     - a handshake that loses an accept leaves the flag on the next event
+       written instead of the next accept
      - ``a_reset_flagged``
    * - ``release_taken``
      - the columns of every accept are released, not only of an overflow

@@ -47,8 +47,11 @@ module formal_l1m_order
   col_t sent_col;
 
   logic push;
+  logic lost;
   logic event_write;
   count_t queued_r;
+  count_t written_r;
+  count_t mark_r;
   evnum_t last_evnum_r;
   logic watching_r;
   count_t ahead_r;
@@ -57,6 +60,7 @@ module formal_l1m_order
   logic next_seen_r;
   evnum_t next_evnum_r;
   logic flag_due_r;
+  logic flag_due;
   logic flag_ok;
   logic watch_write;
   logic follow_write;
@@ -161,17 +165,24 @@ module formal_l1m_order
       .o_aq_level      ()
   );
 
-  // Count the accepts taken and the events written since the unit's reset
+  // Count the accepts taken and the events written since the unit's reset.
+  // The mark is the number of accepts taken before the last accept lost in
+  // a handshake.
   assign push = i_accept && !i_ecr && i_running && !i_quiesce;
+  assign lost = i_accept && !i_ecr && i_running && i_quiesce;
   assign written = s_data.payload;
   assign event_write = s_valid && i_s_ready && s_data.tag == ENT_EVENT;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       queued_r     <= '0;
+      written_r    <= '0;
+      mark_r       <= '0;
       last_evnum_r <= '0;
     end else begin
-      queued_r <= queued_r + count_t'(push) - count_t'(event_write);
+      queued_r  <= queued_r + count_t'(push) - count_t'(event_write);
+      written_r <= written_r + count_t'(event_write);
+      if (lost) mark_r <= written_r + queued_r;
       if (event_write) last_evnum_r <= written.evnum;
     end
   end
@@ -217,16 +228,19 @@ module formal_l1m_order
       written.evnum == evnum_t'(last_evnum_r + 1'b1) :
       (next_seen_r && written.evnum == next_evnum_r));
 
-  // Flag the first event after each handshake, unless it is a record beyond
-  // the overflow FIFO, which has no room for the flag
+  // After a handshake, flag exactly the first event accepted after every
+  // lost accept, unless it is a record beyond the overflow FIFO, which has
+  // no room for the flag
+  assign flag_due = flag_due_r || sreset_done;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) flag_due_r <= 1'b0;
-    else if (event_write && !written.flags.bcid_unknown) flag_due_r <= 1'b0;
+    else if (event_write && written.flags.soft_reset) flag_due_r <= 1'b0;
     else if (sreset_done) flag_due_r <= 1'b1;
   end
 
-  assign flag_ok = !event_write || written.flags.bcid_unknown || !(flag_due_r || sreset_done)
-      || written.flags.soft_reset;
+  assign flag_ok = !event_write || (written.flags.bcid_unknown ? !written.flags.soft_reset :
+      written.flags.soft_reset == (flag_due && written_r >= mark_r));
 
 `ifdef FORMAL
   // Load latency and window only at a boundary
@@ -284,7 +298,13 @@ module formal_l1m_order
 
   a_reset_flagged :
   assert property (@(posedge i_clk) disable iff (!rst_n) event_write |-> flag_ok)
-  else $error("formal_l1m_order: event %0d after a handshake without soft_reset", written.evnum);
+  else
+    $error(
+        "formal_l1m_order: event %0d with soft_reset %0d, expected %0d",
+        written.evnum,
+        written.flags.soft_reset,
+        flag_due && written_r >= mark_r
+    );
 `endif
 
 endmodule

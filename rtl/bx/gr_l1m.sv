@@ -117,6 +117,11 @@ module gr_l1m
   logic pop;
   logic ovf_pop;
   logic unknown_pop;
+  logic beyond;
+  logic accept_lost;
+  logic accept_saved;
+  logic flag_accept;
+  logic flag_clear;
   colmask_t drop_mask;
   logic cnt_overflow_r;
 
@@ -278,9 +283,17 @@ module gr_l1m
     train_flags.data_lost = i_train_sat;
   end
 
+  // Carry the soft-reset flag on the accept that owes it
+  assign accept_lost  = accept && i_quiesce;
+  assign accept_saved = accept_taken && !beyond;
+
+  always_comb begin
+    queue_flags = TRAIN ? train_flags : accept_flags;
+    queue_flags.soft_reset = !TRAIN && flag_accept;
+  end
+
   assign queue_push = accept_taken || train_push;
   assign queue_bcid = TRAIN ? '0 : header_bcid;
-  assign queue_flags = TRAIN ? train_flags : accept_flags;
   assign queue_ncol = TRAIN ? event_ncol_t'(list_count + ncol_t'(i_commit_valid)) : event_ncol_t'(take_count);
 
   gr_l1m_queue #(
@@ -300,7 +313,9 @@ module gr_l1m
       .i_pop         (pop),
       .i_ovf_pop     (ovf_pop),
       .i_unknown_pop (unknown_pop),
+      .i_flag_clear  (flag_clear),
       .o_overflow    (overflow),
+      .o_beyond      (beyond),
       .o_count       (level),
       .o_head_valid  (head_valid),
       .o_head_is_cfg (head_is_cfg),
@@ -327,6 +342,10 @@ module gr_l1m
       .i_rst_n       (i_rst_n),
       .i_quiesce     (i_quiesce),
       .i_sreset_done (i_sreset_done),
+      .i_accept_lost (accept_lost),
+      .i_accept_saved(accept_saved),
+      .o_flag_accept (flag_accept),
+      .o_flag_clear  (flag_clear),
       .i_head_valid  (head_valid),
       .i_head_is_cfg (head_is_cfg),
       .i_head_evnum  (head_evnum),

@@ -19,7 +19,9 @@ module gr_l1m_queue
     input  logic                               i_pop,
     input  logic                               i_ovf_pop,
     input  logic                               i_unknown_pop,
+    input  logic                               i_flag_clear,
     output logic                               o_overflow,
+    output logic                               o_beyond,
     output logic      [$clog2(AQ_DEPTH+1)-1:0] o_count,
     output logic                               o_head_valid,
     output logic                               o_head_is_cfg,
@@ -46,6 +48,8 @@ module gr_l1m_queue
 
   // Events may fill the queue up to this level, leaving one slot for a CONFIG entry
   localparam int EVENT_LIMIT = AQ_DEPTH - 1;
+
+  localparam flags_t SOFT_RESET_FLAG = '{soft_reset: 1'b1, default: 1'b0};
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -125,8 +129,15 @@ module gr_l1m_queue
     end
   end
 
-  // Write the entries and count overflow records on the last one
+  // Write the entries and count overflow records on the last one.
+  // A clear of the soft-reset flags comes first, so that the event queued in
+  // the same cycle keeps its own flag.
   always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < AQ_DEPTH; slot++) begin
+      if (i_flag_clear && !is_cfg_r[slot]) begin
+        info_r[slot] <= info_r[slot] & ~info_t'(SOFT_RESET_FLAG);
+      end
+    end
     if (cfg_new) begin
       is_cfg_r[tail_r] <= 1'b1;
       info_r[tail_r]   <= info_t'(i_cfg);
@@ -164,6 +175,11 @@ module gr_l1m_queue
   end
 
   always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < OVF_DEPTH; slot++) begin
+      if (i_flag_clear) begin
+        rec_flags_r[slot].soft_reset <= 1'b0;
+      end
+    end
     if (store) begin
       rec_evnum_r[rec_tail_r] <= i_evnum;
       rec_bcid_r[rec_tail_r]  <= i_bcid;
@@ -173,6 +189,7 @@ module gr_l1m_queue
 
   // Present the head entry and the oldest stored record
   assign o_overflow = overflow;
+  assign o_beyond = overflow && !store;
   assign o_count = count_r;
   assign o_head_valid = count_r != '0;
   assign o_head_is_cfg = is_cfg_r[head_r];

@@ -11,6 +11,10 @@ module gr_l1m_stream
     input  logic                      i_rst_n,
     input  logic                      i_quiesce,
     input  logic                      i_sreset_done,
+    input  logic                      i_accept_lost,
+    input  logic                      i_accept_saved,
+    output logic                      o_flag_accept,
+    output logic                      o_flag_clear,
     input  logic                      i_head_valid,
     input  logic                      i_head_is_cfg,
     input  evnum_t                    i_head_evnum,
@@ -73,6 +77,12 @@ module gr_l1m_stream
   logic resend_nxt;
   logic soft_reset_r;
   logic soft_reset_nxt;
+  logic lost_r;
+  logic lost_nxt;
+  logic owed_r;
+  logic owed_nxt;
+  logic queued_r;
+  logic queued_nxt;
   core_cfg_t sent_cfg_r;
   evnum_t last_evnum_r;
   evnum_t last_evnum_nxt;
@@ -81,6 +91,11 @@ module gr_l1m_stream
   logic head_cfg_unsent;
   logic send_resend;
   logic soft_reset_now;
+  logic flag_move;
+  logic owed_now;
+  logic head_flag;
+  logic record_flag;
+  logic stored_write;
   logic have;
   logic write;
   logic event_write;
@@ -99,7 +114,16 @@ module gr_l1m_stream
   // Resend the settings after a clear unless a CONFIG entry is next anyway
   assign head_cfg_unsent = i_head_valid && (phase_r == PHASE_HEAD) && i_head_is_cfg;
   assign send_resend = resend_r && !head_cfg_unsent;
-  assign soft_reset_now = soft_reset_r || i_sreset_done;
+
+  // Place the soft-reset flag. After a handshake that numbered an accept the
+  // flag moves to the next accept stored with its flags, because the queued
+  // events are older than the lost ones. Otherwise the next event written
+  // takes it, unless a later event already owes or holds it.
+  assign flag_move = i_sreset_done && (lost_r || i_accept_lost);
+  assign owed_now = owed_r || flag_move;
+  assign soft_reset_now = !flag_move && (soft_reset_r || (i_sreset_done && !owed_r && !queued_r));
+  assign head_flag = i_head_flags.soft_reset && !flag_move;
+  assign record_flag = i_ovf_flags.soft_reset && !flag_move;
 
   // Pick the column being sent. A train event takes its columns from the
   // head of the pending list, in capture order.
@@ -146,7 +170,7 @@ module gr_l1m_stream
             event_entry.evnum = i_head_evnum;
             event_entry.bcid = i_head_bcid;
             event_entry.flags = i_head_flags;
-            event_entry.flags.soft_reset = soft_reset_now;
+            event_entry.flags.soft_reset = head_flag || soft_reset_now;
             entry = '{tag: ENT_EVENT, payload: event_entry};
           end
         end
@@ -165,7 +189,7 @@ module gr_l1m_stream
             event_entry.evnum = i_ovf_evnum;
             event_entry.bcid = i_ovf_bcid;
             event_entry.flags = i_ovf_flags;
-            event_entry.flags.soft_reset = soft_reset_now;
+            event_entry.flags.soft_reset = record_flag || soft_reset_now;
           end else begin
             event_entry.evnum = last_evnum_r + 1'b1;
             event_entry.flags.overflow = 1'b1;
@@ -265,6 +289,15 @@ module gr_l1m_stream
   assign soft_reset_nxt = (event_write && !unknown_record) ? 1'b0 : soft_reset_now;
   assign last_evnum_nxt = event_write ? event_entry.evnum : last_evnum_r;
 
+  // Follow the flag owed to an accept until its event is written
+  assign stored_write = event_write && ((phase_r == PHASE_HEAD) ? head_flag : (i_ovf_valid && record_flag));
+  assign lost_nxt = !i_sreset_done && (lost_r || i_accept_lost);
+  assign owed_nxt = owed_now && !i_accept_saved;
+  assign queued_nxt = (owed_now && i_accept_saved) || (queued_r && !flag_move && !stored_write);
+
+  assign o_flag_accept = owed_now;
+  assign o_flag_clear = flag_move;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= PHASE_HEAD;
@@ -272,6 +305,9 @@ module gr_l1m_stream
       left_r <= '0;
       resend_r <= 1'b0;
       soft_reset_r <= 1'b0;
+      lost_r <= 1'b0;
+      owed_r <= 1'b0;
+      queued_r <= 1'b0;
       last_evnum_r <= '0;
     end else begin
       phase_r <= phase_nxt;
@@ -279,6 +315,9 @@ module gr_l1m_stream
       left_r <= left_nxt;
       resend_r <= resend_nxt;
       soft_reset_r <= soft_reset_nxt;
+      lost_r <= lost_nxt;
+      owed_r <= owed_nxt;
+      queued_r <= queued_nxt;
       last_evnum_r <= last_evnum_nxt;
     end
   end
@@ -327,6 +366,16 @@ module gr_l1m_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (phase_r != PHASE_HEAD) |-> i_head_valid && !(phase_r == PHASE_COLUMN && i_head_is_cfg))
   else $error("gr_l1m_stream: entry position without an entry");
+
+  a_flag_one_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {soft_reset_r, owed_r, queued_r}
+  ))
+  else $error("gr_l1m_stream: soft-reset flag owed in more than one place");
+
+  a_flag_stored_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stored_write |-> queued_r)
+  else $error("gr_l1m_stream: stored soft-reset flag written without being owed");
 
   a_overflow_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PHASE_OVERFLOW) |-> left_r != '0)

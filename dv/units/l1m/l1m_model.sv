@@ -91,6 +91,12 @@ package l1m_model_pkg;
     bit resend;
     bit soft_reset;
     core_cfg_t sent_cfg;
+
+    // Soft-reset flag owed to the next accept, or held by a queued event,
+    // and an accept lost in the handshake under way
+    bit flag_owed;
+    bit flag_queued;
+    bit handshake_lost;
     evnum_t last_evnum;
 
     // Outputs of the cycle
@@ -110,6 +116,9 @@ package l1m_model_pkg;
     bit ev_change;
     bit ev_kept;
     bit ev_sr_skip;
+    bit ev_flag_moved;
+    bit ev_flag_cleared;
+    bit ev_flag_record;
     bit ev_deferred;
     bit ev_data_lost;
     bit ev_taken;
@@ -140,6 +149,9 @@ package l1m_model_pkg;
       left = 0;
       resend = 0;
       soft_reset = 0;
+      flag_owed = 0;
+      flag_queued = 0;
+      handshake_lost = 0;
       last_evnum = '0;
       cnt_overflow = 0;
     endfunction
@@ -209,6 +221,9 @@ package l1m_model_pkg;
       bcid_t header_bcid;
       flags_t flags;
       bit sr_now;
+      bit flag_move;
+      bit owed_now;
+      bit stored_flag = 0;
 
       release_mask = '0;
       sent_valid = 0;
@@ -222,14 +237,32 @@ package l1m_model_pkg;
       ev_change = 0;
       ev_kept = 0;
       ev_sr_skip = 0;
+      ev_flag_moved = 0;
+      ev_flag_cleared = 0;
+      ev_flag_record = 0;
       ev_deferred = 0;
       ev_data_lost = 0;
       ev_taken = 0;
       ev_taken_cols = 0;
       ev_train = 0;
 
+      // Place the soft-reset flag. After a handshake that numbered an accept
+      // it goes to the next accept kept with its flags, and every queued flag
+      // is dropped; otherwise the next event written takes it, unless a
+      // later accept owes or holds it.
+      accept = !train && in.dec.accept && in.running;
+      flag_move = in.sreset_done && (handshake_lost || (accept && in.quiesce));
+      owed_now = flag_owed || flag_move;
+      sr_now = !flag_move && (soft_reset || (in.sreset_done && !flag_owed && !flag_queued));
+      if (flag_move) begin
+        ev_flag_moved = 1;
+        ev_flag_cleared = flag_queued;
+        foreach (queue[i]) if (!queue[i].is_cfg) queue[i].flags.soft_reset = 0;
+        foreach (records[i]) records[i].flags.soft_reset = 0;
+        flag_queued = 0;
+      end
+
       // Pick the next stream entry
-      sr_now = soft_reset || in.sreset_done;
       head_cfg_unsent = queue.size() != 0 && position == AT_HEAD && queue[0].is_cfg;
       resend_path = resend && !head_cfg_unsent;
       s_valid = 0;
@@ -243,7 +276,8 @@ package l1m_model_pkg;
             if (queue[0].is_cfg) s_data = config_entry(queue[0].cfg);
             else begin
               flags_t f = queue[0].flags;
-              f.soft_reset = sr_now;
+              stored_flag = f.soft_reset;
+              f.soft_reset = stored_flag || sr_now;
               s_data = event_entry(queue[0].cols.size(), queue[0].evnum, queue[0].bcid, f);
             end
           end
@@ -252,7 +286,8 @@ package l1m_model_pkg;
             flags_t f;
             if (records.size() != 0) begin
               f = records[0].flags;
-              f.soft_reset = sr_now;
+              stored_flag = f.soft_reset;
+              f.soft_reset = stored_flag || sr_now;
               s_data = event_entry(0, records[0].evnum, records[0].bcid, f);
             end else begin
               f = '0;
@@ -325,11 +360,12 @@ package l1m_model_pkg;
       end
       soft_reset = (write && s_data.tag == ENT_EVENT && !unknown_path) ? 0 : sr_now;
       ev_sr_skip = write && unknown_path && sr_now;
+      if (write && s_data.tag == ENT_EVENT && stored_flag) flag_queued = 0;
+      handshake_lost = !in.sreset_done && (handshake_lost || (accept && in.quiesce));
 
       // Release everything pending before the boundary at a latency or
       // window change. The load of a boundary comes one bunch after it, a
       // deferred load is a boundary of its own.
-      accept = !train && in.dec.accept && in.running;
       taken = accept && !in.quiesce;
       change = !train && in.cfg_load && (latency != latency_prev || window != window_prev);
       late = change && boundary_prev;
@@ -370,6 +406,8 @@ package l1m_model_pkg;
       for (int w = 0; w <= window; w++) flags.data_lost |= lost[(target-w)&TS_MASK];
       flags.cmd_error = cmd_error || in.cmd_error;
       flags.config_change = in_change;
+      flags.soft_reset = owed_now;
+      flag_owed = owed_now;
 
       // Queue a CONFIG entry, replacing one that no accept follows
       if (in.cfg_load || cfg_first) begin
@@ -403,6 +441,8 @@ package l1m_model_pkg;
           e.offsets = taken_offsets;
           e.ovf = 0;
           queue.push_back(e);
+          flag_queued |= flag_owed;
+          flag_owed = 0;
         end else begin
           ev_overflow = 1;
           flags.overflow = 1;
@@ -410,6 +450,9 @@ package l1m_model_pkg;
           foreach (taken_cols[i]) release_mask |= col_bit(taken_cols[i]);
           if (start_records < OVF_DEPTH && start_unknown == 0) begin
             records.push_back('{evnum: in.evnum, bcid: header_bcid, flags: flags});
+            ev_flag_record = flag_owed;
+            flag_queued |= flag_owed;
+            flag_owed = 0;
           end else begin
             unknown++;
           end

@@ -263,6 +263,9 @@ module tb_l1m_env
   int n_kept;
   int n_kept_taken;
   int n_sr_skip;
+  int n_flag_moved;
+  int n_flag_cleared;
+  int n_flag_record;
   int n_deferred;
   int n_replace;
   int n_resend;
@@ -621,6 +624,9 @@ module tb_l1m_env
     if (model.ev_kept) n_kept++;
     if (model.ev_kept && model.ev_taken_cols != 0) n_kept_taken++;
     if (model.ev_sr_skip) n_sr_skip++;
+    if (model.ev_flag_moved) n_flag_moved++;
+    if (model.ev_flag_cleared) n_flag_cleared++;
+    if (model.ev_flag_record) n_flag_record++;
     if (model.ev_deferred) n_deferred++;
     if (model.ev_replace) n_replace++;
     if (model.ev_resend) n_resend++;
@@ -1056,6 +1062,7 @@ module tb_l1m_env
         require("core soft resets", n_sreset_core);
         require("hard resets", n_hard_reset);
         require("soft_reset flags", n_soft_flag);
+        require("flag moved to a later accept", n_flag_moved);
         require("CONFIG resent", n_resend);
         require("events cut", n_drop);
       end
@@ -1063,6 +1070,9 @@ module tb_l1m_env
         require("records beyond the FIFO", n_unknown);
         require("soft_reset flags", n_soft_flag);
         require("soft_reset held past a record", n_sr_skip);
+        require("flag moved to a later accept", n_flag_moved);
+        require("queued flag moved again", n_flag_cleared);
+        require("flag on a stored record", n_flag_record);
         require("events cut", n_drop);
       end
       default: ;
