@@ -305,9 +305,19 @@ module gr_uplink
   // ---------------------------------------------------------------------------
   // Lost events
 
-  // A done pulse in the cycle of a start still belongs to that frame
+  // Count the gap of every frame from the end of a handshake up to the frame
+  // with the soft-reset flag. A done pulse in the cycle of a start still
+  // belongs to that frame.
   assign lost_now = lost_pend_r || i_sreset_done;
   assign lost_gap = start_evnum - expect_r;
+
+  // Take a number below the expected one as a restart at 0 after an ECR, and
+  // saturate the count
+  function automatic logic [LOST_W-1:0] lost_events(evnum_t gap, evnum_t number);
+    evnum_t skipped;
+    skipped = gap[EVNUM_W-1] ? number : gap;
+    return (skipped > evnum_t'({LOST_W{1'b1}})) ? {LOST_W{1'b1}} : skipped[LOST_W-1:0];
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_hard_rst_n) begin
@@ -319,10 +329,9 @@ module gr_uplink
       lost_valid_r <= start && i_rst_n && lost_now;
       if (start && i_rst_n) begin
         expect_r <= start_evnum + evnum_t'(1);
-        lost_pend_r <= 1'b0;
+        lost_pend_r <= lost_now && !start_head1.flags.soft_reset;
         if (lost_now) begin
-          lost_count_r <= (lost_gap > evnum_t'({LOST_W{1'b1}})) ? {LOST_W{1'b1}} :
-              lost_gap[LOST_W-1:0];
+          lost_count_r <= lost_events(lost_gap, start_evnum);
         end
       end else if (i_sreset_done) begin
         lost_pend_r <= 1'b1;

@@ -210,6 +210,9 @@ module tb_uplink;
   int frames_dropped;
   int lost_checks;
   int lost_clamped;
+  int lost_below;
+  int lost_later;
+  int lost_frames;
   int jumps;
   int exact_gaps;
   int resets_done;
@@ -274,20 +277,31 @@ module tb_uplink;
           exact_gaps++;
         end
 
-        // Lost events at the first frame after a soft reset
+        // Count the gap of every frame up to the one with the soft-reset flag.
+        // A number below the expected one counts from 0.
         if (lost_pending) begin
           evnum_t difference;
+          evnum_t skipped;
           logic [15:0] expected_lost;
+          header1_t head1;
           difference = evnum_t'(word) - expect_evnum;
-          expected_lost = (difference > 24'hFFFF) ? 16'hFFFF : difference[15:0];
-          if (!lost_valid) fail("no lost count at the first frame after a soft reset");
+          skipped = difference[EVNUM_W-1] ? evnum_t'(word) : difference;
+          expected_lost = (skipped > 24'hFFFF) ? 16'hFFFF : skipped[15:0];
+          if (!lost_valid) fail("no lost count at a frame after a soft reset");
           else if (lost_count != expected_lost) begin
             fail($sformatf("lost count %0d, expected %0d (event %06h after %06h)", lost_count,
                            expected_lost, evnum_t'(word), expect_evnum - evnum_t'(1)));
           end
           lost_checks++;
-          if (difference > 24'hFFFF) lost_clamped++;
-          lost_pending = 1'b0;
+          if (skipped > 24'hFFFF) lost_clamped++;
+          if (difference[EVNUM_W-1]) lost_below++;
+          if (lost_frames != 0) lost_later++;
+          lost_frames++;
+          head1 = header1_t'(frame_word(frame, 1));
+          if (head1.flags.soft_reset) begin
+            lost_pending = 1'b0;
+            lost_frames  = 0;
+          end
         end
         expect_evnum = evnum_t'(word) + 1;
         if (gap_random) gap = 8'($urandom_range(6));
@@ -364,8 +378,7 @@ module tb_uplink;
     if (!pulses_expected && (cnt_frame || cnt_trunc)) begin
       fail("counter pulse outside a CRC word");
     end
-    if (lost_valid && !lost_expected)
-      fail("lost count pulse outside the first frame after a soft reset");
+    if (lost_valid && !lost_expected) fail("lost count pulse on a frame after the soft-reset flag");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -406,11 +419,12 @@ module tb_uplink;
   // after an event-counter reset, and far above
   function automatic void jump_evnum(int frame);
     evnum_t evnum;
-    case (jumps % 5)
+    case (jumps % 6)
       0: evnum = expect_evnum + evnum_t'(24'h01_0000);
       1: evnum = expect_evnum + evnum_t'(24'h00_FFFF);
       2: evnum = '0;
       3: evnum = expect_evnum - evnum_t'($urandom_range(1000, 2));
+      4: evnum = evnum_t'($urandom_range(40000, 1));
       default: evnum = expect_evnum + evnum_t'($urandom_range(24'hFF_0000, 24'h02_0000));
     endcase
     renumber(frame, evnum);
@@ -619,6 +633,9 @@ module tb_uplink;
     next_frame = 0;
     lost_pending = 1'b0;
     lost_clamped = 0;
+    lost_below = 0;
+    lost_later = 0;
+    lost_frames = 0;
     jumps = 0;
     expect_evnum = '0;
     seq = SEQ_NONE;
@@ -639,12 +656,18 @@ module tb_uplink;
     if (starve_mode && frames_cut == 0) fail("no frame was padded in the starve run");
     if ((cut_mode || bx_reset_mode) && lost_checks == 0) fail("no lost count was checked");
     if (gap_exact_mode && exact_gaps == 0) fail("no gap was checked exactly");
-    if (jump_mode && lost_clamped < 3) fail($sformatf("only %0d lost counts clamped", lost_clamped));
+    if (jump_mode && lost_clamped < 3)
+      fail($sformatf("only %0d lost counts clamped", lost_clamped));
+    if (jump_mode && lost_below < 2)
+      fail($sformatf("only %0d numbers below the expected one", lost_below));
+    if ((cut_mode || bx_reset_mode) && lost_later == 0)
+      fail("no frame counted after the first one of a soft reset");
 
     $display("tb_uplink: %0d frames, %0d cut, %0d dropped", frames_done, frames_cut,
              frames_dropped);
-    $display("tb_uplink: %0d soft resets, %0d lost counts (%0d clamped), %0d exact gaps",
-             resets_done, lost_checks, lost_clamped, exact_gaps);
+    $display(
+        "tb_uplink: %0d soft resets, %0d lost counts (%0d clamped, %0d below, %0d later), %0d exact gaps",
+        resets_done, lost_checks, lost_clamped, lost_below, lost_later, exact_gaps);
     if (errors == 0) $display("PASS: tb_uplink");
     else $display("FAIL: tb_uplink, %0d errors", errors);
     $finish;
