@@ -588,6 +588,23 @@ module gr_wilk
     end
   end
 
+  // Hold at most one COLUMN entry beyond the stream crossing
+  logic column_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      column_held_r <= 1'b0;
+    end else if (start_column) begin
+      column_held_r <= 1'b1;
+    end else if (state_r == ST_DRAIN && state_nxt == ST_IDLE) begin
+      column_held_r <= 1'b0;
+    end
+  end
+
+  a_one_column_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) start_column |-> !column_held_r)
+  else $error("gr_wilk: COLUMN entry taken before the previous column left");
+
   a_column_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_col_en |-> (int'(o_rd_col) < COLUMNS))
   else $error("gr_wilk: read column %0d beyond %0d columns", o_rd_col, COLUMNS);
