@@ -990,6 +990,12 @@ module tb_ped #(
     $display("statistics control: enable mask after the hard reset");
     check_mask('0, "after the hard reset");
 
+    $display("statistics control: mask bits above the channels read 0");
+    write_access(IND_STATISTICS, STAT_MASK, '1);
+    check_mask(all_channels(), "after writing every bit");
+    write_access(IND_STATISTICS, STAT_MASK, 64'(~all_channels()));
+    check_mask('0, "after writing only the bits above the channels");
+
     $display("statistics control: K clamp, gain and mask, unfilled buckets, abort");
     write_access(IND_STATISTICS, STAT_CONTROL, 64'd2);
     read_access(IND_STATISTICS, STAT_CONTROL, data);
