@@ -267,3 +267,59 @@ and the chain protocol was model-checked (``doc/chain_protocol.rst``).
      - None in the design. The specification tells the DAQ to raise
        start-readout only after ``o_chip_sat`` of every chip has fallen.
      - ``train_top/no_map``
+
+Review of release 1.0
+---------------------
+
+A review of release 1.0 worked soft resets in traffic and the cases that the
+specification left open through the design. The fixes below changed the
+specification first and the RTL after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-32
+     - high
+     - A core soft reset with events in the accept queue and an accept in
+       every bunch of the handshake: ``soft_reset`` lands on a queued event
+       that is older than the lost accepts, and ``CNT_SRESET_LOST``, taken
+       from the gap at that frame alone, misses the accepts lost in the
+       handshake.
+     - The flag goes to the first frame accepted after every lost event,
+       which is the first accept taken after a handshake that lost one. Every
+       frame from the end of the handshake to the flagged frame adds its
+       event-number gap to ``CNT_SRESET_LOST``.
+     - ``l1m/sreset``, ``l1m/sreset_overflow``, ``uplink/core_cut``,
+       ``uplink/mixed_a``, ``uplink/mixed_b``,
+       ``formal_harness/harness_4``, ``make formal``
+       (``formal_l1m_order``)
+   * - DR-33
+     - medium
+     - An ECR between the last frame before a soft reset and the frame
+       after it: the event number is below the expected one, the difference
+       wraps, and the lost count saturates at 65,535.
+     - A number below the expected one (a difference of 2^23 or more) is
+       taken as a restart at 0 and adds its own number.
+     - ``uplink/lost_jump``
+   * - DR-34
+     - low
+     - A write of every bit of the statistics channel mask in the train
+       build: the specification did not say what bits 63:36 read back.
+     - Specified as the RTL already behaved: they read 0, a write ignores
+       them, and the write's answer echoes the data.
+     - ``ped/control_train``
+   * - DR-35
+     - low
+     - ``AQ_LEVEL`` during a train conversion depends on how many stream
+       entries the core holds beyond the crossing, which the specification
+       did not bound, so a model cannot predict when it falls.
+     - Specified that the core takes a COLUMN entry only when it starts that
+       column's conversion, so it holds at most one beyond the crossing, and
+       asserted in ``gr_wilk`` (``a_one_column_held``).
+     - ``wilk/*``, ``train_top/status``

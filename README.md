@@ -83,7 +83,9 @@ Train build (`gr_train_top`):
   phase.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
-  registered read side.
+  registered read side. The events a soft reset loses are counted from the
+  gaps in the event numbers, and the first frame after them carries the
+  soft-reset flag.
 
 The interface is specified in `doc/interface.rst`, the architecture in
 `doc/architecture.rst`, the crossings in `doc/crossings.rst`, the column
@@ -166,7 +168,7 @@ at present.
 | Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
 | Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 8 of 8 | all | `make formal-faults` (in CI) |
+| Planted faults caught by the simulator twins of the proofs | 9 of 9 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 153,127 cells (64,536 hold buffers), 19,440 µm², 57.6 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 94,524 cells (37,615 hold buffers), 13,218 µm², 54.4 % | --- | `make pnr` |
 | Routed nets and router DRC violations, each top | every net routed (150,428 and 92,112), 0 violations | all routed, 0 | `make pnr` |
@@ -235,12 +237,6 @@ at present.
   full accept queue). The unbounded attempts (property-directed reachability,
   and k-induction with the queue layout as an invariant) gave no answer
   within 15 minutes.
-- After a core soft reset the `soft_reset` flag can stand on an event that
-  was queued before the handshake. The accepts taken during the handshake
-  are numbered and lost, so their event-number gap comes after the flagged
-  frame, and `CNT_SRESET_LOST`, which measures the gap at that frame, does
-  not count them. The receiver still sees the gap in the event numbers. The
-  specification allows this placement of the flag.
 - The SDCs apply the clock uncertainty to hold as well as setup, so the
   fast corner needs many hold buffers (64,536 of 153,127 cells in
   `gr_cont_top` and 37,615 of 94,524 in `gr_train_top`, `make pnr`).
