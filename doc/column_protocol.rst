@@ -134,7 +134,7 @@ What the models leave out
 -------------------------
 
 * Timing. The ratio of the clocks, the synchronizer latency and the conversion time appear only as the order of rules.
-* The data-lost flag of a blind bunch, the lost-event counter, the reset flag of the next frame, header contents and gr_uplink.
+* The data-lost flag of a blind bunch, the lost-event counter, the placement of the reset flag, header contents and gr_uplink.
 * CONFIG entries, the reserved queue slot and setting changes at a boundary, with the releases and flags they cause.
 * The noise veto as a separate input. A bunch is committed or erased by one free choice, which covers a hit, no hit and a veto.
 * Windows of more than one bunch (three or four columns per event), the four-entry head compare, more than three columns, changes of the active depth and the train build.
@@ -153,7 +153,7 @@ Case 1: core soft reset inside a queue entry
 Stimulus
    Continuous build. Give a hit in bunch n, and an accept whose window holds bunch n. Request a core soft reset so that it reaches gr_l1m after the EVENT entry of this event is in the bunch-to-core FIFO and before its COLUMN entry is written. The stream writer writes at most one entry per bunch clock, so with hits in two bunches of a window of 1 the request has two bunch clocks to land in. Sweep the request over every bunch clock from the accept to the last COLUMN entry.
 Expected
-   No COLUMN entry reaches gr_wilk outside an event. Every column returns to the free list exactly once. The event is counted lost, and the next frame skips its number and carries the reset flag.
+   No COLUMN entry reaches gr_wilk outside an event. Every column returns to the free list exactly once. The event is counted lost, the next frame skips its number, and the first frame after the lost events carries the reset flag.
 Seen
    After the handshake the stream writer resumed the half-sent entry and wrote its COLUMN entry with no EVENT entry before it ("COLUMN entry outside an event"). The event had already been counted lost with the FIFO, so its column would be converted into no event or into the next one.
 Fix
