@@ -295,7 +295,9 @@ specification first and the RTL after it.
        which is the first accept taken after a handshake that lost one. Every
        frame from the end of the handshake to the flagged frame adds its
        event-number gap to ``CNT_SRESET_LOST``.
-     - ``l1m/sreset``, ``l1m/sreset_overflow``, ``uplink/core_cut``,
+     - ``cont_top/sreset_core_accepts``, ``cont_top/sreset_bunch_accepts``,
+       ``train_top/sreset_flag_core``, ``train_top/sreset_flag_bunch``,
+       ``l1m/sreset``, ``l1m/sreset_overflow``, ``uplink/core_cut``,
        ``uplink/mixed_a``, ``uplink/mixed_b``,
        ``formal_harness/harness_4``, ``make formal``
        (``formal_l1m_order``)
@@ -306,14 +308,14 @@ specification first and the RTL after it.
        wraps, and the lost count saturates at 65,535.
      - A number below the expected one (a difference of 2^23 or more) is
        taken as a restart at 0 and adds its own number.
-     - ``uplink/lost_jump``
+     - ``cont_top/ecr_sreset``, ``uplink/lost_jump``
    * - DR-34
      - low
      - A write of every bit of the statistics channel mask in the train
        build: the specification did not say what bits 63:36 read back.
      - Specified as the RTL already behaved: they read 0, a write ignores
        them, and the write's answer echoes the data.
-     - ``ped/control_train``
+     - ``train_top/stats_mask``, ``ped/control_train``
    * - DR-35
      - low
      - ``AQ_LEVEL`` during a train conversion depends on how many stream
@@ -322,4 +324,4 @@ specification first and the RTL after it.
      - Specified that the core takes a COLUMN entry only when it starts that
        column's conversion, so it holds at most one beyond the crossing, and
        asserted in ``gr_wilk`` (``a_one_column_held``).
-     - ``wilk/*``, ``train_top/status``
+     - ``train_top/aq_level``, ``wilk/*``
