@@ -308,13 +308,14 @@ specification first and the RTL after it.
        wraps, and the lost count saturates at 65,535.
      - A number below the expected one (a difference of 2^23 or more) is
        taken as a restart at 0 and adds its own number.
-     - ``cont_top/ecr_sreset``, ``uplink/lost_jump``
+     - ``cont_top/ecr_sreset``, ``cont_top/sreset_ecr_accepts``,
+       ``uplink/lost_jump``
    * - DR-34
      - low
      - A write of every bit of the statistics channel mask in the train
        build: the specification did not say what bits 63:36 read back.
-     - Specified as the RTL already behaved: they read 0, a write ignores
-       them, and the write's answer echoes the data.
+     - Specified as the RTL already behaved: they read 0 and a write
+       ignores them.
      - ``train_top/stats_mask``, ``ped/control_train``
    * - DR-35
      - low

@@ -999,7 +999,9 @@ bit set, hit count 0 and the event number from header 0, then the CRC of
 everything it sent. A frame is never started before both header words and
 one further word are available. If the uplink FIFO runs dry inside a frame,
 the frame is padded and closed the same way, and the words that follow, up to
-the next header 0, are discarded.
+the next header 0, are discarded. A padded frame is sent, so it adds 1 to
+``CNT_FRAMES``, and it adds 1 to ``CNT_TRUNCATED`` because of its end-of-event
+word, although its header 1 keeps the flags it had.
 
 Train build
 -----------
@@ -1649,8 +1651,9 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - 0
      - WC
      - now
-     - frames with ``truncated``; in the train build, records with the
-       truncated bit
+     - frames with ``truncated`` in header 1 or in the end-of-event word
+       (see `Cut frames`_), each counted once; in the train build, records
+       with the truncated bit
    * - 0x62
      - CNT_WRONG_PHASE
      - 15:0
@@ -1833,7 +1836,7 @@ busy. While a run is busy only the abort bit acts. The mask takes effect at
 the next start. A write answer echoes its data, and an error answers data 0.
 The mask and the unfilled buckets have one bit per channel of the build.
 The bits above it (63:36 in the train build) always read 0, and a mask write
-ignores them, although its answer echoes them as written.
+ignores them.
 
 A table write during a statistics run lands; the run's finalization later
 overwrites the entries it fills. A start while a run is busy is ignored. K
