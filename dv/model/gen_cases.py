@@ -858,6 +858,93 @@ def case_first_sreset_core(scenario):
     return first_after_soft_reset(scenario, 2)
 
 
+def tight_soft_reset(scenario, bunch, bits):
+    """SOFT_RESET write whose span ends when the chip has seen the STOP at the latest; returns the STOP."""
+    span = i2c_write_stop(1) + STOP_DETECT_BUNCHES
+    scenario.writer.write(bunch, "SOFT_RESET", bits, span=span)
+    return bunch + i2c_write_stop(1)
+
+
+def accepts_through_soft_reset(scenario, bits, in_flight):
+    latency = 3
+    resolution = 10
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    bunch = spaced_events(scenario, start, 4, latency, 400)
+    quiet = bunch + 4 * column_bunches(resolution) + 500
+    stop = quiet + i2c_write_stop(1)
+
+    # Events still in the core when the reset lands
+    for offset in in_flight:
+        scenario.hit(stop - offset, scenario.rng.sample(range(64), 3))
+        scenario.accept(stop - offset + latency)
+    tight_soft_reset(scenario, quiet, bits)
+
+    # An accept in every bunch from just before the STOP to well after the latest end of the handshake
+    last = stop + STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES + 20
+    for bunch in range(stop - 2, last + 1):
+        scenario.accept(bunch, columns=0)
+    spaced_events(scenario, last + 300, 3, latency, 400)
+    scenario.epilogue()
+    return 4 + len(in_flight) + last - stop + 3 + 3
+
+
+@case(seed=27)
+def case_sreset_bunch_accepts(scenario):
+    frames = accepts_through_soft_reset(scenario, 1, ())
+    return {"frames": frames, "columns": 7, "windows": ["bunch"], "flag_count": {"soft_reset": 1}}
+
+
+@case(seed=28)
+def case_sreset_core_accepts(scenario):
+    frames = accepts_through_soft_reset(scenario, 2, (300, 120))
+    return {"frames": frames, "columns": 9, "windows": ["core"], "flag_count": {"soft_reset": 1}}
+
+
+@case(seed=29)
+def case_ecr_sreset(scenario):
+    latency = 3
+    resolution = 8
+    scenario.resolution = resolution
+    writer = scenario.writer
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    bunch = spaced_events(scenario, start, 4, latency, 300)
+
+    # Events 4 and 5, an ECR and events 0 to 2 wait behind the throttle and are lost to a bunch soft reset
+    quiet = bunch + 4 * column_bunches(resolution) + 500
+    writer.throttle(quiet, 1)
+    for offset in (20, 30):
+        scenario.accept(quiet + offset, columns=0)
+    writer.command(quiet + 40, "ECR")
+    for offset in (50, 60, 70):
+        scenario.accept(quiet + offset, columns=0)
+    stop = tight_soft_reset(scenario, quiet + 100, 1)
+    writer.throttle(stop + 40, 0)
+
+    # Event 3 ends the reset below the expected number 4 and adds 3
+    scenario.accept(stop + 60, columns=0)
+    bunch = spaced_events(scenario, stop + 300, 2, latency, 300)
+
+    # An ECR while nothing is lost: event 0 ends a core soft reset and adds nothing
+    quiet = bunch + 2 * column_bunches(resolution) + 500
+    writer.command(quiet, "ECR")
+    stop = tight_soft_reset(scenario, quiet + 100, 2)
+    scenario.accept(stop + 60, columns=0)
+    bunch = spaced_events(scenario, stop + 300, 2, latency, 300)
+
+    # An ECR with no soft reset pending adds nothing either
+    writer.command(bunch + 500, "ECR")
+    scenario.accept(bunch + 600, columns=0)
+    scenario.epilogue()
+    return {
+        "frames": 11,
+        "columns": 8,
+        "flag_events": {"soft_reset": [4, 7]},
+        "counters": {"CNT_SRESET_LOST": 3},
+        "removed": 5,
+    }
+
+
 # Checks of each case against its intent
 
 
@@ -897,6 +984,12 @@ def check(name, expect, ideal, estimate, comparison):
         seen = [event.cfg["res"] for event in events]
         if seen != expect["resolutions"]:
             errors.append(f"resolutions {seen}, expected {expect['resolutions']}")
+    if "windows" in expect:
+        seen = [window["kind"] for window in ideal.windows if window["events"]]
+        if seen != expect["windows"]:
+            errors.append(f"soft-reset windows with events {seen}, expected {expect['windows']}")
+    if "removed" in expect and len(ideal.removed) != expect["removed"]:
+        errors.append(f"{len(ideal.removed)} events lost behind the throttle, expected {expect['removed']}")
     if "orbit" in expect and ideal.orbit != expect["orbit"]:
         errors.append(f"orbit {ideal.orbit}, expected {expect['orbit']}")
     if "status" in expect:
@@ -912,7 +1005,7 @@ def check(name, expect, ideal, estimate, comparison):
     if expect.get("lossy"):
         if expect.get("estimate_overflow") and not comparison["overflow"]:
             errors.append("the estimate shows no overflow record")
-    elif comparison["same"] != len(events):
+    elif comparison["same"] + comparison["window"] != len(events):
         errors.append(f"the timing estimate differs from the ideal run ({dict(comparison)}): the case is not robust")
     if ideal.stim.warnings:
         errors.append(f"stimulus warnings: {ideal.stim.warnings[:3]}")

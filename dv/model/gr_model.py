@@ -26,6 +26,17 @@ STATUS_SETTLE_BUNCHES = 500
 I2C_BIT_BUNCHES = 100
 RESET_SYNC_BUNCHES = 2
 
+# Bunches of the START and STOP conditions of the testbench's master, and the allowance for the chip's
+# SCL and SDA synchronizers and spike filter to see a STOP
+I2C_START_BUNCHES = 24
+I2C_STOP_BUNCHES = 76
+STOP_DETECT_BUNCHES = 8
+
+# A frame counts as sent before a soft reset only when the timing estimate ends it this many bunches
+# before the STOP of the write
+SENT_MARGIN = 200
+COUNTER_LIMIT = 0xFFFF
+
 
 # Fast commands
 CMD_IDLE = 0
@@ -340,6 +351,11 @@ def i2c_read_span(nbytes):
     return I2C_BIT_BUNCHES * (9 * (nbytes + 3) + 6)
 
 
+def i2c_write_stop(nbytes):
+    """Bunches from the start of a write to its STOP on the bus."""
+    return I2C_START_BUNCHES + 9 * I2C_BIT_BUNCHES * (nbytes + 2) + I2C_STOP_BUNCHES
+
+
 class Stimulus:
     def __init__(self):
         self.build = "cont"
@@ -482,7 +498,20 @@ class Column:
 
 
 class Event:
-    __slots__ = ("evnum", "accept", "target", "bcid", "flags", "columns", "cfg", "words", "kind", "column_words")
+    __slots__ = (
+        "evnum",
+        "accept",
+        "target",
+        "bcid",
+        "flags",
+        "columns",
+        "cfg",
+        "words",
+        "kind",
+        "column_words",
+        "window",
+        "sent",
+    )
 
     def __init__(self, evnum, accept, target, bcid, flags, columns, cfg, kind="event"):
         self.evnum = evnum
@@ -495,6 +524,8 @@ class Event:
         self.words = None
         self.kind = kind
         self.column_words = []
+        self.window = None
+        self.sent = None
 
 
 class Timing:
@@ -509,6 +540,7 @@ class Timing:
         self.derand = 0
         self.ready = collections.deque()
         self.sending = 0
+        self.on_line = None
         self.gap = 0
         self.returns = collections.defaultdict(list)
 
@@ -564,12 +596,15 @@ class Timing:
             self.derand -= 1
             if not self.sending:
                 self.gap = gap_setting
+                self.on_line.sent[1] = bunch
         elif self.gap:
             self.gap -= 1
         elif self.ready and not throttle:
             event = self.ready.popleft()
             self.sending = len(event.words) - 1
             self.derand -= 1
+            event.sent = [bunch, None]
+            self.on_line = event
 
         # Finish the core job
         if self.job is not None and bunch >= self.job[1]:
@@ -659,6 +694,10 @@ class Model:
         self.soft_reset_flag = False
         self.lost_since_reset = 0
         self.handshake_until = -1
+        self.sreset_windows = []
+        self.windows = []
+        self.removed = []
+        self.unknown_counters = {}
         self.boundary_lw = None
         self.deferred_until = None
         self.events = []
@@ -832,21 +871,21 @@ class Model:
         reason = "a resolution change" if resolution else "an abort" if aborted else "its last sample"
         self.notes.append(f"bunch {bunch}: statistics run ends on {reason}, unfilled {self.stats.unfilled:016x}")
 
-    def soft_reset(self, bunch, bits):
+    def soft_reset(self, bunch, bits, stop=None):
         all_columns = (1 << COLUMNS) - 1
         self.handshake_until = bunch + HANDSHAKE_BUNCHES
+        self.sreset_windows.append({"stop": bunch if stop is None else stop, "apply": bunch, "bits": bits})
         if bits & 1:
             self.pending.clear()
             self.blind.clear()
             self.selected.clear()
             self.automask = 0
             self.rate_counts = [0] * CHANNELS
+            # The core drops its events in either handshake, and every column comes back
             if self.timing is not None:
-                for event in self.timing.clear_bunch_side():
+                for event in self.timing.clear_bunch_side() + self.timing.clear_core_side():
                     self.drop_event(event, bunch, "bunch soft reset")
-                self.free = all_columns & ~sum(1 << col for col in self.timing.core_columns())
-            else:
-                self.free = all_columns
+            self.free = all_columns
             self.soft_reset_flag = True
         if bits & 2:
             if self.stats.busy:
@@ -871,7 +910,7 @@ class Model:
 
     # I2C
 
-    def apply_write(self, bunch, address, nbytes, value):
+    def apply_write(self, bunch, address, nbytes, value, start=None):
         was_running = self.get_reg("CTRL") & 1
         actions = self.write_bytes(address, nbytes, value)
         running = self.get_reg("CTRL") & 1
@@ -886,7 +925,8 @@ class Model:
             self.running = False
             self.selecting = False
         if actions["SOFT_RESET"] & 3:
-            self.soft_reset(bunch, actions["SOFT_RESET"])
+            stop = None if start is None else start + i2c_write_stop(nbytes)
+            self.soft_reset(bunch, actions["SOFT_RESET"], stop)
         if actions["IND_CMD"] & 3:
             self.indirect(bunch, actions["IND_CMD"])
 
@@ -981,7 +1021,7 @@ class Model:
 
         # Finish the I2C transactions that stop here
         for start, stop, address, nbytes, value in self.writes_at.get(bunch, []):
-            self.apply_write(bunch, address, nbytes, value)
+            self.apply_write(bunch, address, nbytes, value, start)
         if self.deferred_until is not None and bunch >= self.deferred_until:
             self.deferred_until = None
             self.apply_boundary(bunch)
@@ -1047,7 +1087,8 @@ class Model:
     def accept(self, bunch):
         evnum = self.evcnt
         self.evcnt = (self.evcnt + 1) & EVNUM_MASK
-        if bunch <= self.handshake_until:
+        in_handshake = bunch <= self.handshake_until
+        if in_handshake and not self.ideal:
             self.lost_since_reset += 1
             self.notes.append(f"bunch {bunch}: event {evnum} accepted during a soft-reset handshake, lost")
             return
@@ -1059,7 +1100,7 @@ class Model:
         if self.cmd_error:
             flags |= FLAG["cmd_error"]
             self.cmd_error = False
-        if self.soft_reset_flag:
+        if self.soft_reset_flag and not in_handshake:
             flags |= FLAG["soft_reset"]
             self.soft_reset_flag = False
             if self.lost_since_reset:
@@ -1261,6 +1302,175 @@ class Model:
         self.last_bunch = bunch
 
 
+# Events lost to soft resets
+
+
+def set_soft_reset_flag(event, on):
+    """Set or clear soft_reset in header 1 and redo the CRC."""
+    bit = FLAG["soft_reset"] << 9
+    words = event.words
+    words[1] = words[1] | bit if on else words[1] & ~bit
+    words[-1] = frame_crc(words[:-1])
+    event.flags = event.flags | FLAG["soft_reset"] if on else event.flags & ~FLAG["soft_reset"]
+
+
+def throttled_through(stim, first, last):
+    """i_up_throttle is high in every bunch from first to last."""
+    changes = sorted(stim.throttle.items())
+    level = 0
+    for bunch, value in changes:
+        if bunch > first:
+            break
+        level = value
+    return bool(level) and not any(first < bunch <= last and not value for bunch, value in changes)
+
+
+def resolve_soft_resets(ideal, estimate=None):
+    """Mark the events each soft reset may lose, drop those it must lose, and place the soft_reset flag.
+
+    A soft reset acts between the STOP of its write and the latest end of its handshake. An event accepted
+    in that span, or queued before it and not sent 200 bunches before the STOP by the estimate, may be lost
+    or sent, so its frame goes into the reset's window. After a bunch soft reset an event queued behind a
+    throttle held past the handshake is lost. The first event accepted after the span closes the window and
+    carries the flag.
+    """
+    sent = {(event.evnum, event.accept): event.sent for event in estimate.events} if estimate else {}
+    events = ideal.events
+    removed = []
+    windows = []
+    for reset in ideal.sreset_windows:
+        stop, bits = reset["stop"], reset["bits"]
+        detect = max(reset["apply"], stop + STOP_DETECT_BUNCHES)
+
+        def unsent(event):
+            if estimate is None:
+                return False
+            times = sent.get((event.evnum, event.accept))
+            return not times or times[1] is None or times[1] >= stop - SENT_MARGIN
+
+        queued = [
+            event
+            for event in events
+            if event.accept < stop and event.window is None and event not in removed and unsent(event)
+        ]
+        taken = [event for event in events if stop <= event.accept <= detect]
+
+        # A bunch soft reset waits for the frame on the line
+        extra = max((len(event.words) for event in queued + taken), default=0) if bits & 1 else 0
+        end = detect + HANDSHAKE_BUNCHES + extra
+        window = {"stop": stop, "end": end, "kind": "bunch" if bits & 1 else "core", "events": []}
+        for event in queued:
+            if bits & 1 and throttled_through(ideal.stim, event.accept, end):
+                removed.append(event)
+                ideal.notes.append(f"bunch {stop}: event {event.evnum} queued behind the throttle, lost")
+            else:
+                event.window = window
+                window["events"].append(event)
+        for event in events:
+            if stop <= event.accept <= end:
+                event.window = window
+                window["events"].append(event)
+        closing = next((event for event in events if event.accept > end and event not in removed), None)
+        if closing is None:
+            raise StimulusError(f"bunch {stop}: no accept after the soft reset to carry its flag")
+        window["closing"] = closing
+        windows.append(window)
+        for event in window["events"]:
+            if event.columns and event.accept >= stop:
+                ideal.stim.warnings.append(f"bunch {event.accept}: accept after a soft-reset STOP takes a column")
+            set_soft_reset_flag(event, False)
+        set_soft_reset_flag(closing, True)
+        ideal.notes.append(
+            f"bunch {stop}: soft reset over by bunch {end}, {len(window['events'])} events may be lost, "
+            f"event {closing.evnum} carries the flag"
+        )
+
+    for event in removed:
+        events.remove(event)
+    for window in windows:
+        indices = sorted(events.index(event) for event in window["events"])
+        if indices and indices[-1] - indices[0] + 1 != len(indices):
+            raise StimulusError(f"bunch {window['stop']}: the frames of the soft-reset window are not consecutive")
+    ideal.windows = windows
+    ideal.removed = removed
+    count_soft_reset_losses(ideal)
+
+
+def count_soft_reset_losses(ideal):
+    """CNT_SRESET_LOST from the gaps of the frames sent while a soft reset is pending, and the counter reads."""
+    events = ideal.events
+    pending = set()
+    for window in ideal.windows:
+        members = window["events"] + [window["closing"]]
+        indices = [events.index(event) for event in members]
+        pending.update(range(min(indices), max(indices) + 1))
+    additions = []
+    expected = 0
+    for index, event in enumerate(events):
+        if index in pending:
+            gap = (event.evnum - expected) & EVNUM_MASK
+            amount = min(COUNTER_LIMIT, event.evnum if gap >= (EVNUM_MASK + 1) >> 1 else gap)
+            if amount:
+                additions.append((event.accept, amount))
+                ideal.notes.append(f"bunch {event.accept}: event {event.evnum} adds {amount} to CNT_SRESET_LOST")
+        expected = (event.evnum + 1) & EVNUM_MASK
+
+    # Counters that a window leaves open are not compared from its STOP on
+    unknown = {}
+    for window in ideal.windows:
+        if window["events"]:
+            names = ["CNT_SRESET_LOST", "CNT_FRAMES"] + (["CNT_TRUNCATED"] if window["kind"] == "core" else [])
+            for name in names:
+                unknown[name] = min(unknown.get(name, window["stop"]), window["stop"])
+
+    def changes(name):
+        if name == "CNT_SRESET_LOST":
+            return additions
+        removed = [event for event in ideal.removed if name == "CNT_FRAMES" or event.flags & FLAG["truncated"]]
+        return [(event.accept, -1) for event in removed]
+
+    clears = collections.defaultdict(list)
+    for start, stop, address, nbytes, _value in ideal.stim.writes:
+        for name in ("CNT_SRESET_LOST", "CNT_FRAMES", "CNT_TRUNCATED"):
+            if address <= REG[name][0] < address + nbytes:
+                clears[name].append(stop)
+
+    def adjusted(name, base, stop):
+        cleared = max((bunch for bunch in clears[name] if bunch <= stop), default=-1)
+        if name != "CNT_SRESET_LOST":
+            return base + sum(amount for bunch, amount in changes(name) if cleared < bunch <= stop)
+        value = 0
+        for bunch, amount in additions:
+            if cleared < bunch <= stop:
+                value = min(COUNTER_LIMIT, value + amount)
+        return value
+
+    stops = {start: stop for start, stop, _address, _nbytes in ideal.stim.reads}
+    for position, (start, address, nbytes, value, mask) in enumerate(ideal.read_results):
+        stop = stops[start]
+        for name in ("CNT_SRESET_LOST", "CNT_FRAMES", "CNT_TRUNCATED"):
+            reg_addr, reg_bytes = REG[name][0], REG[name][1]
+            if not (address < reg_addr + reg_bytes and reg_addr < address + nbytes):
+                continue
+            base = 0
+            for offset in range(reg_bytes):
+                index = reg_addr + offset - address
+                if 0 <= index < nbytes:
+                    base |= ((value >> (8 * index)) & 0xFF) << (8 * offset)
+            field = adjusted(name, base, stop)
+            known = 0 if name in unknown and stop >= unknown[name] else 0xFF
+            for offset in range(reg_bytes):
+                index = reg_addr + offset - address
+                if 0 <= index < nbytes:
+                    value = value & ~(0xFF << (8 * index)) | ((field >> (8 * offset)) & 0xFF) << (8 * index)
+                    mask = mask & ~(0xFF << (8 * index)) | known << (8 * index)
+        ideal.read_results[position] = (start, address, nbytes, value, mask)
+    last = ideal.last_bunch
+    for name in ("CNT_SRESET_LOST", "CNT_FRAMES", "CNT_TRUNCATED"):
+        ideal.counters[name] = adjusted(name, ideal.counters[name], last)
+    ideal.unknown_counters = unknown
+
+
 def masked_words(words):
     """Frame words without the column numbers and the CRC, which depend on conversion timing."""
     masked = list(words[:2])
@@ -1276,14 +1486,17 @@ def masked_words(words):
 
 
 def compare_runs(ideal, estimate):
-    """Classify each ideal event against the estimate: kept, overflow, data_lost or other."""
+    """Classify each ideal event against the estimate: kept, overflow, data_lost, other or in a soft-reset window."""
     by_number = {}
     for event in estimate.events:
         by_number.setdefault((event.evnum, event.accept), event)
     result = collections.Counter()
+    windowed = {id(window["closing"]) for window in ideal.windows}
     for event in ideal.events:
         other = by_number.get((event.evnum, event.accept))
-        if other is None:
+        if event.window is not None or id(event) in windowed:
+            result["window"] += 1
+        elif other is None:
             result["missing"] += 1
         elif masked_words(other.words) == masked_words(event.words):
             result["same"] += 1
@@ -1349,6 +1562,11 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
         handle.write(f"predicted_lost {lost}\n")
         handle.write(f"end {ideal.stim.end}\n")
         handle.write(f"drain {ideal.stim.drain}\n")
+        handle.write(f"truncated {ideal.counters['CNT_TRUNCATED']}\n")
+        for window in ideal.windows:
+            if window["events"]:
+                indices = [ideal.events.index(event) for event in window["events"]]
+                handle.write(f"window {min(indices)} {max(indices)} {window['kind']}\n")
         for key, value in (limits or {}).items():
             handle.write(f"{key} {value}\n")
     flag_totals = collections.Counter()
@@ -1368,7 +1586,7 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
         handle.write(f"event_count {ideal.evcnt}\n")
         handle.write(f"orbit {ideal.orbit}\n")
         handle.write(f"lossy {1 if lossy else 0}\n")
-        for key in ("same", "overflow", "data_lost", "other", "missing"):
+        for key in ("same", "overflow", "data_lost", "other", "missing", "window"):
             handle.write(f"estimate {key} {comparison[key]}\n")
         handle.write(f"estimate overflow_records {estimate.counters['CNT_OVERFLOW']}\n")
         handle.write(f"estimate blind {estimate.counters['CNT_BLIND']}\n")
@@ -1386,6 +1604,7 @@ def run_model(stim_path, stream_depth=4):
     ideal.run()
     estimate = Model(stim, ideal=False, stream_depth=stream_depth)
     estimate.run()
+    resolve_soft_resets(ideal, estimate)
     return ideal, estimate, compare_runs(ideal, estimate)
 
 

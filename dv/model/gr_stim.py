@@ -3,9 +3,10 @@
 import os
 import random
 
-from gr_model import (
+from gr_model import (  # noqa: F401
     CHANNELS,
     I2C_BIT_BUNCHES,
+    STOP_DETECT_BUNCHES,
     CMD_NAMES,
     CODE_BITS,
     CORE_PER_BUNCH,
@@ -13,18 +14,14 @@ from gr_model import (
     fcmd_encode,
     i2c_read_span,
     i2c_write_span,
+    i2c_write_stop,
 )
 
 PULSE_OFFSET = 4.0
 PULSE_WIDTH = 8.0
 
-# Bunches of the START and STOP conditions of the testbench's master, and its bus free time
-I2C_START_BUNCHES = 24
-I2C_STOP_BUNCHES = 76
+# Bus free time of the testbench's master after a STOP
 I2C_BUS_FREE_BUNCHES = 52
-
-# Allowance for the chip's SCL and SDA synchronizers and spike filter to see a STOP
-STOP_DETECT_BUNCHES = 8
 
 
 def number(value):
@@ -44,11 +41,6 @@ def stored_value(amplitude):
 def exact_value(code, resolution):
     """Stored value and delay at 12-bit weight whose conversion at this resolution gives exactly this code."""
     return (code + 0.3) * (1 << (CODE_BITS - resolution)), 0.2
-
-
-def i2c_write_stop(nbytes):
-    """Bunches from the start of a write to its STOP on the bus."""
-    return I2C_START_BUNCHES + 9 * I2C_BIT_BUNCHES * (nbytes + 2) + I2C_STOP_BUNCHES
 
 
 def code_at(amplitude, resolution):

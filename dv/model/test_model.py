@@ -362,8 +362,8 @@ class ResetTest(unittest.TestCase):
         self.assertEqual(model.counters["CNT_FCMD_SEC"], 1)
         self.assertEqual(model.orbit, 2)
 
-    def test_core_soft_reset_blocks_accepts(self):
-        print("test: an accept during a core soft-reset handshake is numbered and lost")
+    def test_core_soft_reset_window(self):
+        print("test: an accept during a core soft-reset handshake may be lost, and the next accept carries the flag")
         scenario = Scenario("core reset", "test_model.py", 1)
         start = scenario.prologue([("LATENCY", 4)])
         stop = scenario.writer.write(start, "SOFT_RESET", 2)
@@ -373,9 +373,37 @@ class ResetTest(unittest.TestCase):
         scenario.accept(stop + 44)
         scenario.writer.end(stop + 200, 10)
         model = run_scenario(scenario)
-        self.assertEqual([event.evnum for event in model.events], [1])
-        self.assertTrue(model.events[0].flags & FLAG["soft_reset"])
-        self.assertEqual(model.counters["CNT_SRESET_LOST"], 1)
+        gr_model.resolve_soft_resets(model)
+        self.assertEqual([event.evnum for event in model.events], [0, 1])
+        self.assertIs(model.events[0].window, model.windows[0])
+        self.assertFalse(model.events[0].flags & FLAG["soft_reset"])
+        self.assertTrue(model.events[1].flags & FLAG["soft_reset"])
+        self.assertIn("CNT_SRESET_LOST", model.unknown_counters)
+
+    def test_number_below_expected_adds_itself(self):
+        print("test: after an ECR the frame that ends a soft reset adds its own number to CNT_SRESET_LOST")
+        scenario = Scenario("ecr", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4)])
+        for offset in range(0, 80, 20):
+            scenario.accept(start + offset, columns=0)
+        scenario.writer.throttle(start + 500, 1)
+        scenario.accept(start + 520, columns=0)
+        scenario.accept(start + 530, name="ECR", columns=0)
+        scenario.accept(start + 540, columns=0)
+        scenario.accept(start + 550, columns=0)
+        stop = scenario.writer.write(start + 600, "SOFT_RESET", 1)
+        scenario.writer.throttle(stop + 50, 0)
+        scenario.accept(stop + 100, columns=0)
+        stop = scenario.writer.read(stop + 2000, "CNT_SRESET_LOST")
+        scenario.writer.end(stop + 100, 1000)
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "case.stim")
+            scenario.writer.save(path)
+            ideal, _estimate, _comparison = gr_model.run_model(path)
+        self.assertEqual([event.evnum for event in ideal.events], [0, 1, 2, 3, 2])
+        self.assertTrue(ideal.events[4].flags & FLAG["soft_reset"])
+        self.assertEqual(ideal.counters["CNT_SRESET_LOST"], 2)
+        self.assertEqual(ideal.read_results[-1][3:], (2, 0xFFFF))
 
 
 if __name__ == "__main__":

@@ -7,6 +7,7 @@ package tb_cont_pkg;
   localparam int CODE_BITS = 12;
   localparam realtime BUNCH_PERIOD = 25.0ns;
   localparam logic [31:0] IDLE_WORD = 32'hBCBC_BCBC;
+  localparam logic [31:0] FILL_WORD = 32'hF1F1_F1F1;
 
   // Decoded fast command data
   localparam int CMD_IDLE = 0;

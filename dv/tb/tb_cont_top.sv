@@ -283,6 +283,7 @@ module tb_cont_top;
           cal_enable = data[1];
         end
         8'h03: begin
+          if (data[1:0] != 0) u_rx.soft_reset_written();
           if (probe_sreset && data[1:0] != 0) begin
             logic [511:0] expected = '0;
             logic [511:0] mask = '0;
@@ -296,6 +297,11 @@ module tb_cont_top;
           if (depth_register < 4) depth_register = 4;
           if (depth_register > COLUMNS) depth_register = COLUMNS;
         end
+
+        // Clear the counts kept for the counters that follow the frames
+        8'h60, 8'h61: u_rx.cut_frames = 0;
+        8'h64, 8'h65: u_rx.sreset_lost = 0;
+        8'h66, 8'h67, 8'h68, 8'h69: u_rx.frames_sent = 0;
         default: ;
       endcase
     end
@@ -447,6 +453,25 @@ module tb_cont_top;
     bunch = -1;
   endtask
 
+  // Read the counters that a soft-reset window leaves to the frames received
+  task automatic probe_window_counters();
+    logic [511:0] expected = '0;
+    logic [511:0] mask = '0;
+    int truncated = u_rx.truncated_model + u_rx.cut_frames;
+    expected[15:0] = 16'(truncated > 65535 ? 65535 : truncated);
+    expected[47:32] = 16'(u_rx.sreset_lost);
+    expected[79:48] = 32'(u_rx.frames_sent);
+    mask[15:0] = '1;
+    mask[79:32] = '1;
+    $display("%0t bunch %0d: %0d frames cut, %0d events lost to soft resets by the frames received", $realtime,
+             bunch, u_rx.cut_frames, u_rx.sreset_lost);
+    u_i2c.probe("CNT_TRUNCATED, CNT_SRESET_LOST and CNT_FRAMES", 8'h60, 10, expected, mask);
+    do begin
+      @(posedge clk_bx);
+      bunch++;
+    end while (!u_i2c.idle());
+  endtask
+
   // Main sequence
 
   initial begin
@@ -531,6 +556,7 @@ module tb_cont_top;
       @(posedge clk_bx);
       bunch++;
     end
+    if (u_rx.window_count() > 0) probe_window_counters();
     finish_run();
   end
 

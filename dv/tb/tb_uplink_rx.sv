@@ -36,6 +36,30 @@ module tb_uplink_rx
   // Column that captured each bunch a frame refers to
   int captured_column[int];
 
+  // Soft-reset windows of the model: frames that may be lost, and the frame that closes each window
+  int window_of[int];
+  int closed_by[int];
+  string window_kind[$];
+  int window_flags[$];
+  int window_flag_frame[$];
+  int window_after_skip[$];
+  int window_skips[$];
+  int truncated_model = 0;
+
+  // What the chip's counters must hold after soft resets, from the frames received
+  logic [23:0] uplink_expected = '0;
+  bit sreset_pending = 1'b0;
+  int sreset_lost = 0;
+  int frames_sent = 0;
+  int cut_frames = 0;
+
+  // Cover points
+  int cover_accepts_lost = 0;
+  int cover_flag_after_gap = 0;
+  int cover_queued_kept = 0;
+  int cover_below_expected = 0;
+  int cover_frame_cut = 0;
+
   // Receiver state
   logic [31:0] received[$];
   int received_length = 0;
@@ -127,9 +151,23 @@ module tb_uplink_rx
     file = $fopen({directory, "/check.txt"}, "r");
     if (file == 0) return -1;
     while ($fgets(line, file) != 0) begin
+      int last;
+      string kind;
       if ($sscanf(line, "%s %d", key, value) != 2) continue;
+      if (key == "window") begin
+        if ($sscanf(line, "%s %d %d %s", key, value, last, kind) != 4 || last < value) return -1;
+        for (int index = value; index <= last; index++) window_of[index] = window_kind.size();
+        closed_by[last+1] = window_kind.size();
+        window_kind.push_back(kind);
+        window_flags.push_back(0);
+        window_flag_frame.push_back(-1);
+        window_after_skip.push_back(-1);
+        window_skips.push_back(0);
+        continue;
+      end
       case (key)
         "frames": expected_frames = value;
+        "truncated": truncated_model = value;
         "lossy": lossy = value != 0;
         "max_lost": max_lost = value;
         "end": end_bunch = value;
@@ -173,8 +211,9 @@ module tb_uplink_rx
     return $sformatf("channel word of channel %0d", expected[31:26]);
   endfunction
 
-  // Index of the first word that differs from the model, or -1
-  function automatic int compare_frame(int frame, output string reason, output bit codes_ok);
+  // Index of the first word up to body_end that differs from the model, or -1; header 1 is compared under mask
+  function automatic int compare_frame(int frame, output string reason, output bit codes_ok,
+                                       input logic [31:0] header_mask = '1, input int body_end = -1);
     int first = frame_first_word[frame];
     int length = frame_length[frame];
     int column = frame_first_column[frame];
@@ -183,13 +222,14 @@ module tb_uplink_rx
     int index = 2;
     codes_ok = 1'b1;
     reason = "";
+    if (body_end < 0) body_end = length - 2;
     if (received[0] !== expected_words[first]) return 0;
-    if (received[1] !== expected_words[first+1]) return 1;
+    if (((received[1] ^ expected_words[first+1]) & header_mask) !== '0) return 1;
     if (received.size() != length) begin
       reason = "frame length differs";
       return 1;
     end
-    while (index < length - 2) begin
+    while (index < body_end) begin
       logic [31:0] want = expected_words[first+index];
       logic [31:0] seen = received[index];
       int kept = int'(want[6:0]);
@@ -209,7 +249,7 @@ module tb_uplink_rx
       end
       index++;
       column++;
-      for (int channel = 0; channel < kept; channel++) begin
+      for (int channel = 0; channel < kept && index < body_end; channel++) begin
         int charge_difference;
         int time_difference;
         want = expected_words[first+index];
@@ -227,8 +267,71 @@ module tb_uplink_rx
         index++;
       end
     end
-    if (received[length-2] !== expected_words[first+length-2]) return length - 2;
+    if (body_end == length - 2 && received[length-2] !== expected_words[first+length-2]) return length - 2;
     return -1;
+  endfunction
+
+  // A frame cut by a core reset: the words sent before the cut, FILL_WORD up to the end-of-event word, and
+  // an end-of-event word with only the truncated bit and the event number
+  function automatic bit cut_frame(int frame);
+    int length = frame_length[frame];
+    logic [31:0] end_word = {4'hE, 9'd0, 1'b1, 2'b00, received[0][15:0]};
+    int fill = length - 2;
+    string reason;
+    bit codes_ok;
+    if (received.size() != length || received[length-2] !== end_word) return 1'b0;
+    while (fill > 2 && received[fill-1] === FILL_WORD) fill--;
+    return compare_frame(frame, reason, codes_ok, ~(32'd1 << FLAG_SOFT_RESET), fill) < 0;
+  endfunction
+
+  // Frames of a soft-reset window that the chip did not send: the count up to the frame received, or 0
+  function automatic int window_skip(int frame);
+    logic [31:0] header_mask = ~(32'd1 << FLAG_SOFT_RESET);
+    if (!window_of.exists(frame)) return 0;
+    for (int next = frame; window_of.exists(next) || closed_by.exists(next); next++) begin
+      int first = frame_first_word[next];
+      if (received[0] === expected_words[first] && ((received[1] ^ expected_words[first+1]) & header_mask) === '0)
+        return next - frame;
+      if (closed_by.exists(next)) break;
+    end
+    return 0;
+  endfunction
+
+  // The flag goes on the first frame after the last frame lost in a window, or on one frame if none was lost
+  function automatic void check_window_flag(int window);
+    int wanted = window_after_skip[window];
+    if (window_flags[window] == 1 && (window_skips[window] == 0 || window_flag_frame[window] == wanted)) return;
+    if (window_skips[window] == 0)
+      error($sformatf("soft-reset window %0d lost no frame and flagged %0d frames, not one", window,
+                      window_flags[window]));
+    else
+      error($sformatf("soft-reset window %0d: soft_reset on %0d frames from frame %0d, expected on frame %0d only",
+                      window, window_flags[window], window_flag_frame[window], wanted));
+  endfunction
+
+  // The uplink's lost count: each frame sent while a soft reset is pending adds its gap, or its own number
+  // when it lies below the expected one. A window stays pending up to its closing frame, whatever frame the
+  // chip flags, because the frames after the last lost one add nothing.
+  function automatic void count_lost(logic [23:0] evnum, bit ends);
+    logic [23:0] gap = evnum - uplink_expected;
+    int amount = gap >= 24'h80_0000 ? int'(evnum) : int'(gap);
+    if (sreset_pending) begin
+      if (gap >= 24'h80_0000) cover_below_expected++;
+      if (amount > 65535) amount = 65535;
+      sreset_lost = sreset_lost + amount > 65535 ? 65535 : sreset_lost + amount;
+      if (ends) sreset_pending = 1'b0;
+    end
+    uplink_expected = evnum + 24'd1;
+    frames_sent++;
+  endfunction
+
+  // The STOP of a SOFT_RESET write: frames from here on count until one carries the flag
+  function automatic void soft_reset_written();
+    sreset_pending = 1'b1;
+  endfunction
+
+  function automatic int window_count();
+    return window_kind.size();
   endfunction
 
   // Report the first difference of a frame
@@ -288,11 +391,12 @@ module tb_uplink_rx
     logic [23:0] next = last_evnum + 24'd1;
     if (frames_in_pass == 0) return evnum == 24'd0 || soft_reset;
     if (evnum == next) return 1'b1;
-    if (evnum == 24'd0 && i_ecrs > ecrs_used) begin
+    if (soft_reset && (evnum - next) < 24'h80_0000) return 1'b1;
+    if ((evnum == 24'd0 || soft_reset) && i_ecrs > ecrs_used) begin
       ecrs_used++;
       return 1'b1;
     end
-    return soft_reset && (evnum - next) < 24'h80_0000;
+    return 1'b0;
   endfunction
 
   // Check one complete frame
@@ -300,20 +404,48 @@ module tb_uplink_rx
     int frame = o_frames;
     logic [31:0] crc = 32'hFFFF_FFFF;
     logic [23:0] evnum = received[0][23:0];
+    logic [31:0] header_mask = '1;
     string reason;
     bit codes_ok;
     int index;
     bit is_lost = 1'b0;
+    int skip = frame < expected_frames ? window_skip(frame) : 0;
+    int window = -1;
     for (int word = 0; word < received.size() - 1; word++) crc = crc32_word(crc, received[word]);
     crc = ~crc;
     frame_done = 1'b1;
     frame_crc_ok = crc === received[received.size()-1];
-    frame_evnum_ok = evnum_in_order(evnum, received[1][FLAG_SOFT_RESET]);
+    frame_evnum_ok = evnum_in_order(evnum, received[1][FLAG_SOFT_RESET]) || skip > 0;
     frame_codes_ok = 1'b1;
     previous_evnum = last_evnum;
     last_evnum = evnum;
     frames_in_pass++;
-    o_frames++;
+
+    // Frames of a soft-reset window that the chip lost
+    if (skip > 0) begin
+      window = window_of[frame];
+      $display("%0t bunch %0d: frames %0d to %0d (events %0d to %0d) lost to a soft reset", $realtime, i_bunch,
+               frame, frame + skip - 1, expected_words[frame_first_word[frame]][23:0],
+               expected_words[frame_first_word[frame+skip-1]][23:0]);
+
+      // Frames received between two gaps were queued before the handshake and kept
+      if (window_skips[window] > 0) cover_queued_kept += frame - window_after_skip[window];
+      window_skips[window] += skip;
+      window_after_skip[window] = frame + skip;
+      cover_accepts_lost += skip;
+      frame += skip;
+    end
+    o_frames = frame + 1;
+    count_lost(evnum, closed_by.exists(frame) || received[1][FLAG_SOFT_RESET] && !window_of.exists(frame));
+    if (closed_by.exists(frame)) window = closed_by[frame];
+    if (window >= 0) begin
+      header_mask[FLAG_SOFT_RESET] = 1'b0;
+      if (received[1][FLAG_SOFT_RESET]) begin
+        if (window_flags[window] == 0) window_flag_frame[window] = frame;
+        window_flags[window]++;
+        if (frame == window_after_skip[window]) cover_flag_after_gap++;
+      end
+    end
     if (frame >= expected_frames) begin
       error($sformatf("frame %0d (event %0d, %0d words) arrived after the %0d frames the model expects", frame,
                       evnum, received.size(), expected_frames));
@@ -332,10 +464,18 @@ module tb_uplink_rx
     end else if (lossy && lost_data_frame(frame)) begin
       is_lost = 1'b1;
     end else begin
-      index = compare_frame(frame, reason, codes_ok);
+      index = compare_frame(frame, reason, codes_ok, header_mask);
       frame_codes_ok = codes_ok;
-      if (index >= 0) report_mismatch(frame, index, reason);
+      if (index >= 0 && window_of.exists(frame) && window_kind[window_of[frame]] == "core" && cut_frame(frame)) begin
+        $display("%0t bunch %0d: frame %0d event %0d cut by the core soft reset", $realtime, i_bunch, frame, evnum);
+        cut_frames++;
+        cover_frame_cut++;
+        frame_codes_ok = 1'b1;
+      end else if (index >= 0) begin
+        report_mismatch(frame, index, reason);
+      end
     end
+    if (closed_by.exists(frame)) check_window_flag(closed_by[frame]);
     if (is_lost) begin
       lost++;
       $display("%0t bunch %0d: frame %0d event %0d lost (%s)", $realtime, i_bunch, frame, evnum,
@@ -367,6 +507,17 @@ module tb_uplink_rx
     o_frames = 0;
     ecrs_used = 0;
     last_evnum = '0;
+    uplink_expected = '0;
+    sreset_pending = 1'b0;
+    sreset_lost = 0;
+    frames_sent = 0;
+    cut_frames = 0;
+    foreach (window_kind[window]) begin
+      window_flags[window] = 0;
+      window_flag_frame[window] = -1;
+      window_after_skip[window] = -1;
+      window_skips[window] = 0;
+    end
   endfunction
 
   // Receive one word per bunch
@@ -419,6 +570,14 @@ module tb_uplink_rx
         idle_words = 0;
       end
     end
+  end
+
+  final begin
+    $display("  cover sreset_accepts_lost: %0d", cover_accepts_lost);
+    $display("  cover sreset_flag_after_gap: %0d", cover_flag_after_gap);
+    $display("  cover sreset_queued_kept: %0d", cover_queued_kept);
+    $display("  cover sreset_below_expected: %0d", cover_below_expected);
+    $display("  cover sreset_frame_cut: %0d", cover_frame_cut);
   end
 
   // Assertions
