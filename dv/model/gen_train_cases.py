@@ -16,6 +16,7 @@ from gr_train_model import (  # noqa: E402
     CONV_FAULT,
     PED_STALE,
     PHASE_NAMES,
+    SOFT_RESET,
     SRESET_BUNCHES,
     TOKEN_BUNCHES,
     column_cycles,
@@ -653,6 +654,103 @@ def case_train_status(scenario):
                        (3, 0, 1, "CONVERSION")]}
 
 
+def sreset_flag_case(scenario, kind):
+    """One domain's soft resets in IDLE, DONE and CONVERTED: the flag on the next train and the lost maps counted."""
+    scenario.prologue()
+    stop = scenario.soft_reset(0, kind, at=scenario.cursor)
+    scenario.cursor = stop + 20
+    bunch = scenario.train(scenario.cursor + 20, 200, [2, 1, 2, 1])
+
+    # Chip 2 is reset once its map is read out
+    scenario.cursor = bunch + 20
+    scenario.soft_reset(2, kind, at=scenario.cursor)
+    first, last = scenario.acquisition(scenario.cursor + 20, 200)
+    for chip in range(CHIPS):
+        scenario.random_hits(chip, first, last, 2)
+    bunch, _bound = scenario.conversion(last + 16)
+
+    # Chip 1 once and chip 3 twice in CONVERTED lose their maps, and every token gets a no-map record from them
+    scenario.cursor = bunch + 20
+    scenario.soft_reset(1, kind, at=scenario.cursor)
+    scenario.soft_reset(3, kind, at=scenario.cursor)
+    scenario.soft_reset(3, kind, at=scenario.cursor)
+    bunch = scenario.readout(scenario.cursor + 20)
+    bunch = scenario.readout(bunch + 20)
+    scenario.cursor = bunch + 20
+    bunch = scenario.train(scenario.cursor + 20, 200, [1, 1, 1, 1])
+    scenario.cursor = bunch + 20
+    for chip in range(CHIPS):
+        scenario.read(chip, "CNT_SRESET_LOST", 2)
+    scenario.end()
+    return {"records": 16, "soft_reset": [0, 1, 2, 3],
+            "counters": {(0, "CNT_SRESET_LOST"): 0, (1, "CNT_SRESET_LOST"): 2, (2, "CNT_SRESET_LOST"): 0,
+                         (3, "CNT_SRESET_LOST"): 2},
+            "soft_reset_records": {0: [0], 1: [1, 2, 3], 2: [1], 3: [1, 2, 3]}}
+
+
+@case(seed=19)
+def case_train_sreset_flag_bunch(scenario):
+    return sreset_flag_case(scenario, "bunch")
+
+
+@case(seed=20)
+def case_train_sreset_flag_core(scenario):
+    return sreset_flag_case(scenario, "core")
+
+
+def indirect_read(scenario, chip, target, index):
+    """Indirect read command, then IND_DATA and IND_STATUS."""
+    scenario.write(chip, "IND_ADDR", (target << 12) | index)
+    scenario.write(chip, "IND_CMD", 1)
+    return scenario.read(chip, REG["IND_DATA"][0], 10)
+
+
+@case(seed=21)
+def case_train_stats_mask(scenario):
+    """Statistics channel masks with bits above the 36 channels, read back through the indirect window."""
+    scenario.prologue()
+    masks = {0: (1 << 64) - 1, 1: ((1 << 64) - 1) & ~((1 << 36) - 1), 2: 0xA5A5_A5A5_A5A5_A5A5}
+    for chip, mask in masks.items():
+        scenario.write(chip, REG["IND_ADDR"][0], (2 << 12) | 1 | (mask << 16) | (2 << 80), nbytes=11)
+        scenario.read(chip, REG["IND_DATA"][0], 8)
+        indirect_read(scenario, chip, 2, 1)
+    indirect_read(scenario, 3, 2, 2)
+
+    # A train leaves the masks as they are
+    bunch = scenario.train(scenario.cursor + 20, 200, [1, 1, 1, 1])
+    scenario.cursor = bunch + 20
+    indirect_read(scenario, 2, 2, 1)
+    scenario.end()
+    return {"records": 4, "ind_data": {0: [(1 << 64) - 1, (1 << 36) - 1], 1: [masks[1], 0],
+                                       2: [masks[2], masks[2] & ((1 << 36) - 1), masks[2] & ((1 << 36) - 1)]}}
+
+
+@case(seed=22)
+def case_train_aq_level(scenario):
+    """AQ_LEVEL fetched while the seventh of 16 full-scale columns converts, when the last COLUMN entry still waits."""
+    scenario.prologue()
+    for channel in range(CHANNELS):
+        scenario.amdef(0, 0, channel, (4093.2, 0.2), (4093.2, 0.2))
+    start = scenario.cursor + 20
+    first, _last = scenario.acquisition(start, 1200)
+    for index in range(16):
+        scenario.hit(first + 3 * index, 0, scenario.rng.sample(range(CHANNELS), 3))
+    for chip in range(1, CHIPS):
+        scenario.hit(first + 10 * chip, chip, [chip])
+
+    # The read's byte is fetched 1,412 bunches after its START, about 600 bunches into the conversion
+    fall = start + 1212
+    scenario.read(0, "AQ_LEVEL", 1, at=fall + ADC_SETTLE + 600 - 1412)
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+    scenario.add(fall + 1400, "wait conv")
+    scenario.cursor = fall + 1410
+    bunch = scenario.readout(scenario.cursor)
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 4, "columns": 19, "aq_level": [(0, 1)]}
+
+
 # Checks of each case against its intent
 
 
@@ -687,6 +785,22 @@ def check_case(name, model, intent):
             for index, record in enumerate(records):
                 if bool(record.eoe & bit) != (chip in intent[key].get(index, [])):
                     problems.append(f"chip {chip} record {index}: {key} bit {int(bool(record.eoe & bit))}")
+    if "aq_level" in intent:
+        seen = [(chip, value & 0xFF if mask & 0xFF else None)
+                for chip, _start, address, _nbytes, value, mask in model.read_results if address == REG["AQ_LEVEL"][0]]
+        if seen != intent["aq_level"]:
+            problems.append(f"AQ_LEVEL reads {seen}, intended {intent['aq_level']}")
+    for chip, indices in intent.get("soft_reset_records", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        seen = [index for index, record in enumerate(records) if record.eoe & SOFT_RESET]
+        if seen != indices:
+            problems.append(f"chip {chip}: soft-reset bit on records {seen}, intended {indices}")
+    for chip, values in intent.get("ind_data", {}).items():
+        seen = [value & 0xFFFF_FFFF_FFFF_FFFF for reader, _start, address, _nbytes, value, _mask in model.read_results
+                if reader == chip and address == REG["IND_DATA"][0]]
+        if seen != values:
+            problems.append(f"chip {chip}: IND_DATA reads {[hex(value) for value in seen]}, intended "
+                            f"{[hex(value) for value in values]}")
     for (chip, name), value in intent.get("counters", {}).items():
         if model.chips[chip].counters[name] != value:
             problems.append(f"chip {chip} {name} {model.chips[chip].counters[name]}, intended {value}")

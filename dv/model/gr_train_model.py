@@ -58,9 +58,9 @@ SRESET_BUNCHES = STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES
 I2C_START_BUNCHES = 12
 I2C_STOP_BUNCHES = 38
 
-# Entries of the stream crossing, and the stream entries that the core may hold beyond it at most
+# Entries of the stream crossing, and the COLUMN entry that the core holds beyond it while it converts
 STREAM_DEPTH = 8
-CORE_HELD = 4
+CORE_HELD = 1
 
 # Bunch clocks after an edge that a registered output may take to follow it
 PIN_SLACK = 2
@@ -335,6 +335,8 @@ class Chip:
         self.queue_one = None
         self.pending_faults = {}
         self.unknown_counters = set()
+        self.stats_mask = 0
+        self.ind_known = (1 << 64) - 1
         self.queue_unknown_until = RESET_SYNC_BUNCHES + 2
         self.pins = {name: [(RESET_SYNC_BUNCHES, 0)] for name in PINS}
 
@@ -391,16 +393,34 @@ class Chip:
             elif access == "WC":
                 self.counters[name] = 0
                 self.unknown_counters.discard(name)
-        if indirect == 2:
-            target, index = self.get_reg("IND_ADDR") >> 12, self.get_reg("IND_ADDR") & 0xFFF
-            if target == 0 and index < 2 * CHANNELS:
-                self.ped[index] = self.get_reg("IND_DATA")
-            else:
-                self.model.note(f"bunch {bunch}: chip {self.index} indirect write to target {target} not modelled")
-        elif indirect:
-            self.model.note(f"bunch {bunch}: chip {self.index} indirect read not modelled")
+        if indirect:
+            self.indirect(bunch, indirect)
         if soft_reset:
             self.soft_reset(bunch, "bunch" if soft_reset & 1 else "core")
+
+    def indirect(self, bunch, command):
+        """An indirect access, served at once, and the part of IND_DATA that the model then knows."""
+        target, index = self.get_reg("IND_ADDR") >> 12, self.get_reg("IND_ADDR") & 0xFFF
+        data = self.get_reg("IND_DATA")
+        channels = (1 << CHANNELS) - 1
+        everything = (1 << 64) - 1
+        if command == 2 and target == 0 and index < 2 * CHANNELS:
+            self.ped[index] = data
+        elif command == 2 and target == 2 and index == 1:
+            # The mask keeps one bit per channel of the build
+            self.stats_mask = data & channels
+        elif command != 2 and target == 2 and index == 1:
+            self.set_reg("IND_DATA", self.stats_mask)
+            self.ind_known = everything
+        elif command != 2 and target == 2 and index == 2:
+            # The unfilled buckets are not modelled, but the bits above the channels read 0
+            self.set_reg("IND_DATA", 0)
+            self.ind_known = everything & ~channels
+        elif command == 2:
+            self.model.note(f"bunch {bunch}: chip {self.index} indirect write to target {target} not modelled")
+        else:
+            self.ind_known = 0
+            self.model.note(f"bunch {bunch}: chip {self.index} indirect read of target {target} not modelled")
 
     def read(self, address, nbytes):
         value = mask = 0
@@ -414,6 +434,9 @@ class Chip:
             elif name == "STATUS":
                 # TRAIN_PHASE, with SRESET and CORE_RESET low outside a handshake
                 byte, known = int(self.phase not in (IDLE, DONE)) << 4, 0x1C
+            elif name == "IND_DATA":
+                shift = 8 * (addr - REG[name][0])
+                byte, known = (self.get_reg(name) >> shift) & 0xFF, (self.ind_known >> shift) & 0xFF
             elif name is not None:
                 field = self.read_value(name)
                 if field is None:
@@ -550,10 +573,14 @@ class Chip:
                      for _column in self.committed)
         self.conv_end = start + 4 + int(math.ceil(cycles / CORE_PER_BUNCH))
         floors = list(itertools.accumulate(self.column_floor(column) / CORE_PER_BUNCH for column in self.committed))
-        held = len(self.committed) - STREAM_DEPTH - CORE_HELD
         self.first_return = start + int(floors[0]) if floors else start
         self.conv_floor = start + int(floors[-1]) if floors else start
-        self.queue_one = (start, start + int(floors[held - 1])) if held > 0 else None
+
+        # The last COLUMN entry enters the crossing once column `held` has ended its time run, before its
+        # channels leave
+        held = len(self.committed) - STREAM_DEPTH - CORE_HELD
+        enabled = CHANNELS - bin(self.core_cfg["ch_mask"]).count("1")
+        self.queue_one = (start, start + int(floors[held - 1] - enabled / CORE_PER_BUNCH)) if held > 0 else None
         self.map = self.build_map(number % TRAIN_MOD)
         self.pending_faults = dict(self.map["faults"])
         self.sreset_flag = False
