@@ -865,7 +865,7 @@ def tight_soft_reset(scenario, bunch, bits):
     return bunch + i2c_write_stop(1)
 
 
-def accepts_through_soft_reset(scenario, bits, in_flight):
+def accepts_through_soft_reset(scenario, bits, in_flight, ecr_after=None):
     latency = 3
     resolution = 10
     scenario.resolution = resolution
@@ -880,13 +880,18 @@ def accepts_through_soft_reset(scenario, bits, in_flight):
         scenario.accept(stop - offset + latency)
     tight_soft_reset(scenario, quiet, bits)
 
-    # An accept in every bunch from just before the STOP to well after the latest end of the handshake
+    # An accept in every bunch from just before the STOP to well after the latest end of the handshake, or an
+    # ECR in one of them
     last = stop + STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES + 20
+    ecr = None if ecr_after is None else stop + ecr_after
     for bunch in range(stop - 2, last + 1):
-        scenario.accept(bunch, columns=0)
+        if bunch == ecr:
+            scenario.writer.command(bunch, "ECR")
+        else:
+            scenario.accept(bunch, columns=0)
     spaced_events(scenario, last + 300, 3, latency, 400)
     scenario.epilogue()
-    return 4 + len(in_flight) + last - stop + 3 + 3
+    return 4 + len(in_flight) + last - stop + 3 + 3 - (ecr is not None)
 
 
 @case(seed=27)
@@ -897,7 +902,13 @@ def case_sreset_bunch_accepts(scenario):
 
 @case(seed=28)
 def case_sreset_core_accepts(scenario):
-    frames = accepts_through_soft_reset(scenario, 2, (300, 120))
+    frames = accepts_through_soft_reset(scenario, 2, (240, 120))
+    return {"frames": frames, "columns": 9, "windows": ["core"], "flag_count": {"soft_reset": 1}}
+
+
+@case(seed=33)
+def case_sreset_ecr_accepts(scenario):
+    frames = accepts_through_soft_reset(scenario, 2, (240, 120), ecr_after=10)
     return {"frames": frames, "columns": 9, "windows": ["core"], "flag_count": {"soft_reset": 1}}
 
 
