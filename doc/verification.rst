@@ -273,8 +273,10 @@ Model outputs
        in the mask (see `Counters and status registers`_)
    * - ``check.txt``
      - ``key value`` lines: ``frames``, ``words``, ``lossy``,
-       ``predicted_lost``, ``end``, ``drain`` and, for a lossy case,
-       ``max_lost``
+       ``predicted_lost``, ``end``, ``drain``, ``truncated`` (the final
+       ``CNT_TRUNCATED``), for a lossy case ``max_lost``, and a line
+       ``window first last kind`` for each soft-reset window (see
+       `Soft-reset windows`_)
    * - ``summary.txt``
      - frame, column and flag totals, the expected counters, the timing
        estimate, and any warning or note about the stimulus
@@ -310,6 +312,55 @@ must not exceed ``max_lost``. In the overflow case at least one overflow
 record must arrive. In a lossy case the reads are compared only in
 ``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE``, and the counters are not
 compared.
+
+Soft-reset windows
+~~~~~~~~~~~~~~~~~~
+
+Which events a soft reset loses depends on when the chip sees the STOP, how
+long the handshake takes and what the core and the uplink hold at that
+moment, which the specification bounds but does not fix. The model therefore
+gives each soft reset a window, from the STOP of its write on the pins to
+the latest end of its handshake: 8 bunches to see the STOP, 12 for the
+handshake and, for a bunch soft reset, the longest frame that can be on the
+line. The frames of the window are those of every accept taken in it and of
+every event queued before it that the timing estimate has not sent 200
+bunches before the STOP. Each of them may be sent or lost. The first event
+accepted after the window closes it. An event queued behind a throttle that
+stays high until the window closes is lost to a bunch soft reset for
+certain, and the model drops it from the frames. A window without frames is
+exact: its closing frame carries ``soft_reset`` and adds its gap to
+``CNT_SRESET_LOST`` by the rule below, and the model compares the counters
+as in any case.
+
+``check.txt`` lists each window with frames as ``window first last kind``,
+``kind`` being ``bunch`` or ``core``. The receiver then checks:
+
+* a frame of the window that does not arrive is lost only when a later
+  frame of the same window, or its closing frame, arrives next, in order,
+  with the model's header 0 and header 1;
+* the frames that arrive are compared as usual, except ``soft_reset``; after
+  a core soft reset a frame of the window may instead arrive cut, with the
+  model's headers and length, the model's words up to the first
+  ``FILL_WORD``, ``FILL_WORD`` up to the end-of-event word, and an
+  end-of-event word with only the truncated bit and the event number;
+* ``soft_reset`` is on exactly one frame of the window and its closing
+  frame, and when a frame was lost, on the first frame that arrived after
+  the last one lost.
+
+The receiver keeps the uplink's lost count itself: from the STOP of each
+``SOFT_RESET`` write, every frame adds ``(N - E) mod 2^24``, or ``N`` when
+that gap is 2^23 or more, each addition and the sum limited to 65,535, until
+the closing frame of the window, or until a frame with ``soft_reset`` where
+the reset has no window with frames. ``E`` is one more than the previous
+frame's number, 0 after ``i_rst_n``. The frames that start before the
+handshake and those after the last lost one add nothing, so the sum depends
+neither on when the handshake ends nor on which frame the chip flags. A case with such a window does not compare
+``CNT_SRESET_LOST`` and ``CNT_FRAMES`` in ``reads.txt`` from the window on,
+nor ``CNT_TRUNCATED`` after a core soft reset. After its last frame the
+testbench reads ``CNT_TRUNCATED`` to ``CNT_FRAMES`` instead and expects the
+model's ``truncated`` plus the cut frames, the receiver's lost count, and
+the frames received since ``i_rst_n``. A write that clears one of these
+counters clears the receiver's count as well.
 
 Counters and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -371,9 +422,9 @@ The model does not cover:
 * the number of stream entries between the accept queue and the core, so it
   cannot say exactly which accepts overflow (the estimate assumes four);
 * column numbers, which depend on when the core returns columns;
-* frames cut by a core reset (``FILL_WORD`` padding) and events lost in
-  flight to a soft reset, so the soft-reset cases are quiet around the
-  write;
+* which events a soft reset loses and which frame it cuts, for which the
+  model gives a window instead (see `Soft-reset windows`_), and the flag
+  passed over an overflow record beyond the overflow FIFO;
 * when the core serves an indirect access, so ``IND_STATUS.BUSY`` and
   ``NOT_READY`` read as 0 and the cases leave at least 1,000 bunches
   between a command and the read of its result;
@@ -416,8 +467,12 @@ and the cases avoid the situations in which it matters.
   compared; the cases write them before reading them.
 * The core counters of timeouts and stuck comparators count a channel once
   per column when its charge run, its time run or both show the fault.
-* A core soft reset starts the same handshake as a bunch soft reset, so
-  accepts during it are numbered and lost.
+* A soft reset's window ends 20 bunches after the STOP, or 12 after the end
+  of the write's span when that is later, plus the longest frame of the
+  window for a bunch soft reset. An event counts as sent before the STOP when
+  the timing estimate ends its frame 200 bunches before it.
+* A frame cut by a core soft reset counts once in ``CNT_TRUNCATED`` and once
+  in ``CNT_FRAMES``.
 
 Test plan
 ---------
@@ -557,6 +612,33 @@ timing estimate and the ideal run disagree in an exact case.
    * - ``first_sreset_bunch``, ``first_sreset_core``
      - accept and hit in the first bunch after each soft reset in a run, and
        an I2C START once the bus is free
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``sreset_bunch_accepts``
+     - bunch soft reset with an accept in every bunch from two bunches
+       before the STOP to 20 bunches after the latest end of the handshake:
+       the events lost, ``soft_reset`` on the first frame after them, and
+       ``CNT_SRESET_LOST`` and ``CNT_FRAMES`` against the frames received
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``sreset_core_accepts``
+     - the same with a core soft reset, one event with a column on the line
+       and one in conversion when it lands: the frame on the line cut, events
+       queued before the handshake and sent after it without the flag
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``sreset_ecr_accepts``
+     - the same with an ECR in place of the accept 10 bunches after the
+       STOP, so that the frame after the lost events is numbered below the
+       expected one
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``ecr_sreset``
+     - events queued behind the throttle, an ECR and more events lost to a
+       bunch soft reset, so that the frame after them is numbered below the
+       expected one and adds its own number to ``CNT_SRESET_LOST``; an ECR
+       before a core soft reset that loses nothing, and an ECR with no soft
+       reset pending, which add nothing
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``loss_short``
@@ -926,13 +1008,15 @@ Cover points
 A testbench prints each of its cover points at the end of a run as
 ``cover <name>: <count>``, and ``make coverage`` adds the counts of the
 unit's runs. ``dv/cover_points.txt`` lists the cover points of the test plan:
-those of the column manager and matching testbenches, and the corner cases of
-the requirements at each top. The corner cases are counted by
+those of the column manager and matching testbenches, the corner cases of
+the requirements at each top, and the events lost to soft resets at the
+continuous top. The corner cases are counted by
 ``tb_cover_cont`` and ``tb_cover_train``, which the file lists of
 ``cont_top`` and ``train_top`` bind into ``gr_cont_top`` and
 ``gr_train_top``. They watch ports of the top and of the units inside the
 core. In the train testbench each of the four chips counts its own cases,
-and the counts are added.
+and the counts are added. The receiver ``tb_uplink_rx`` counts the soft-reset
+points from the frames on ``o_up_data`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -975,6 +1059,31 @@ and the counts are added.
      - a column leaves ``gr_wilk`` with its timeout flag
      - ``cmp_errors``, and in the train build ``cmp_faults``,
        ``hold_limit`` and ``sreset_bunch``
+   * - ``sreset_accepts_lost``
+     - continuous
+     - the receiver finds a frame of a soft-reset window missing
+     - ``sreset_bunch_accepts``, ``sreset_core_accepts``,
+       ``sreset_ecr_accepts``
+   * - ``sreset_flag_after_gap``
+     - continuous
+     - ``soft_reset`` arrives on the first frame after the last one lost in
+       a window
+     - ``sreset_bunch_accepts``, ``sreset_core_accepts``,
+       ``sreset_ecr_accepts``
+   * - ``sreset_queued_kept``
+     - continuous
+     - a frame of a window arrives between two gaps, an event queued before
+       a core soft reset and sent after it
+     - ``sreset_core_accepts``, ``sreset_ecr_accepts``
+   * - ``sreset_frame_cut``
+     - continuous
+     - a frame of a window arrives cut by a core soft reset
+     - ``sreset_core_accepts``, ``sreset_ecr_accepts``
+   * - ``sreset_below_expected``
+     - continuous
+     - a frame sent while a soft reset is pending is numbered below the
+       expected one
+     - ``ecr_sreset``, ``sreset_ecr_accepts``
 
 The continuous build has no trains, so saturation mid-train is a train
 case. The train build takes no accepts and has no window, so both window

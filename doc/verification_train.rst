@@ -196,7 +196,7 @@ The model knows a value only where the specification fixes it:
      - 0 outside CONVERSION, except in the bunches after a rise of
        ``i_start_acq`` and during a soft-reset handshake; 0 in CONVERSION
        before the conversion starts; 1 while the last COLUMN entry of a
-       long train must still wait (see the assumptions)
+       train of 10 or more columns must still wait (see below)
    * - ``TRAIN_PHASE``
      - the model's phase, and CONVERSION until the shortest conversion the
        stored values allow has passed
@@ -208,6 +208,18 @@ The model knows a value only where the specification fixes it:
    * - ``CNT_TRUNCATED``, ``CNT_SRESET_LOST``
      - the records with the truncated bit, and the no-map records with the
        soft-reset bit, counted when their chip releases the line
+   * - ``IND_DATA``
+     - the value last written, or what an indirect read of the statistics
+       target loaded: the channel enable mask, whose bits 63:36 read 0
+       whatever was written, or for the unfilled buckets bits 63:36 alone,
+       at 0; unknown after an indirect read of another target
+
+The last COLUMN entry of a train of ``n`` columns enters the crossing no
+earlier than the end of the time run of column ``n - 9``, because the core
+holds one COLUMN entry beyond the eight-entry crossing. The model takes the
+shortest time of each column from its stored values, with both runs lasting
+until the latest enabled comparator fires, and knows that ``AQ_LEVEL`` reads
+1 from 24 bunches after the conversion start to 24 bunches before that bound.
 
 Output levels
 ~~~~~~~~~~~~~
@@ -277,11 +289,8 @@ the cases avoid the situations in which it matters.
   once the reset synchronizer has passed ``i_rst_n``.
 * A blind bunch with a valid hit counts in ``CNT_DROPPED_HITS`` when every
   column within ``DEPTH`` is committed at the edge that decides it.
-* The core holds at most four stream entries beyond the eight entries of the
-  stream crossing. The last COLUMN entry of a train with ``n`` columns
-  therefore enters the crossing only after ``n - 12`` columns have been
-  converted, and ``AQ_LEVEL`` reads 1 until then. The ``status`` run relies
-  on this with 16 columns.
+* The core serves an indirect access to the statistics target at once, so
+  the cases read ``IND_DATA`` a whole I2C transaction after the command.
 
 Runs
 ----
@@ -370,6 +379,24 @@ including its conversion fault and stale-pedestal bits.
    * - ``long``
      - a 1 ms train of 5,000 bunches with columns on both sides of the
        BCID wrap, whose BCID words must carry wrap counts 0 and 1
+   * - ``sreset_flag_bunch``
+     - bunch soft resets of chip 0 in IDLE, of chip 2 in DONE, of chip 1
+       once and chip 3 twice in CONVERTED: the soft-reset bit on the next
+       train of each, on no train of the others, on the no-map records of
+       chips 1 and 3 for two tokens, and ``CNT_SRESET_LOST`` of every chip
+       (2 for chips 1 and 3, 0 for the others)
+   * - ``sreset_flag_core``
+     - the same with core soft resets
+   * - ``stats_mask``
+     - statistics channel masks written with every bit set, with bits 63:36
+       alone and with a pattern, read back through the indirect window with
+       bits 63:36 at 0, ``IND_DATA`` read as written before the read
+       command, bits 63:36 of the unfilled buckets at 0, and a mask kept
+       through a train
+   * - ``aq_level``
+     - 16 columns near full scale at 12 bits in chip 0, ``AQ_LEVEL`` fetched
+       about 600 bunches into the conversion, while the seventh column
+       converts, reads 1
 
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as
@@ -397,7 +424,7 @@ same chip holds the token. It does not cover:
 
 * a soft reset in the few bunches in which the train event starts streaming;
 * a token that arrives during a soft-reset handshake;
-* ``CTRL.PWR_FORCE``, the statistics run and the core counters of the
-  indirect window;
+* ``CTRL.PWR_FORCE``, the statistics run, bits 35:0 of the unfilled
+  buckets and the core counters of the indirect window;
 * ``CNT_FRAMES``, and ``AQ_LEVEL`` and ``FREE_COLUMNS`` while the columns of a
   train are streamed and returned.

@@ -190,8 +190,9 @@ at present.
   analog memory, the comparators (driven by the ramp range output), the fast
   command source, the I2C master and the serializer receiver, and compares
   every frame word by word with the Python reference model (`dv/model`). Its
-  29 runs include throttle, fast command errors, each soft reset alone in
-  traffic, `i_rst_n` in traffic, a random start state, an accept, a hit and an
+  33 runs include throttle, fast command errors, each soft reset alone in
+  traffic and with an accept in every bunch of its handshake, ECRs around
+  soft resets, `i_rst_n` in traffic, a random start state, an accept, a hit and an
   I2C START in the first bunch after each reset, vetoes, BCID wraps and
   resyncs in the window, resolution changes in flight, comparator faults,
   window 3, truncation, suppression, and pedestal statistics runs read back
@@ -202,14 +203,15 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 18 runs cover random
+  end-of-event word included. Its 22 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
   limit, wrong-phase edges, chips without a map, each soft reset alone in
   every phase and while a chip holds the token, `i_rst_n` in a train, a random
   start state, first-bunch accesses, a 5,000-bunch train across the BCID
-  wrap, and the status registers read in every train phase. The fault
-  counters and the lost-train count are read back through I2C.
+  wrap, the status registers read in every train phase, and the statistics
+  mask above the 36 channels. The fault counters and the lost-train count
+  are read back through I2C.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
