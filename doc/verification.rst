@@ -47,9 +47,10 @@ The model's own tests run with ``python3 -m unittest discover dv/model``.
 They check the Hamming code table, the frame CRC against zlib and a
 bitwise CRC, the conversion codes, the pedestal finalization against NumPy,
 a hand-worked matching example, a statistics run and its abort, the error
-answers of the indirect window, the bunches in reset, the core soft-reset
-handshake, the conversion-fault counters per column, and the status
-registers at quiet time and in traffic.
+answers of the indirect window, the bunches in reset, the window of a core
+soft reset, the lost count of a frame numbered below the expected one, the
+conversion-fault counters per column, and the status registers at quiet
+time and in traffic.
 
 For the pedestal statistics, ``gr_model.py --ped FILE --k 10`` prints
 NumPy's mean and population standard deviation of a file of charge codes

@@ -280,8 +280,6 @@ the cases avoid the situations in which it matters.
   conversion, or 0 if none has since ``i_rst_n`` or an ECR.
 * The hit count counts channels, once per channel with the hit bit set, not
   time and charge words separately.
-* The first train streamed after any soft reset carries the soft-reset bit,
-  as the first event after a soft reset does in the continuous build.
 * A soft reset reaches a chip that sends its map between the STOP of the
   write and the end of the handshake (20 bunches later), so the record holds
   the map words started before some bunch of that window.

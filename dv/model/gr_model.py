@@ -1582,7 +1582,10 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
         for name in FLAG_BITS:
             handle.write(f"flag {name} {flag_totals[name]}\n")
         for name in COUNTERS:
-            handle.write(f"counter {name} {ideal.counters[name]}\n")
+            if name in ideal.unknown_counters:
+                handle.write(f"counter {name} unknown from bunch {ideal.unknown_counters[name]}\n")
+            else:
+                handle.write(f"counter {name} {ideal.counters[name]}\n")
         handle.write(f"event_count {ideal.evcnt}\n")
         handle.write(f"orbit {ideal.orbit}\n")
         handle.write(f"lossy {1 if lossy else 0}\n")
