@@ -472,8 +472,6 @@ and the cases avoid the situations in which it matters.
   of the write's span when that is later, plus the longest frame of the
   window for a bunch soft reset. An event counts as sent before the STOP when
   the timing estimate ends its frame 200 bunches before it.
-* A frame cut by a core soft reset counts once in ``CNT_TRUNCATED`` and once
-  in ``CNT_FRAMES``.
 
 Test plan
 ---------
