@@ -31,6 +31,5 @@ export PLACE_DENSITY = 0.60
 # Routed nets and worst slack of each corner and clock, beside the flow's reports
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/report_final.tcl
 
-# Hold buffering after the clock tree, with room for the routed wires
+# Hold repair with room for the routed wires
 export HOLD_SLACK_MARGIN = 10
-export POST_CTS_TCL = $(PROJECT_ROOT)/syn/repair_hold.tcl

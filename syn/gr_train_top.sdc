@@ -6,8 +6,14 @@ set core_period 2604
 set bx_period 200000
 create_clock -name clk_core -period $core_period [get_ports i_clk_core]
 create_clock -name clk_bx -period $bx_period [get_ports i_clk_bx]
-set_clock_uncertainty 25 [get_clocks clk_core]
-set_clock_uncertainty 100 [get_clocks clk_bx]
+set_clock_uncertainty -setup 25 [get_clocks clk_core]
+set_clock_uncertainty -setup 100 [get_clocks clk_bx]
+
+# A hold check launches and captures on the same edge, so the jitter in the
+# setup figures cancels there. Hold keeps 10 ps for skew and on-chip variation
+# that the propagated clock trees do not show.
+set_clock_uncertainty -hold 10 [get_clocks clk_core]
+set_clock_uncertainty -hold 10 [get_clocks clk_bx]
 
 # Declare the domains asynchronous
 # The groups keep -allow_paths because plain asynchronous groups override
