@@ -33,16 +33,18 @@ def metric(metrics, key, path):
 
 
 def read_signoff(path):
-    """Return the routing counts and the slack rows of the final report."""
+    """Return the routing counts, the hold buffers and the slack rows of the final report."""
     if not path.is_file():
         raise ReportError(f"{path} not found")
     routing = {}
+    hold = {}
+    hold_total = None
     slacks = []
     section = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("==path"):
             break
-        if line in ("==routing", "==slack", "==end"):
+        if line in ("==routing", "==hold", "==slack", "==end"):
             section = line[2:]
             continue
         fields = line.split()
@@ -51,6 +53,15 @@ def read_signoff(path):
                 routing[fields[0]] = int(fields[1])
             elif len(fields) == 2 and fields[0] == "unrouted_net":
                 routing.setdefault("unrouted_names", []).append(fields[1])
+            else:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        elif section == "hold":
+            if fields == ["kind", "clock", "buffers", "endpoints"]:
+                continue
+            if len(fields) == 2 and fields[0] == "total" and fields[1].isdigit():
+                hold_total = int(fields[1])
+            elif len(fields) == 4 and fields[2].isdigit() and fields[3].isdigit():
+                hold[(fields[0], fields[1])] = (int(fields[2]), int(fields[3]))
             else:
                 raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         elif section == "slack":
@@ -72,11 +83,15 @@ def read_signoff(path):
     for key in ("nets", "unrouted"):
         if key not in routing:
             raise ReportError(f"{path}: no routing section or no '{key}' line")
+    if hold_total is None:
+        raise ReportError(f"{path}: no hold section or no 'total' line")
+    if sum(buffers for buffers, _ in hold.values()) != hold_total:
+        raise ReportError(f"{path}: hold buffers of the groups do not add up to {hold_total}")
     if not slacks:
         raise ReportError(f"{path}: no slack section")
     if section != "end":
         raise ReportError(f"{path}: slack section not closed")
-    return routing, slacks
+    return routing, (hold_total, hold), slacks
 
 
 def count_drc(path):
@@ -128,7 +143,7 @@ def main():
         macros = metric(final, "finish__design__instance__count__macros", final_path)
         drc = metric(route, "detailedroute__route__drc_errors", route_path)
         drc_listed = count_drc(reports / "5_route_drc.rpt")
-        routing, slacks = read_signoff(reports / "6_signoff.rpt")
+        routing, (hold_total, hold), slacks = read_signoff(reports / "6_signoff.rpt")
         times = read_times(args.work / "flow.log")
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
@@ -142,6 +157,7 @@ def main():
     print(f"  macros                {int(macros)}")
     print(f"  routed nets           {routing['nets'] - routing['unrouted']} of {routing['nets']}")
     print(f"  router DRC count      {int(drc)} ({drc_listed} listed)")
+    print(f"  hold buffers          {hold_total} ({100 * hold_total / cells:.1f} % of cells)")
     print(f"  flow time             {sum(times.values())} s")
     if routing["unrouted"]:
         failures.append(f"{routing['unrouted']} unrouted nets")
@@ -151,6 +167,11 @@ def main():
         failures.append(f"{max(int(drc), drc_listed)} DRC violations")
     if int(macros) == 0:
         failures.append("no macro")
+
+    print()
+    print(f"  {'hold buffers':<15}{'clock':<18}{'buffers':>8}{'endpoints':>11}")
+    for (kind, clock), (buffers, endpoints) in hold.items():
+        print(f"  {kind:<15}{clock:<18}{buffers:>8}{endpoints:>11}")
 
     print()
     print(f"  {'corner':<7}{'clock':<10}{'check':<7}{'slack (ps)':>12}  endpoint")

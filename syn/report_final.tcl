@@ -1,4 +1,4 @@
-# Routed nets and the worst slack of each corner and clock
+# Routed nets, hold buffers and the worst slack of each corner and clock
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set handle [open $report_file w]
@@ -24,6 +24,52 @@ puts $handle "unrouted [llength $unrouted]"
 foreach name $unrouted {
   puts $handle "unrouted_net $name"
 }
+
+# Sort the hold buffers by the worst early path through each: its kind
+# (register to register, from an input, to an output) and its clock
+set hold_total 0
+set hold_buffers [dict create]
+set hold_ends [dict create]
+foreach kind {register input output} {
+  foreach clock [all_clocks] {
+    dict set hold_buffers "$kind [get_name $clock]" 0
+    dict set hold_ends "$kind [get_name $clock]" {}
+  }
+}
+foreach inst [get_cells -quiet hold*] {
+  if { ![regexp {^hold[0-9]+$} [get_name $inst]] } {
+    continue
+  }
+  incr hold_total
+  set pin [get_pins -of_objects $inst -filter "direction == output"]
+  set paths [find_timing_paths -path_delay min -through $pin]
+  if { [llength $paths] == 0 } {
+    set key "unconstrained -"
+    set end -
+  } else {
+    set path [lindex $paths 0]
+    set start_clock [get_name [get_property $path startpoint_clock]]
+    set end_clock [get_name [get_property $path endpoint_clock]]
+    set end [get_full_name [get_property $path endpoint]]
+    if { [get_property [get_property $path startpoint] is_port] } {
+      set key "input $start_clock"
+    } elseif { [get_property [get_property $path endpoint] is_port] } {
+      set key "output $end_clock"
+    } elseif { $start_clock eq $end_clock } {
+      set key "register $end_clock"
+    } else {
+      set key "crossing $start_clock>$end_clock"
+    }
+  }
+  dict incr hold_buffers $key
+  dict set hold_ends $key $end 1
+}
+puts $handle "==hold"
+puts $handle "kind clock buffers endpoints"
+dict for {key count} $hold_buffers {
+  puts $handle "$key $count [dict size [dict get $hold_ends $key]]"
+}
+puts $handle "total $hold_total"
 
 # List the worst path of each check
 puts $handle "==slack"
