@@ -167,13 +167,15 @@ at present.
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
 | Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 8 of 8 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 153,127 cells (64,536 hold buffers), 19,440 µm², 57.6 % | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 94,524 cells (37,615 hold buffers), 13,218 µm², 54.4 % | --- | `make pnr` |
-| Routed nets and router DRC violations, each top | every net routed (150,428 and 92,112), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +762.6 / +42.9 ps, +2,134.4 / +125.4 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,331.0 / +8.7 ps, +2,378.2 / +6.7 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +754.3 / +44.4 ps, +2,214.8 / +115.6 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,368.7 / +9.5 ps, +2,419.1 / +3.8 ps | 0 or more | `make pnr` |
+| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 94,397 cells, 14,424 µm², 42.8 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 59,660 cells, 10,277 µm², 42.3 % | --- | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 4,026 (4.3 % of the cells): 3,823 / 201 / 2 / 0 | --- | `make pnr` |
+| Hold buffers of `gr_train_top`, same figures | 2,406 (4.0 % of the cells): 2,228 / 178 / 0 / 0 | --- | `make pnr` |
+| Routed nets and router DRC violations, each top | every net routed (91,698 and 57,226), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +779.5 / +48.9 ps, +2,244.4 / +49.6 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,339.2 / +15.7 ps, +2,435.3 / +8.5 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,172.8 / +44.8 ps, +2,309.6 / +45.3 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,385.1 / +12.7 ps, +2,464.0 / +14.6 ps | 0 or more | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
@@ -241,9 +243,6 @@ at present.
   frame, and `CNT_SRESET_LOST`, which measures the gap at that frame, does
   not count them. The receiver still sees the gap in the event numbers. The
   specification allows this placement of the flag.
-- The SDCs apply the clock uncertainty to hold as well as setup, so the
-  fast corner needs many hold buffers (64,536 of 153,127 cells in
-  `gr_cont_top` and 37,615 of 94,524 in `gr_train_top`, `make pnr`).
 - The equivalence checker did not find a one-gate change planted in a copy
   of a routed netlist within 25 minutes; it ended with no answer, which
   `make pnr` counts as a failure.
