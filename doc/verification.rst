@@ -848,6 +848,58 @@ a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
      - a chip takes the token during a soft-reset hold
      - ``a_token_bound``
 
+Equivalence of the routed netlists
+----------------------------------
+
+``make pnr`` ends by proving the routed netlist of each top (``6_final.v``)
+equal to its RTL with the equivalence checker. To repeat the proof on the
+netlists of the last ``make pnr``, run:
+
+.. code-block:: sh
+
+   make equiv
+
+The reference is written from the RTL by synthesis with the RAM macros kept
+as library cells, so the macros are compared at their pins. Registers are
+not paired one to one. The proof is one way: whatever state the routed
+netlist powers up in, the RTL has a state from which it gives the same
+outputs for every input sequence on both clocks. Glitches on clocks and
+resets and on the paths between the clocks are not looked for. Only a proof
+passes, and a difference or no answer within the time budget (one hour by
+default, ``EQUIV_BUDGET_S``) fails the target. In ``make pnr`` each proof
+takes under two minutes.
+
+Negative control
+~~~~~~~~~~~~~~~~
+
+To check that the proof rejects a changed netlist, one gate was changed in a
+copy of the routed netlist of ``gr_cont_top`` kept under ``build/``, outside
+the tracked files, and the copy was given to the same proof. The gate is an
+AND2 in the fast-command decoder, on the path from the command register
+``code_r`` to the calibration-pulse register ``cal_pulse_r`` (instance
+``_104190_`` of the layout of ``make pnr``), and it became an OR2. With
+calibration pulses enabled, the changed netlist pulses ``o_cal_pulse`` on
+18 command codes that carry no calibration pulse, the all-zero code among
+them.
+
+.. list-table:: Negative control
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Netlist
+     - Outcome
+     - Run time
+   * - routed ``gr_cont_top``, unchanged copy
+     - proved equal
+     - 88 s
+   * - same copy with the AND2 changed to an OR2
+     - rejected, difference at ``o_cal_pulse`` at step 4 of the trace
+     - 947 s
+
+Both runs used three threads on the eight-core machine while other jobs
+were running. The change is not part of ``make pnr``, because its instance
+name changes with every layout.
+
 Coverage
 --------
 

@@ -243,9 +243,11 @@ at present.
   frame, and `CNT_SRESET_LOST`, which measures the gap at that frame, does
   not count them. The receiver still sees the gap in the event numbers. The
   specification allows this placement of the flag.
-- The equivalence checker did not find a one-gate change planted in a copy
-  of a routed netlist within 25 minutes; it ended with no answer, which
-  `make pnr` counts as a failure.
+- The equivalence proof rejects a changed routed netlist far more slowly
+  than it proves an unchanged one: a copy of the routed `gr_cont_top` with
+  one gate changed was rejected after 947 s, against 88 s for the unchanged
+  copy (`doc/verification.rst`, Negative control). The change is run by
+  hand, not by `make pnr`.
 - At the fast corner the platform's Liberty has no timing for the A to Y
   arcs of XOR2x1, XOR2x2 and XNOR2x2, so the router skips those arcs there.
 - The mutant M035d (reset value of `col_keep_r` in `gr_evb_writer`) is
