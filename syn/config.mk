@@ -28,7 +28,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# Routed nets and worst slack of each corner and clock, beside the flow's reports
+# Routed nets, hold buffers and worst slack of each corner and clock, beside the flow's reports
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/report_final.tcl
 
 # Hold repair with room for the routed wires
