@@ -98,6 +98,95 @@ accept-queue level of ``gr_l1m`` and the train phase of ``gr_fcmd`` every
 bunch clock into the status registers ``FREE_COLUMNS``, ``AQ_LEVEL`` and
 ``TRAIN_PHASE``.
 
+Trigger-primitive sums
+----------------------
+
+In the continuous build ``gr_tp`` measures the discriminator pulses in the
+core domain, adds their energies into per-bunch cell sums and writes one
+compressed entry per bunch into the result array of ``gr_xdom``. Each channel
+(``gr_tp_chan``) has a TOT counter, the slot of its pulse's bunch (the low six
+bits of the tag) and a two-deep holding queue. Each cell (``gr_tp_cell``) has
+a registered round-robin arbiter and a ring of 64 sums of 14 bits, one per
+slot, each with a valid bit so that a cleared slot reads as 0.
+``gr_tp_final`` follows the core's bunch count, finalizes one slot per step,
+and keeps the error bit of every slot and the count of lost closures.
+``gr_tp_cfg`` holds the settings of indirect target 3.
+
+The table gives the core clock edge at which each step takes effect. A value
+at edge ``e`` is the one sampled by that edge, and a register loaded at ``e``
+shows its new value after it. ``s(e)`` is the synchronized discriminator level
+at ``e``, which is ``i_disc`` as sampled by the first synchronizer flop at
+``e - 2``.
+
+.. list-table:: Core-cycle pipeline of ``gr_tp``
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Edge
+     - Step
+   * - ``n``
+     - Leading edge: the channel is armed and ``s(n)`` is 1. The TOT count
+       becomes 1 and the slot becomes ``i_ts[5:0]`` at ``n``.
+   * - ``n + 1`` on
+     - The count goes up by one at every edge with ``s`` = 1.
+   * - ``m``
+     - Closure, when ``s(m)`` is 0 (TOT is the count) or when ``s(m)`` is 1
+       with the count at 254 (TOT 255). A fall arms the channel at ``m``, so
+       ``s(m + 1)`` = 1 is a new leading edge. After a saturated closure the
+       channel arms at the first edge with ``s`` = 0. ``OFFSET``, ``TP_EN``
+       and ``i_mask`` at ``m`` decide the energy and whether the closure is
+       kept.
+   * - ``m``
+     - A kept closure is pushed if its queue held fewer than two entries
+       after ``m - 1``. A pop at ``m`` makes no room for it. Otherwise it is
+       lost, and the error bit of its slot is set at ``m``.
+   * - ``m + 1``, ``m + 2``
+     - The losses at ``m`` are counted at ``m + 1`` and added to the pending
+       count at ``m + 2``. ``o_cnt_lost`` is high after every edge at which
+       the pending count is not 0, and every edge takes one from it.
+   * - ``g`` (``m + 1`` at the earliest)
+     - Grant: a cell's arbiter takes the channels whose queue is not empty
+       after ``g - 1`` and whose ``TP_CELL`` at ``g`` is the cell. It grants
+       the first of them at or after its pointer in channel order, with
+       wrap-around, pops that queue at ``g`` and moves the pointer to the
+       next channel.
+   * - ``g + 1``
+     - Read: the slot and energy of the popped entry are registered.
+   * - ``g + 2``
+     - Add: the slot's sum becomes ``min(sum + energy, 16383)``.
+   * - ``T``
+     - Step: ``i_ts`` at ``T`` differs from ``i_ts`` at ``T - 1``. Slot
+       ``(i_ts - 35) mod 64`` and tag ``(i_ts - 35) mod 512`` are
+       registered.
+   * - ``T + 1``
+     - Finalization: the four sums and the error bit of the slot are read,
+       each sum below its ``TP_THR`` is set to 0, the sums are compressed and
+       ``o_res_valid``, ``o_res_slot`` and ``o_res_data`` are loaded. The
+       slot's sums and error bit are cleared.
+   * - ``r``
+     - A settings request (``i_mreq_valid``) is registered.
+   * - ``r + 1``
+     - A read or an error is answered (``o_mrsp_valid`` for one cycle).
+   * - first ``T`` after ``r``
+     - A write is loaded into the settings and answered. Closures, grants
+       and the finalization read use it from ``T + 1``.
+
+An add into the slot being finalized must land by ``T - 1``. With the
+longest TOT and 64 channels in one cell the last add of a bunch lands about
+five edges before that, and an assertion checks at every add that the slot is
+younger than 35 bunches.
+
+At every edge with ``i_rst_n`` low the channels wait for a fall, the queues
+empty, every sum becomes invalid, the error bits clear, the pointers go to
+channel 0 and the pipelines empty. A settings request in progress is dropped
+without an answer. The synchronizers reset to 1, so ``s`` is 1 at the first
+two edges after the reset, and a channel arms at the first later edge with
+``s`` = 0. Steps are counted from the second edge with ``i_rst_n`` high. The
+first 35 steps finalize and clear their slots without loading
+``o_res_valid``, and the 36th writes the tag that follows ``i_ts`` at the
+first edge with ``i_rst_n`` high. Only ``i_hard_rst_n`` resets the settings
+and the pending lost count, which drains during a soft reset.
+
 Train build
 -----------
 
