@@ -103,14 +103,17 @@ Trigger-primitive sums
 
 In the continuous build ``gr_tp`` measures the discriminator pulses in the
 core domain, adds their energies into per-bunch cell sums and writes one
-compressed entry per bunch into the result array of ``gr_xdom``. Each channel
-(``gr_tp_chan``) has a TOT counter, the slot of its pulse's bunch (the low six
-bits of the tag) and a two-deep holding queue. Each cell (``gr_tp_cell``) has
-a registered round-robin arbiter and a ring of 64 sums of 14 bits, one per
-slot, each with a valid bit so that a cleared slot reads as 0.
-``gr_tp_final`` follows the core's bunch count, finalizes one slot per step,
-and keeps the error bit of every slot and the count of lost closures.
-``gr_tp_cfg`` holds the settings of indirect target 3.
+compressed entry per bunch into the result array of ``gr_xdom``. The sums of
+a bunch are kept in a ring slot. ``gr_tp_final`` follows the core's bunch
+count, moves the current slot on by one at every step (40 slots, counted from
+0 after a reset), finalizes one slot per step, and keeps the error bit of
+every slot and the count of lost closures. Forty slots cover the 35 bunches a
+slot stays open, so the ring is smaller than the 64-entry result array. Each
+channel (``gr_tp_chan``) has a TOT counter, the slot of its pulse's bunch and
+a two-deep holding queue. Each cell (``gr_tp_cell``) has a registered
+round-robin arbiter and a ring of 40 sums of 14 bits, each with a valid bit
+so that a cleared slot reads as 0. ``gr_tp_cfg`` holds the settings of
+indirect target 3.
 
 The table gives the core clock edge at which each step takes effect. A value
 at edge ``e`` is the one sampled by that edge, and a register loaded at ``e``
@@ -126,7 +129,8 @@ at ``e``, which is ``i_disc`` as sampled by the first synchronizer flop at
      - Step
    * - ``n``
      - Leading edge: the channel is armed and ``s(n)`` is 1. The TOT count
-       becomes 1 and the slot becomes ``i_ts[5:0]`` at ``n``.
+       becomes 1 and the pulse takes the current slot at ``n``, which holds
+       the bunch that ``i_ts`` shows at ``n`` (the tag).
    * - ``n + 1`` on
      - The count goes up by one at every edge with ``s`` = 1.
    * - ``m``
@@ -155,21 +159,24 @@ at ``e``, which is ``i_disc`` as sampled by the first synchronizer flop at
    * - ``g + 2``
      - Add: the slot's sum becomes ``min(sum + energy, 16383)``.
    * - ``T``
-     - Step: ``i_ts`` at ``T`` differs from ``i_ts`` at ``T - 1``. Slot
-       ``(i_ts - 35) mod 64`` and tag ``(i_ts - 35) mod 512`` are
-       registered.
+     - Step: ``i_ts`` at ``T`` differs from ``i_ts`` at ``T - 1``. The
+       current slot moves on at ``T``, so a leading edge at ``T`` takes the
+       new one. The slot opened 35 steps before and the tag
+       ``(i_ts - 35) mod 512`` are registered.
    * - ``T + 1``
-     - Finalization: the four sums and the error bit of the slot are read,
-       each sum below its ``TP_THR`` is set to 0, the sums are compressed and
-       ``o_res_valid``, ``o_res_slot`` and ``o_res_data`` are loaded. The
-       slot's sums and error bit are cleared.
+     - Read: the four sums and the error bit of that slot are registered,
+       and the slot's sums and error bit are cleared.
+   * - ``T + 2``
+     - Each sum below its ``TP_THR`` is set to 0, the sums are compressed and
+       ``o_res_valid``, ``o_res_slot`` (the tag mod 64) and ``o_res_data``
+       are loaded.
    * - ``r``
      - A settings request (``i_mreq_valid``) is registered.
    * - ``r + 1``
      - A read or an error is answered (``o_mrsp_valid`` for one cycle).
    * - first ``T`` after ``r``
      - A write is loaded into the settings and answered. Closures, grants
-       and the finalization read use it from ``T + 1``.
+       and the threshold use it from ``T + 1``.
 
 An add into the slot being finalized must land by ``T - 1``. With the
 longest TOT and 64 channels in one cell the last add of a bunch lands about
@@ -177,11 +184,11 @@ five edges before that, and an assertion checks at every add that the slot is
 younger than 35 bunches.
 
 At every edge with ``i_rst_n`` low the channels wait for a fall, the queues
-empty, every sum becomes invalid, the error bits clear, the pointers go to
-channel 0 and the pipelines empty. A settings request in progress is dropped
-without an answer. The synchronizers reset to 1, so ``s`` is 1 at the first
-two edges after the reset, and a channel arms at the first later edge with
-``s`` = 0. Steps are counted from the second edge with ``i_rst_n`` high. The
+empty, every sum becomes invalid, the error bits clear, the current slot goes
+to 0, the pointers go to channel 0 and the pipelines empty. A settings
+request in progress is dropped without an answer. The synchronizers reset to
+1, so ``s`` is 1 at the first two edges after the reset, and a channel arms
+at the first later edge with ``s`` = 0. Steps are counted from the second edge with ``i_rst_n`` high. The
 first 35 steps finalize and clear their slots without loading
 ``o_res_valid``, and the 36th writes the tag that follows ``i_ts`` at the
 first edge with ``i_rst_n`` high. Only ``i_hard_rst_n`` resets the settings

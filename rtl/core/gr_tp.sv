@@ -29,8 +29,13 @@ module gr_tp
     output logic o_cnt_lost
 );
 
-  tp_slot_t ts_slot;
+  // Keep RING_SLOTS above TP_FINAL_AGE, so that a slot is finalized before its reuse. Forty slots
+  // leave the age check a margin of five bunches.
+  localparam int RING_SLOTS = 40;
+  localparam int SLOT_W = $clog2(RING_SLOTS);
+
   logic step;
+  logic [SLOT_W-1:0] slot;
 
   logic [CHANNELS-1:0][TP_OFFSET_W-1:0] offset;
   tp_cell_t [CHANNELS-1:0] map;
@@ -40,17 +45,15 @@ module gr_tp
   logic [CHANNELS-1:0] disc_sync;
   logic [CHANNELS-1:0] request;
   logic [CHANNELS-1:0] pop;
-  tp_slot_t [CHANNELS-1:0] pop_slot;
+  logic [CHANNELS-1:0][SLOT_W-1:0] pop_slot;
   logic [CHANNELS-1:0][TP_TOT_W-1:0] pop_energy;
   logic [CHANNELS-1:0] loss;
-  tp_slot_t [CHANNELS-1:0] loss_slot;
+  logic [CHANNELS-1:0][SLOT_W-1:0] loss_slot;
 
   logic [TP_CELLS-1:0][CHANNELS-1:0] grant;
   logic fin_valid;
-  tp_slot_t fin_slot;
+  logic [SLOT_W-1:0] fin_slot;
   tp_sum_t [TP_CELLS-1:0] fin_sum;
-
-  assign ts_slot = i_ts[TP_SLOT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Channels
@@ -67,11 +70,13 @@ module gr_tp
         .o_q    (disc_sync[channel])
     );
 
-    gr_tp_chan u_chan (
+    gr_tp_chan #(
+        .SLOT_W(SLOT_W)
+    ) u_chan (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_disc      (disc_sync[channel]),
-        .i_ts_slot   (ts_slot),
+        .i_slot      (slot),
         .i_enable    (enable[channel]),
         .i_mask      (i_mask[channel]),
         .i_offset    (offset[channel]),
@@ -97,12 +102,13 @@ module gr_tp
 
   for (genvar cell_index = 0; cell_index < TP_CELLS; cell_index++) begin : g_cell
     gr_tp_cell #(
-        .CHANNELS(CHANNELS),
-        .CELL    (cell_index)
+        .CHANNELS  (CHANNELS),
+        .CELL      (cell_index),
+        .RING_SLOTS(RING_SLOTS)
     ) u_cell (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_ts_slot   (ts_slot),
+        .i_slot      (slot),
         .i_request   (request),
         .i_map       (map),
         .o_grant     (grant[cell_index]),
@@ -118,13 +124,15 @@ module gr_tp
   // Finalization and settings
 
   gr_tp_final #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS  (CHANNELS),
+      .RING_SLOTS(RING_SLOTS)
   ) u_final (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_hard_rst_n(i_hard_rst_n),
       .i_ts        (i_ts),
       .o_step      (step),
+      .o_slot      (slot),
       .i_loss      (loss),
       .i_loss_slot (loss_slot),
       .o_fin_valid (fin_valid),

@@ -4,59 +4,66 @@ module gr_tp_cell
   import gr_pkg::*;
 #(
     parameter int CHANNELS = CONT_CHANNELS,
-    parameter int CELL = 0
+    parameter int CELL = 0,
+    parameter int RING_SLOTS = 40,
+    localparam int SLOT_W = $clog2(RING_SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Bunch slot, for the age check
-    input tp_slot_t i_ts_slot,
+    // Slot of the current bunch, for the age check
+    input logic [SLOT_W-1:0] i_slot,
 
     // Queued closures of every channel
     input  logic     [CHANNELS-1:0]               i_request,
     input  tp_cell_t [CHANNELS-1:0]               i_map,
     output logic     [CHANNELS-1:0]               o_grant,
-    input  tp_slot_t [CHANNELS-1:0]               i_pop_slot,
+    input  logic     [CHANNELS-1:0][  SLOT_W-1:0] i_pop_slot,
     input  logic     [CHANNELS-1:0][TP_TOT_W-1:0] i_pop_energy,
 
     // Finalization read and clear
-    input  logic     i_fin_valid,
-    input  tp_slot_t i_fin_slot,
-    output tp_sum_t  o_fin_sum
+    input  logic                 i_fin_valid,
+    input  logic    [SLOT_W-1:0] i_fin_slot,
+    output tp_sum_t              o_fin_sum
 );
 
   localparam int INDEX_W = $clog2(CHANNELS);
-  localparam int SPAN_LEVELS = $clog2(CHANNELS);
 
   typedef logic [CHANNELS-1:0] reqmask_t;
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [SLOT_W-1:0] slot_t;
 
-  // Keep the lowest set bit, with a log-depth prefix OR of the bits below it
-  function automatic reqmask_t first_set(reqmask_t mask);
-    reqmask_t lower;
-    lower = mask << 1;
-    for (int level = 0; level < SPAN_LEVELS; level++) begin
-      lower = lower | (lower << (1 << level));
+  // Set every bit at or above the lowest set bit, with a log-depth prefix OR
+  function automatic reqmask_t at_or_above(reqmask_t mask);
+    reqmask_t spread;
+    spread = mask;
+    for (int span = 1; span < CHANNELS; span = span * 2) begin
+      spread = spread | (spread << span);
     end
-    return mask & ~lower;
+    return spread;
   endfunction
 
-  logic [TP_SUM_W:0] total;
+  function automatic reqmask_t first_set(reqmask_t mask);
+    return mask & ~at_or_above(mask << 1);
+  endfunction
+
   reqmask_t request;
   reqmask_t from_pointer;
   reqmask_t grant;
+  reqmask_t pointer_r;
   index_t grant_index;
-  index_t pointer_r;
 
   logic grant_valid_r;
   index_t grant_index_r;
   logic read_valid_r;
-  tp_slot_t read_slot_r;
+  slot_t read_slot_r;
   logic [TP_TOT_W-1:0] read_energy_r;
 
-  tp_sum_t sum_r[TP_SLOTS];
-  logic [TP_SLOTS-1:0] valid_r;
+  tp_sum_t sum_r[RING_SLOTS];
+  logic [RING_SLOTS-1:0] valid_r;
   tp_sum_t add_base;
+  tp_sum_t fin_sum;
+  logic [TP_SUM_W:0] total;
   tp_sum_t add_result;
 
   // ---------------------------------------------------------------------------
@@ -68,27 +75,29 @@ module gr_tp_cell
     end
   end
 
-  assign from_pointer = request & (reqmask_t'('1) << pointer_r);
+  // Keep the pointer as a mask of the channels from the next one up, so that no encoder or
+  // adder sits in the loop
+  assign from_pointer = request & pointer_r;
   assign grant = (from_pointer != '0) ? first_set(from_pointer) : first_set(request);
   assign o_grant = grant;
 
-  // Encode the one-hot grant
-  always_comb begin
-    grant_index = '0;
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      grant_index = grant_index | (grant[channel] ? index_t'(channel) : '0);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pointer_r     <= '0;
+      pointer_r <= '1;
       grant_valid_r <= 1'b0;
     end else begin
       grant_valid_r <= (request != '0);
       if (request != '0) begin
-        pointer_r <= grant_index + index_t'(1);
+        pointer_r <= at_or_above(grant) << 1;
       end
+    end
+  end
+
+  // Encode the grant for the read
+  always_comb begin
+    grant_index = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      grant_index = grant_index | (grant[channel] ? index_t'(channel) : '0);
     end
   end
 
@@ -115,7 +124,20 @@ module gr_tp_cell
   // ---------------------------------------------------------------------------
   // Saturating add into the ring
 
-  assign add_base = valid_r[read_slot_r] ? sum_r[read_slot_r] : '0;
+  // Read through a multiplexer of the ring's own slots, so that a slot number past the ring reads 0
+  always_comb begin
+    add_base = '0;
+    fin_sum  = '0;
+    for (int slot = 0; slot < RING_SLOTS; slot++) begin
+      if (read_slot_r == slot_t'(slot) && valid_r[slot]) begin
+        add_base = sum_r[slot];
+      end
+      if (i_fin_slot == slot_t'(slot) && valid_r[slot]) begin
+        fin_sum = sum_r[slot];
+      end
+    end
+  end
+
   assign total = {1'b0, add_base} + (TP_SUM_W + 1)'(read_energy_r);
   assign add_result = total[TP_SUM_W] ? tp_sum_t'(TP_SUM_MAX) : total[TP_SUM_W-1:0];
 
@@ -139,14 +161,15 @@ module gr_tp_cell
     end
   end
 
-  assign o_fin_sum = valid_r[i_fin_slot] ? sum_r[i_fin_slot] : '0;
+  assign o_fin_sum = fin_sum;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
 
-  tp_slot_t add_age;
-  assign add_age = i_ts_slot - read_slot_r;
+  int add_age;
+  assign add_age = (i_slot >= read_slot_r) ? int'(i_slot) - int'(read_slot_r)
+      : int'(i_slot) + RING_SLOTS - int'(read_slot_r);
 
   initial begin
     if (CELL >= TP_CELLS || CHANNELS > CH_MAX || (1 << INDEX_W) != CHANNELS) begin
@@ -163,9 +186,14 @@ module gr_tp_cell
       ((grant & ~request) == '0) && ((request != '0) == (grant != '0)))
   else $error("gr_tp_cell: grant without a request or request without a grant");
 
+  a_slot_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r |-> (int'(read_slot_r) < RING_SLOTS))
+  else $error("gr_tp_cell: slot %0d beyond the ring", read_slot_r);
+
   a_add_before_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r |-> (int'(add_age) < TP_FINAL_AGE))
+      read_valid_r |-> (add_age < TP_FINAL_AGE))
   else $error("gr_tp_cell: closure of slot %0d added at age %0d", read_slot_r, add_age);
 
   a_add_not_finalized :
@@ -175,8 +203,9 @@ module gr_tp_cell
 
   a_sum_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r |-> ((int'(add_base) + int'(read_energy_r) > TP_SUM_MAX) ?
-          (int'(add_result) == TP_SUM_MAX) : (add_result == add_base + tp_sum_t'(read_energy_r))))
+      read_valid_r |-> ((int'(add_base) + int'(read_energy_r) > TP_SUM_MAX)
+          ? (int'(add_result) == TP_SUM_MAX)
+          : (add_result == add_base + tp_sum_t'(read_energy_r))))
   else $error("gr_tp_cell: sum of slot %0d not saturated at %0d", read_slot_r, TP_SUM_MAX);
 `endif
 

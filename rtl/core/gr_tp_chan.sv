@@ -2,13 +2,15 @@
 
 module gr_tp_chan
   import gr_pkg::*;
-(
+#(
+    parameter int SLOT_W = TP_SLOT_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Synchronized discriminator and bunch slot
-    input logic     i_disc,
-    input tp_slot_t i_ts_slot,
+    // Synchronized discriminator and ring slot of the current bunch
+    input logic              i_disc,
+    input logic [SLOT_W-1:0] i_slot,
 
     // Settings at the closure
     input logic                   i_enable,
@@ -16,14 +18,14 @@ module gr_tp_chan
     input logic [TP_OFFSET_W-1:0] i_offset,
 
     // Holding queue, popped by the cell that grants the channel
-    input  logic                    i_pop,
-    output logic                    o_request,
-    output tp_slot_t                o_pop_slot,
-    output logic     [TP_TOT_W-1:0] o_pop_energy,
+    input  logic                i_pop,
+    output logic                o_request,
+    output logic [  SLOT_W-1:0] o_pop_slot,
+    output logic [TP_TOT_W-1:0] o_pop_energy,
 
     // Closure lost to a full queue
-    output logic     o_loss,
-    output tp_slot_t o_loss_slot
+    output logic              o_loss,
+    output logic [SLOT_W-1:0] o_loss_slot
 );
 
   localparam int COUNT_W = 2;
@@ -38,10 +40,11 @@ module gr_tp_chan
   state_e state_r;
   state_e state_nxt;
   logic [TP_TOT_W-1:0] tot_r;
-  tp_slot_t tag_r;
+  logic [SLOT_W-1:0] tag_r;
 
   logic close;
   logic [TP_TOT_W-1:0] tot;
+  logic [TP_TOT_W:0] difference;
   logic [TP_TOT_W-1:0] energy;
   logic keep;
   logic push;
@@ -49,7 +52,7 @@ module gr_tp_chan
   logic [COUNT_W-1:0] count_r;
   logic head_r;
   logic write_index;
-  tp_slot_t slot_r[TP_QUEUE_DEPTH];
+  logic [SLOT_W-1:0] slot_r[TP_QUEUE_DEPTH];
   logic [TP_TOT_W-1:0] energy_r[TP_QUEUE_DEPTH];
 
   // ---------------------------------------------------------------------------
@@ -93,15 +96,16 @@ module gr_tp_chan
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ARMED && i_disc) begin
       tot_r <= TP_TOT_W'(1);
-      tag_r <= i_ts_slot;
+      tag_r <= i_slot;
     end else if (state_r == ST_COUNT && i_disc) begin
       tot_r <= tot;
     end
   end
 
   // Judge the closure
-  assign energy = tot - i_offset;
-  assign keep = i_rst_n && close && (tot > i_offset) && i_enable && !i_mask;
+  assign difference = {1'b0, tot} - {1'b0, i_offset};
+  assign energy = difference[TP_TOT_W-1:0];
+  assign keep = i_rst_n && close && !difference[TP_TOT_W] && (energy != '0) && i_enable && !i_mask;
   assign push = keep && (count_r != COUNT_W'(TP_QUEUE_DEPTH));
 
   assign o_loss = keep && (count_r == COUNT_W'(TP_QUEUE_DEPTH));
