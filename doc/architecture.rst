@@ -144,10 +144,11 @@ at ``e``, which is ``i_disc`` as sampled by the first synchronizer flop at
      - A kept closure is pushed if its queue held fewer than two entries
        after ``m - 1``. A pop at ``m`` makes no room for it. Otherwise it is
        lost, and the error bit of its slot is set at ``m``.
-   * - ``m + 1``, ``m + 2``
-     - The losses at ``m`` are counted at ``m + 1`` and added to the pending
-       count at ``m + 2``. ``o_cnt_lost`` is high after every edge at which
-       the pending count is not 0, and every edge takes one from it.
+   * - ``m``, ``m + 1``
+     - The losses at ``m`` are counted at ``m`` and added to the pending
+       count at ``m + 1``. Every edge takes one from a pending count that is
+       not 0. ``o_cnt_lost`` is high while the pending count is not 0, so a
+       lone loss at ``m`` shows as ``o_cnt_lost`` sampled high at ``m + 2``.
    * - ``g`` (``m + 1`` at the earliest)
      - Grant: a cell's arbiter takes the channels whose queue is not empty
        after ``g - 1`` and whose ``TP_CELL`` at ``g`` is the cell. It grants
