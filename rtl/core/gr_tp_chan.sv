@@ -114,7 +114,8 @@ module gr_tp_chan
   // ---------------------------------------------------------------------------
   // Holding queue
 
-  // Write behind the head, so that the entry popped last stays readable for one more cycle
+  // Push behind the head. The entry popped last stays in place for the cell's read one cycle
+  // later, because a closure that finds the queue full is lost and never takes its place.
   assign write_index = head_r ^ count_r[0];
 
   always_ff @(posedge i_clk) begin
