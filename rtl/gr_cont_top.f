@@ -9,6 +9,7 @@ rtl/xdom/gr_sync_rf.sv
 rtl/xdom/gr_afifo.sv
 rtl/xdom/gr_mailbox.sv
 rtl/xdom/gr_sreset_hs.sv
+rtl/xdom/gr_tp_array.sv
 rtl/xdom/gr_xdom.sv
 rtl/bx/gr_fcmd_train.sv
 rtl/bx/gr_fcmd.sv
@@ -25,6 +26,7 @@ rtl/bx/gr_cfg_i2c.sv
 rtl/bx/gr_cfg_regs.sv
 rtl/bx/gr_cfg_counters.sv
 rtl/bx/gr_cfg.sv
+rtl/bx/gr_tplink.sv
 rtl/core/gr_wilk.sv
 rtl/core/gr_ped_isqrt.sv
 rtl/core/gr_ped_stats.sv
@@ -36,5 +38,10 @@ rtl/core/gr_evb_reader.sv
 rtl/core/gr_evb_map_writer.sv
 rtl/core/gr_evb_map_reader.sv
 rtl/core/gr_evb.sv
+rtl/core/gr_tp_chan.sv
+rtl/core/gr_tp_cell.sv
+rtl/core/gr_tp_final.sv
+rtl/core/gr_tp_cfg.sv
+rtl/core/gr_tp.sv
 rtl/top/gr_core.sv
 rtl/top/gr_cont_top.sv

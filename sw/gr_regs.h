@@ -28,6 +28,7 @@
 #define GR_REG_FE_SETTLE        0x28u
 #define GR_REG_ADC_SETTLE       0x2Au
 #define GR_REG_HOLD_LIMIT       0x2Cu
+#define GR_REG_TP_CTRL          0x2Eu
 #define GR_REG_IND_ADDR         0x30u
 #define GR_REG_IND_DATA         0x32u
 #define GR_REG_IND_CMD          0x3Au
@@ -53,6 +54,8 @@
 #define GR_REG_CNT_FRAMES       0x66u
 #define GR_REG_CNT_PED_STALE    0x6Au
 #define GR_REG_CNT_DROPPED_HITS 0x6Cu
+#define GR_REG_CNT_TP_LOST      0x6Eu
+#define GR_REG_CNT_TP_MISSING   0x70u
 
 /* Field bit positions */
 #define GR_BIT_PED_W                16u
@@ -78,6 +81,13 @@
 #define GR_BIT_STATUS_SRESET        2u
 #define GR_BIT_STATUS_CORE_RESET    3u
 #define GR_BIT_STATUS_TRAIN_PHASE   4u
+#define GR_BIT_TP_CTRL_ENABLE       0u
+#define GR_BIT_TP_CTRL_LATENCY      8u
+
+/* Trigger-primitive latency in bunches, bits 13:8 of TP_CTRL, clamped to 38 to 63 */
+#define GR_TP_CTRL_LATENCY_MASK 0x3F00u
+#define GR_TP_LATENCY_MIN       38u
+#define GR_TP_LATENCY_MAX       63u
 
 /* I2C target address: base bits above chip-ID straps 3:0 */
 #define GR_I2C_ADDR(chip_id) (0x50u | ((chip_id) & 0x0Fu))
@@ -86,5 +96,22 @@
 #define GR_IND_PED_TABLE     0u
 #define GR_IND_CORE_COUNTERS 1u
 #define GR_IND_STATISTICS    2u
+#define GR_IND_TP_SETTINGS   3u
+
+/* Indirect target 3, continuous build only */
+#define GR_TP_IND_CHANNEL(ch)   ((ch) & 0x3Fu)
+#define GR_TP_IND_THR(cell)     (64u + ((cell) & 0x3u))
+#define GR_TP_OFFSET_MASK       0x00FFu
+#define GR_TP_CELL_SHIFT        8u
+#define GR_TP_CELL_MASK         0x0300u
+#define GR_BIT_TP_EN            10u
+#define GR_TP_THR_MASK          0x3FFFu
+
+/* Trigger-primitive link word */
+#define GR_TP_IDLE_WORD         0x8FFFFFFFu
+#define GR_BIT_TP_WORD_ERROR    31u
+#define GR_TP_WORD_BCID_SHIFT   28u
+#define GR_TP_WORD_BCID_MASK    0x70000000u
+#define GR_TP_WORD_SUM_W        7u
 
 #endif

@@ -18,6 +18,7 @@ module gr_cfg
     output core_cfg_t                     o_core_cfg,
     output logic                          o_cfg_load,
     output direct_cfg_t                   o_direct,
+    output tp_ctrl_t                      o_tp_ctrl,
     output chmask_t                       o_automask_clear,
     output logic                          o_sreq_bx,
     output logic                          o_sreq_core,
@@ -48,6 +49,8 @@ module gr_cfg
     input  logic                          i_cnt_frame,
     input  fault_count_t                  i_cnt_ped_stale,
     input  logic                          i_cnt_dropped_hits,
+    input  fault_count_t                  i_cnt_tp_lost,
+    input  logic                          i_cnt_tp_missing,
     output logic                          o_req_valid,
     input  logic                          i_req_ready,
     output ind_req_t                      o_req_data,
@@ -175,6 +178,7 @@ module gr_cfg
   );
 
   gr_cfg_regs #(
+      .BUILD   (BUILD),
       .CHANNELS(CHANNELS),
       .COLUMNS (COLUMNS)
   ) u_regs (
@@ -193,11 +197,14 @@ module gr_cfg
       .o_core_cfg     (o_core_cfg),
       .o_cfg_load     (o_cfg_load),
       .o_direct       (o_direct),
+      .o_tp_ctrl      (o_tp_ctrl),
       .o_ind_addr     (ind_addr),
       .o_ind_data     (ind_data)
   );
 
-  gr_cfg_counters u_counters (
+  gr_cfg_counters #(
+      .BUILD(BUILD)
+  ) u_counters (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_wr_valid        (wr_valid),
@@ -220,7 +227,9 @@ module gr_cfg
       .i_cnt_lost_count  (i_cnt_lost_count),
       .i_cnt_frame       (i_cnt_frame),
       .i_cnt_ped_stale   (i_cnt_ped_stale),
-      .i_cnt_dropped_hits(i_cnt_dropped_hits)
+      .i_cnt_dropped_hits(i_cnt_dropped_hits),
+      .i_cnt_tp_lost     (i_cnt_tp_lost),
+      .i_cnt_tp_missing  (i_cnt_tp_missing)
   );
 
   // ---------------------------------------------------------------------------

@@ -3,7 +3,8 @@
 module gr_cfg_counters
   import gr_pkg::*;
 #(
-    localparam int COUNT_W = 32
+    parameter  build_e BUILD   = BUILD_CONT,
+    localparam int     COUNT_W = 32
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -27,13 +28,20 @@ module gr_cfg_counters
     input  logic         [       15:0] i_cnt_lost_count,
     input  logic                       i_cnt_frame,
     input  fault_count_t               i_cnt_ped_stale,
-    input  logic                       i_cnt_dropped_hits
+    input  logic                       i_cnt_dropped_hits,
+    input  fault_count_t               i_cnt_tp_lost,
+    input  logic                       i_cnt_tp_missing
 );
 
   localparam int STEP_W = 16;
-  localparam int COUNTERS = 14;
+  localparam int COUNTERS = 16;
+
+  // The first counters exist in the continuous build only
+  localparam int CONT_ONLY = 2;
 
   localparam logic [7:0] COUNTER_ADDR[COUNTERS] = '{
+      GR_REG_CNT_TP_LOST,
+      GR_REG_CNT_TP_MISSING,
       GR_REG_CNT_FCMD_SEC,
       GR_REG_CNT_FCMD_DED,
       GR_REG_CNT_BLIND,
@@ -62,6 +70,8 @@ module gr_cfg_counters
       16,
       16,
       16,
+      16,
+      16,
       32,
       16,
       16
@@ -76,6 +86,8 @@ module gr_cfg_counters
 
   // Amount added this cycle
   assign step = '{
+          step_t'(i_cnt_tp_lost),
+          step_t'(i_cnt_tp_missing),
           step_t'(i_cnt_sec),
           step_t'(i_cnt_ded),
           step_t'(i_cnt_blind),
@@ -106,13 +118,20 @@ module gr_cfg_counters
     // Add and saturate; a clear wins over an increment
     assign sum = {1'b0, value_r} + (WIDTH + 1)'(step[counter]);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || clear[counter]) begin
-        value_r <= '0;
-      end else if (sum[WIDTH]) begin
-        value_r <= '1;
-      end else begin
-        value_r <= sum[WIDTH-1:0];
+    if (BUILD == BUILD_TRAIN && counter < CONT_ONLY) begin : g_absent
+      logic unused_sum;
+
+      assign value_r = '0;
+      assign unused_sum = ^sum;
+    end else begin : g_kept
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || clear[counter]) begin
+          value_r <= '0;
+        end else if (sum[WIDTH]) begin
+          value_r <= '1;
+        end else begin
+          value_r <= sum[WIDTH-1:0];
+        end
       end
     end
 

@@ -3,6 +3,7 @@
 module gr_cfg_regs
   import gr_pkg::*;
 #(
+    parameter  build_e BUILD  = BUILD_CONT,
     parameter  int CHANNELS   = CONT_CHANNELS,
     parameter  int COLUMNS    = CONT_COLUMNS,
     localparam int IND_ADDR_W = 16,
@@ -23,6 +24,7 @@ module gr_cfg_regs
     output core_cfg_t                    o_core_cfg,
     output logic                         o_cfg_load,
     output direct_cfg_t                  o_direct,
+    output tp_ctrl_t                     o_tp_ctrl,
     output logic        [IND_ADDR_W-1:0] o_ind_addr,
     output logic        [IND_DATA_W-1:0] o_ind_data
 );
@@ -163,6 +165,7 @@ module gr_cfg_regs
   logic boundary_pending_r;
   logic cfg_load_r;
   logic [3:0] resolution;
+  logic [7:0] tp_rd_data;
 
   // Register file, one triplicated register per field
   for (genvar field = 0; field < FIELDS; field++) begin : g_field
@@ -212,7 +215,7 @@ module gr_cfg_regs
 
   // Read one byte; bits above a field's width read 0
   always_comb begin
-    o_rd_data = '0;
+    o_rd_data = tp_rd_data;
     for (int field = 0; field < FIELDS; field++) begin
       for (int index = 0; index < MAX_BYTES; index++) begin
         if (index < (FIELD_WIDTH[field] + 7) / 8 && i_rd_addr == 8'(FIELD_ADDR[field] + index)) begin
@@ -326,6 +329,84 @@ module gr_cfg_regs
     if (o_direct.uplink_gap == '0) o_direct.uplink_gap = 8'd1;
   end
 
+  // Trigger-primitive link settings, in the continuous build only
+  if (BUILD == BUILD_CONT) begin : g_tp_ctrl
+    localparam int TP_CTRL_W = 14;
+    localparam int TP_CTRL_BYTES = 2;
+    localparam logic [TP_CTRL_W-1:0] TP_CTRL_FIELD_RESET = {
+      TP_CTRL_RESET.latency, 7'd0, TP_CTRL_RESET.enable
+    };
+
+    logic [TP_CTRL_W-1:0] field;
+    logic [8*TP_CTRL_BYTES-1:0] stored;
+    logic [8*TP_CTRL_BYTES-1:0] merged;
+    logic written;
+    logic unused_high;
+    tp_ctrl_t next;
+    tp_ctrl_t shadow;
+
+    assign stored = (8 * TP_CTRL_BYTES)'(field);
+
+    // Merge a written byte
+    always_comb begin
+      merged  = stored;
+      written = 1'b0;
+      for (int index = 0; index < TP_CTRL_BYTES; index++) begin
+        if (i_wr_valid && i_wr_addr == 8'(GR_REG_TP_CTRL + index)) begin
+          merged[8*index+:8] = i_wr_data;
+          written = 1'b1;
+        end
+      end
+    end
+
+    assign unused_high = ^merged[8*TP_CTRL_BYTES-1:TP_CTRL_W];
+
+    gr_cfg_tmr #(
+        .WIDTH      (TP_CTRL_W),
+        .RESET_VALUE(TP_CTRL_FIELD_RESET)
+    ) u_tp_field (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_load (written),
+        .i_d    (merged[TP_CTRL_W-1:0]),
+        .o_q    (field)
+    );
+
+    // Clamp the latency on its way into the shadow
+    always_comb begin
+      next.enable  = field[TP_CTRL_ENABLE];
+      next.latency = field[TP_CTRL_LATENCY_LSB+:TP_LAT_W];
+      if (next.latency < tp_lat_t'(TP_LAT_MIN)) next.latency = tp_lat_t'(TP_LAT_MIN);
+    end
+
+    gr_cfg_tmr #(
+        .WIDTH      ($bits(tp_ctrl_t)),
+        .RESET_VALUE(TP_CTRL_RESET)
+    ) u_tp_shadow (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_load (load),
+        .i_d    (next),
+        .o_q    (shadow)
+    );
+
+    // Hand the link the value it will have in the next bunch, because its
+    // registered word must already follow a boundary in that bunch
+    assign o_tp_ctrl = load ? next : shadow;
+
+    always_comb begin
+      tp_rd_data = '0;
+      for (int index = 0; index < TP_CTRL_BYTES; index++) begin
+        if (i_rd_addr == 8'(GR_REG_TP_CTRL + index)) begin
+          tp_rd_data = stored[8*index+:8];
+        end
+      end
+    end
+  end else begin : g_no_tp_ctrl
+    assign o_tp_ctrl  = TP_CTRL_RESET;
+    assign tp_rd_data = '0;
+  end
+
   assign o_bx_cfg   = bx_shadow;
   assign o_core_cfg = core_shadow;
   assign o_cfg_load = cfg_load_r;
@@ -367,6 +448,10 @@ module gr_cfg_regs
 
   a_direct_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct.uplink_gap != '0);
+
+  a_tp_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tp_ctrl.latency >= tp_lat_t'(TP_LAT_MIN));
 
 `endif
 

@@ -36,6 +36,7 @@ module gr_cont_top
     input  logic [       CHANNELS-1:0] i_cmp,
     output logic [         WORD_W-1:0] o_up_data,
     input  logic                       i_up_throttle,
+    output logic [         WORD_W-1:0] o_tp_data,
     output logic                       o_busy
 );
 
@@ -124,7 +125,8 @@ module gr_cont_top
       .i_cnt_frame     (cnt_frame),
       .i_cnt_trunc     (cnt_trunc),
       .i_cnt_lost_valid(lost_valid),
-      .i_cnt_lost_count(lost_count)
+      .i_cnt_lost_count(lost_count),
+      .o_tp_data       (o_tp_data)
   );
 
   // Uplink

@@ -69,7 +69,10 @@ module gr_core
     input logic        i_cnt_frame,
     input logic        i_cnt_trunc,
     input logic        i_cnt_lost_valid,
-    input logic [15:0] i_cnt_lost_count
+    input logic [15:0] i_cnt_lost_count,
+
+    // Trigger-primitive link
+    output word_t o_tp_data
 );
 
   // Resets
@@ -174,7 +177,6 @@ module gr_core
   logic [3:0] unused_ret_r_level;
   logic [UPF_LEVEL_W-1:0] unused_upf_w_level;
   logic [UPF_LEVEL_W-1:0] upf_r_level;
-  logic unused_levels_b2c;
 
   // Train sequencer
   logic col_sat;
@@ -199,6 +201,9 @@ module gr_core
   ind_req_t mb_creq_data;
   logic mb_crsp_valid;
   ind_rsp_t mb_crsp_data;
+  logic ped_mreq_valid;
+  logic ped_mrsp_valid;
+  ind_rsp_t ped_mrsp_data;
 
   // Core stream
   logic wilk_c_valid;
@@ -220,8 +225,28 @@ module gr_core
   localparam int FAULT_STALE = 2;
   localparam int FAULTS = 3;
 
-  logic [FAULTS-1:0] fault_pulse;
-  fault_count_t [FAULTS-1:0] fault_step;
+  // Core counts: the column faults, then the lost closures of the continuous build
+  localparam int COUNT_TP_LOST = FAULTS;
+  localparam int COUNTS = (BUILD == BUILD_CONT) ? FAULTS + 1 : FAULTS;
+
+  logic [COUNTS-1:0] fault_pulse;
+  fault_count_t [COUNTS-1:0] fault_step;
+
+  // Trigger primitives; the masks cross as one level per channel
+  localparam int LEVELS_B2C = (BUILD == BUILD_CONT) ? CH_MAX : 1;
+
+  tp_ctrl_t tp_ctrl;
+  ts_t tp_ts_gray;
+  ts_t tp_core_ts;
+  logic tp_w_valid;
+  tp_slot_t tp_w_slot;
+  tp_entry_t tp_w_data;
+  tp_slot_t tp_r_slot;
+  tp_entry_t tp_r_data;
+  fault_count_t tp_lost_step;
+  logic tp_missing;
+  logic [LEVELS_B2C-1:0] levels_b2c;
+  logic [LEVELS_B2C-1:0] levels_b2c_core;
 
   // Widen channel vectors
   assign disc_wide = chmask_t'(i_disc);
@@ -236,9 +261,13 @@ module gr_core
       .REQ_W     (IND_REQ_W),
       .RSP_W     (IND_RSP_W),
       .LEVELS_C2B(1),
-      .LEVELS_B2C(1),
-      .COUNTS_C2B(FAULTS),
-      .COUNT_W   (FAULT_COUNT_W)
+      .LEVELS_B2C(LEVELS_B2C),
+      .COUNTS_C2B(COUNTS),
+      .COUNT_W   (FAULT_COUNT_W),
+      .TP_ARRAY  (BUILD == BUILD_CONT),
+      .TS_W      (TS_W),
+      .TP_SLOT_W (TP_SLOT_W),
+      .TP_ENTRY_W(TP_ENTRY_W)
   ) u_xdom (
       .i_clk_bx           (i_clk_bx),
       .i_clk_core         (i_clk_core),
@@ -295,10 +324,17 @@ module gr_core
       .i_mb_crsp_data     (mb_crsp_data),
       .i_levels_c2b       (derand_hw),
       .o_levels_c2b       (derand_hw_bx),
-      .i_levels_b2c       (1'b0),
-      .o_levels_b2c       (unused_levels_b2c),
+      .i_levels_b2c       (levels_b2c),
+      .o_levels_b2c       (levels_b2c_core),
       .i_counts_c2b       (fault_pulse),
-      .o_counts_c2b       (fault_step)
+      .o_counts_c2b       (fault_step),
+      .i_ts_gray          (tp_ts_gray),
+      .o_core_ts          (tp_core_ts),
+      .i_tp_w_valid       (tp_w_valid),
+      .i_tp_w_slot        (tp_w_slot),
+      .i_tp_w_data        (tp_w_data),
+      .i_tp_r_slot        (tp_r_slot),
+      .o_tp_r_data        (tp_r_data)
   );
 
   // Readout resets and handshake
@@ -325,6 +361,7 @@ module gr_core
       .o_core_cfg        (core_cfg),
       .o_cfg_load        (cfg_load),
       .o_direct          (direct_cfg),
+      .o_tp_ctrl         (tp_ctrl),
       .o_automask_clear  (automask_clear),
       .o_sreq_bx         (sreq_bx),
       .o_sreq_core       (sreq_core),
@@ -355,6 +392,8 @@ module gr_core
       .i_cnt_frame       (i_cnt_frame),
       .i_cnt_ped_stale   (fault_step[FAULT_STALE]),
       .i_cnt_dropped_hits(cnt_dropped),
+      .i_cnt_tp_lost     (tp_lost_step),
+      .i_cnt_tp_missing  (tp_missing),
       .o_req_valid       (mb_req_valid),
       .i_req_ready       (mb_req_ready),
       .o_req_data        (mb_req_data),
@@ -639,10 +678,10 @@ module gr_core
       .i_c_ready      (ped_c_ready),
       .o_c_data       (ped_c_data),
       .i_abort        (core_abort),
-      .i_mreq_valid   (mb_creq_valid),
+      .i_mreq_valid   (ped_mreq_valid),
       .i_mreq_data    (mb_creq_data),
-      .o_mrsp_valid   (mb_crsp_valid),
-      .o_mrsp_data    (mb_crsp_data),
+      .o_mrsp_valid   (ped_mrsp_valid),
+      .o_mrsp_data    (ped_mrsp_data),
       .i_evt_built    (evt_built),
       .i_evt_truncated(evt_truncated),
       .o_cnt_stale    (fault_pulse[FAULT_STALE])
@@ -672,6 +711,92 @@ module gr_core
       .o_evt_truncated(evt_truncated)
   );
 
+  // Trigger primitives
+  if (BUILD == BUILD_CONT) begin : g_tp
+    chmask_t mask_r;
+    logic tp_target;
+    logic tp_mreq_valid;
+    logic tp_mrsp_valid;
+    ind_rsp_t tp_mrsp_data;
+
+    // Register the masks once before they cross, so that each level comes from a flop
+    always_ff @(posedge i_clk_bx) begin
+      if (!bx_rst_n) begin
+        mask_r <= '0;
+      end else begin
+        mask_r <= bx_cfg.ch_mask | automask;
+      end
+    end
+
+    assign levels_b2c = mask_r;
+
+    // Send indirect target 3 to gr_tp. The mailbox carries one access at a
+    // time, so the two answers never meet. An answer during an abort is
+    // dropped, because the mailbox's core side is cleared then.
+    assign tp_target = mb_creq_data.target == IND_TP_SETTINGS;
+    assign ped_mreq_valid = mb_creq_valid && !tp_target;
+    assign tp_mreq_valid = mb_creq_valid && tp_target;
+    assign mb_crsp_valid = ped_mrsp_valid || (tp_mrsp_valid && !core_abort);
+    assign mb_crsp_data = tp_mrsp_valid ? tp_mrsp_data : ped_mrsp_data;
+
+    gr_tp #(
+        .CHANNELS(CHANNELS)
+    ) u_tp (
+        .i_clk       (i_clk_core),
+        .i_rst_n     (core_srst_n),
+        .i_hard_rst_n(core_rst_n),
+        .i_disc      (i_disc),
+        .i_ts        (tp_core_ts),
+        .i_mask      (levels_b2c_core[CHANNELS-1:0]),
+        .i_mreq_valid(tp_mreq_valid),
+        .i_mreq_data (mb_creq_data),
+        .o_mrsp_valid(tp_mrsp_valid),
+        .o_mrsp_data (tp_mrsp_data),
+        .o_res_valid (tp_w_valid),
+        .o_res_slot  (tp_w_slot),
+        .o_res_data  (tp_w_data),
+        .o_cnt_lost  (fault_pulse[COUNT_TP_LOST])
+    );
+
+    gr_tplink u_tplink (
+        .i_clk        (i_clk_bx),
+        .i_rst_n      (bx_srst_n),
+        .i_hard_rst_n (bx_rst_n),
+        .i_ctrl       (tp_ctrl),
+        .i_bcid       (bcid[TP_BCID_W-1:0]),
+        .o_ts_gray    (tp_ts_gray),
+        .o_rd_slot    (tp_r_slot),
+        .i_rd_data    (tp_r_data),
+        .o_tp_data    (o_tp_data),
+        .o_cnt_missing(tp_missing)
+    );
+
+    assign tp_lost_step = fault_step[COUNT_TP_LOST];
+
+    if (CHANNELS < CH_MAX) begin : g_narrow_mask
+      logic unused_mask;
+      assign unused_mask = ^levels_b2c_core[CH_MAX-1:CHANNELS];
+    end
+  end else begin : g_no_tp
+    logic unused_tp;
+
+    // Leave every indirect target to gr_ped, which answers target 3 with ERROR
+    assign ped_mreq_valid = mb_creq_valid;
+    assign mb_crsp_valid = ped_mrsp_valid;
+    assign mb_crsp_data = ped_mrsp_data;
+
+    assign levels_b2c = '0;
+    assign tp_ts_gray = '0;
+    assign tp_w_valid = 1'b0;
+    assign tp_w_slot = '0;
+    assign tp_w_data = '0;
+    assign tp_r_slot = '0;
+    assign tp_lost_step = '0;
+    assign tp_missing = 1'b0;
+    assign o_tp_data = TP_IDLE_WORD;
+    assign unused_tp = ^{levels_b2c_core, tp_core_ts, tp_r_data, tp_ctrl};
+  end
+
 `ifndef SYNTHESIS
   // Core invariants
   property p_col_sel_in_range;
@@ -679,6 +804,12 @@ module gr_core
   endproperty
   a_col_sel_in_range :
   assert property (p_col_sel_in_range);
+
+  if (BUILD == BUILD_CONT) begin : g_tp_checks
+    a_one_answer :
+    assert property (@(posedge i_clk_core) disable iff (!core_rst_n)
+        !(ped_mrsp_valid && g_tp.tp_mrsp_valid));
+  end
 `endif
 
 endmodule

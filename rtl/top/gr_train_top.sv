@@ -59,6 +59,7 @@ module gr_train_top
   // Continuous outputs of the core, tied off inside it in this build
   logic [UPF_LEVEL_W-1:0] unused_upf_level;
   logic [7:0] unused_uplink_gap;
+  word_t unused_tp_data;
 
   // Train handshake and chain
   logic [15:0] hold_limit;
@@ -130,7 +131,8 @@ module gr_train_top
       .i_cnt_frame     (end_readout),
       .i_cnt_trunc     (cnt_trunc),
       .i_cnt_lost_valid(cnt_lost_valid),
-      .i_cnt_lost_count(cnt_lost_count)
+      .i_cnt_lost_count(cnt_lost_count),
+      .o_tp_data       (unused_tp_data)
   );
 
   // Chain readout

@@ -12,7 +12,11 @@ module gr_xdom #(
     parameter int LEVELS_C2B = 1,
     parameter int LEVELS_B2C = 1,
     parameter int COUNTS_C2B = 1,
-    parameter int COUNT_W = 4
+    parameter int COUNT_W = 4,
+    parameter bit TP_ARRAY = 1'b0,
+    parameter int TS_W = 9,
+    parameter int TP_SLOT_W = 6,
+    parameter int TP_ENTRY_W = 38
 ) (
     // Clocks and external reset
     input logic i_clk_bx,
@@ -91,7 +95,18 @@ module gr_xdom #(
 
     // Counts, core pulses to bunch increments
     input  logic [COUNTS_C2B-1:0]              i_counts_c2b,
-    output logic [COUNTS_C2B-1:0][COUNT_W-1:0] o_counts_c2b
+    output logic [COUNTS_C2B-1:0][COUNT_W-1:0] o_counts_c2b,
+
+    // Bunch count, Gray code in the bunch domain and binary in the core
+    input  logic [TS_W-1:0] i_ts_gray,
+    output logic [TS_W-1:0] o_core_ts,
+
+    // Trigger-primitive result array, written by the core and read by the bunch side
+    input  logic                  i_tp_w_valid,
+    input  logic [ TP_SLOT_W-1:0] i_tp_w_slot,
+    input  logic [TP_ENTRY_W-1:0] i_tp_w_data,
+    input  logic [ TP_SLOT_W-1:0] i_tp_r_slot,
+    output logic [TP_ENTRY_W-1:0] o_tp_r_data
 );
 
   logic bx_rst_n;
@@ -310,6 +325,50 @@ module gr_xdom #(
       .i_d    (i_levels_b2c),
       .o_q    (o_levels_b2c)
   );
+
+  // ---------------------------------------------------------------------------
+  // Trigger primitives. The bunch count and the array run through both soft
+  // resets, so the handshake's clear leaves them alone.
+
+  if (TP_ARRAY) begin : g_tp
+    logic [TS_W-1:0] ts_gray_core;
+
+    gr_sync_bit #(
+        .WIDTH(TS_W)
+    ) u_ts_to_core (
+        .i_clk  (i_clk_core),
+        .i_rst_n(core_rst_n),
+        .i_d    (i_ts_gray),
+        .o_q    (ts_gray_core)
+    );
+
+    // Turn the count back into binary without a register, so that it comes out
+    // of the synchronizer in step with the discriminators
+    always_comb begin
+      for (int bit_index = 0; bit_index < TS_W; bit_index++) begin
+        o_core_ts[bit_index] = ^(ts_gray_core >> bit_index);
+      end
+    end
+
+    gr_tp_array #(
+        .SLOT_W (TP_SLOT_W),
+        .ENTRY_W(TP_ENTRY_W)
+    ) u_tp_array (
+        .i_wclk   (i_clk_core),
+        .i_w_valid(i_tp_w_valid),
+        .i_w_slot (i_tp_w_slot),
+        .i_w_data (i_tp_w_data),
+        .i_rclk   (i_clk_bx),
+        .i_r_slot (i_tp_r_slot),
+        .o_r_data (o_tp_r_data)
+    );
+  end else begin : g_no_tp
+    logic unused_tp;
+
+    assign o_core_ts   = '0;
+    assign o_tp_r_data = '0;
+    assign unused_tp   = ^{i_ts_gray, i_tp_w_valid, i_tp_w_slot, i_tp_w_data, i_tp_r_slot};
+  end
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
