@@ -96,6 +96,9 @@ module tb_cfg_env
   bit cnt_frame = 1'b0;
   fault_count_t cnt_ped_stale = '0;
   bit cnt_dropped_hits = 1'b0;
+  fault_count_t cnt_tp_lost = '0;
+  bit cnt_tp_missing = 1'b0;
+  tp_ctrl_t tp_ctrl;
   bit req_ready = 1'b0;
   bit rsp_valid = 1'b0;
   ind_rsp_t rsp_data = '0;
@@ -139,6 +142,7 @@ module tb_cfg_env
       .o_core_cfg        (core_cfg),
       .o_cfg_load        (cfg_load),
       .o_direct          (direct),
+      .o_tp_ctrl         (tp_ctrl),
       .o_automask_clear  (automask_clear),
       .o_sreq_bx         (sreq_bx),
       .o_sreq_core       (sreq_core),
@@ -169,6 +173,8 @@ module tb_cfg_env
       .i_cnt_frame       (cnt_frame),
       .i_cnt_ped_stale   (cnt_ped_stale),
       .i_cnt_dropped_hits(cnt_dropped_hits),
+      .i_cnt_tp_lost     (cnt_tp_lost),
+      .i_cnt_tp_missing  (cnt_tp_missing),
       .o_req_valid       (req_valid),
       .i_req_ready       (req_ready),
       .o_req_data        (req_data),
@@ -299,6 +305,7 @@ module tb_cfg_env
     add(8'h28, "FE_SETTLE", 16, 10, ACC_RW);
     add(8'h2A, "ADC_SETTLE", 16, 6, ACC_RW);
     add(8'h2C, "HOLD_LIMIT", 16, 20000, ACC_RW);
+    if (!TRAIN) add(8'h2E, "TP_CTRL", 14, 64'h2800, ACC_RW);
     add(8'h30, "IND_ADDR", 16, 0, ACC_RW);
     add(8'h32, "IND_DATA", 64, 0, ACC_RW);
     add(8'h3A, "IND_CMD", 2, 0, ACC_W1S);
@@ -324,6 +331,8 @@ module tb_cfg_env
     add(8'h66, "CNT_FRAMES", 32, 0, ACC_WC);
     add(8'h6A, "CNT_PED_STALE", 16, 0, ACC_WC);
     add(8'h6C, "CNT_DROPPED_HITS", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h6E, "CNT_TP_LOST", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h70, "CNT_TP_MISSING", 16, 0, ACC_WC);
 
     foreach (entry_of[addr]) begin
       entry_of[addr]  = -1;
@@ -498,6 +507,7 @@ module tb_cfg_env
       {cnt_sec, cnt_ded, cnt_blind, cnt_overflow, cnt_veto} = '1;
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '1;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '1;
+      {cnt_tp_lost, cnt_tp_missing} = '1;
       cnt_automask_n = 7'(CHANNELS);
       cnt_lost_valid = 1'b1;
       cnt_lost_count = 16'hFFFF;
@@ -514,6 +524,8 @@ module tb_cfg_env
       cnt_frame = $urandom_range(0, 99) < pulse_pct;
       cnt_ped_stale = fault_step();
       cnt_dropped_hits = $urandom_range(0, 99) < pulse_pct;
+      cnt_tp_lost = fault_step();
+      cnt_tp_missing = $urandom_range(0, 99) < pulse_pct;
       cnt_automask_n = ($urandom_range(0, 99) < 5) ? 7'($urandom_range(1, CHANNELS)) : '0;
       cnt_lost_valid = $urandom_range(0, 99) < 3;
       cnt_lost_count = 16'($urandom_range(0, 700));
@@ -528,6 +540,7 @@ module tb_cfg_env
       {cnt_sec, cnt_ded, cnt_blind, cnt_overflow, cnt_veto} = '0;
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '0;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '0;
+      {cnt_tp_lost, cnt_tp_missing} = '0;
       cnt_automask_n = '0;
       cnt_lost_valid = 1'b0;
       cnt_lost_count = 16'($urandom);
@@ -557,6 +570,7 @@ module tb_cfg_env
         64'(cnt_ped_stale),
         64'(cnt_dropped_hits)
     };
+    if (!TRAIN) step = {step, 64'(cnt_tp_lost), 64'(cnt_tp_missing)};
     foreach (counter_entries[index]) begin
       int slot;
       slot = latched_slot[counter_entries[index]];
