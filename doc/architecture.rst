@@ -187,6 +187,93 @@ first 35 steps finalize and clear their slots without loading
 first edge with ``i_rst_n`` high. Only ``i_hard_rst_n`` resets the settings
 and the pending lost count, which drains during a soft reset.
 
+Trigger-primitive link
+----------------------
+
+``gr_tplink`` sends one word per bunch on ``o_tp_data`` in the continuous
+build. It keeps the 9-bit bunch count that tags the pulses, a 64-entry
+history of ``BCID[2:0]``, and the state of the start and latency rules. The
+bunch count steps at every rising bunch edge and only ``i_rst_n`` resets it.
+The rest is reset by the bunch soft reset as well.
+
+.. list-table:: Registers of ``gr_tplink``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Register
+     - Content during bunch ``t``
+   * - ``count_r``
+     - bunch count ``S(t)``, the tag of bunch ``t``
+   * - ``gray_r``
+     - ``S(t)`` in Gray code, the source of the core's copy
+   * - ``bcid_r[64]``
+     - ``BCID[2:0]`` of bunch ``b`` in entry ``S(b) mod 64``, for the 63
+       bunches before ``t``
+   * - ``run_r``
+     - ``TP_CTRL.ENABLE`` in force
+   * - ``fill_r``
+     - bunches since the start ``t0``, up to 65
+   * - ``last_r``
+     - count of the last bunch described, ``S(t0) + 1`` until the first one
+   * - ``word_r``
+     - the word on ``o_tp_data``
+
+The core's copy of the count passes through two core flops and is turned
+back into binary without a register. The discriminators of ``gr_tp`` also
+pass through two flops, so a leading edge and the count are sampled by the
+same core edge, and the pulse is tagged with the count of the bunch in which
+it arrived. An edge less than one core period before a bunch edge can meet
+the new count. Note that an edge within the clock-to-output time of
+``gray_r`` after a bunch edge can still meet the old count and be tagged
+with the previous bunch.
+
+The word for bunch ``t`` is worked out during bunch ``t - 1`` and loaded at
+the edge that starts bunch ``t``. ``gr_cfg`` hands the link the ``TP_CTRL``
+setting that will be in force in bunch ``t`` (the shadow, or the value the
+shadow loads at that edge), so a boundary acts in the first bunch in which
+the shadow holds it.
+
+.. list-table:: Link pipeline for the word of bunch ``t``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - When
+     - Step
+   * - bunch ``t - 1``, first half
+     - described bunch ``d = S(t) - L(t)``, read slot ``d mod 64``
+   * - falling edge in bunch ``t - 1``
+     - the array's read register takes entry ``d mod 64``
+   * - bunch ``t - 1``, second half
+     - tag compare, ``BCID[2:0]`` of ``d`` from the history, choice of the
+       word
+   * - rising edge that starts ``t``
+     - word on ``o_tp_data``; ``CNT_TP_MISSING`` counts a missing entry at
+       the same edge
+
+``gr_fcmd`` holds the BCID of bunch ``t - 1`` during bunch ``t``, so the
+history stores it under ``S(t) - 1``. That is the BCID a column of bunch
+``t - 1`` carries, across BC0 and resync.
+
+The link starts when ``ENABLE`` is in force and was not in the previous
+bunch, which includes the first bunch after a reset with ``ENABLE`` set.
+``fill_r`` then restarts from 0 and ``last_r`` becomes ``S(t0) + 1``. The
+link sends the idle word while ``fill_r`` is below ``L + 2``, and from then
+on describes bunch ``d``. A bunch ``d`` that is not later than ``last_r``
+(modulo 512) gets an error word that is not counted and leaves ``last_r``
+alone. Any later ``d`` gets a data word when the entry's tag is ``d``, and
+an error word counted in ``CNT_TP_MISSING`` otherwise. Either way
+``last_r`` becomes ``d``.
+
+The masks reach ``gr_tp`` as ``CH_MASK | AUTOMASK``, registered once in the
+bunch domain in ``gr_core`` and passed through one level synchronizer per
+channel. ``gr_core`` sends indirect target 3 to ``gr_tp`` and every other
+target to ``gr_ped``, and takes the answer of either. An answer of ``gr_tp``
+while ``o_core_abort`` is high is dropped, because the mailbox's core side is
+cleared then. In the train build ``gr_tp``, ``gr_tplink``, the ``TP_CTRL``
+register and shadow, the two counters, the array and the new synchronizers
+are not built, ``o_tp_data`` reads ``TP_IDLE_WORD`` and every target goes to
+``gr_ped``.
+
 Train build
 -----------
 

@@ -5,7 +5,8 @@ The bunch clock ``i_clk_bx`` and the core clock ``i_clk_core`` are
 asynchronous. Every signal that passes between them goes through
 ``gr_xdom``, which holds the reset synchronizer, three asynchronous FIFOs, a
 mailbox, two banks of level synchronizers, the count crossing and the
-soft-reset handshake. No
+soft-reset handshake, and in the continuous build the bunch count and the
+trigger-primitive result array. No
 other register of one domain is read in the other. The synchronizer flops,
 the pulse catch cells, the RAMs and the triplicated registers sit behind the
 wrappers in ``rtl/cells``, so that a chip flow can map each one to a library
@@ -54,8 +55,20 @@ cell or a macro.
      - core to bunch
      - ``COUNTS_C2B`` of ``COUNT_W`` (4)
      - ---
-     - ``gr_wilk``, ``gr_ped``
+     - ``gr_wilk``, ``gr_ped``, ``gr_tp``
      - ``gr_cfg``
+   * - bunch count (``ts``)
+     - bunch to core
+     - ``TS_W`` (9), Gray code
+     - ---
+     - ``gr_tplink``
+     - ``gr_tp``
+   * - result array (``tp``)
+     - core to bunch
+     - ``TP_ENTRY_W`` (38)
+     - 64
+     - ``gr_tp``
+     - ``gr_tplink``
 
 Resets
 ------
@@ -358,7 +371,8 @@ gr_xdom ports
 ``gr_xdom`` takes the widths and depths as parameters: ``STREAM_W``,
 ``B2C_DEPTH_LOG2`` (3), ``RET_W``, ``RET_DEPTH_LOG2`` (3), ``UPW_W`` (34),
 ``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B``, ``LEVELS_B2C``,
-``COUNTS_C2B`` and ``COUNT_W`` (4). Ports with ``_w_`` belong to the writing domain and ports
+``COUNTS_C2B``, ``COUNT_W`` (4), ``TP_ARRAY`` (0), ``TS_W`` (9),
+``TP_SLOT_W`` (6) and ``TP_ENTRY_W`` (38). Ports with ``_w_`` belong to the writing domain and ports
 with ``_r_`` to the reading domain of their FIFO.
 
 .. list-table::
@@ -426,10 +440,69 @@ with ``_r_`` to the reading domain of their FIFO.
    * - counts, core to bunch
      - ``i_counts_c2b`` in, ``o_counts_c2b`` out
      - core in, bunch out
+   * - bunch count, result array
+     - see `Trigger primitives`_
+     - both
 
 The bunch side of each FIFO is stopped by ``o_bx_quiesce`` inside
 ``gr_xdom``, so a bunch unit never sees a transfer offered during a
 handshake, even if it has not yet reacted to ``o_bx_quiesce``.
+
+Trigger primitives
+------------------
+
+The continuous build sets ``TP_ARRAY``, which adds the bunch count and the
+result array. The train build leaves them out, and ``o_core_ts`` and
+``o_tp_r_data`` read 0.
+
+The bunch count arrives from ``gr_tplink`` as a registered Gray code and
+passes through one two-flop synchronizer per bit. It changes by one every
+bunch clock, so a sample taken while it changes reads either the old or the
+new count. The binary copy on ``o_core_ts`` is decoded from the synchronizer
+without a register, so it has the same depth as the discriminator
+synchronizers of ``gr_tp``. Only ``i_rst_n`` resets the synchronizer.
+
+``gr_tp_array`` holds 64 entries of ``tp_entry_t`` in flops. The core writes
+entry ``i_tp_w_slot`` at the rising core edge where ``i_tp_w_valid`` is high.
+The bunch side puts the slot on ``i_tp_r_slot`` after a rising bunch edge,
+and the read register takes the entry at the next falling bunch edge and
+drives ``o_tp_r_data``. Every crossing path ends in that register. The entry
+of a bunch is written when the core's count passes the bunch plus 35, and
+read when the bunch count passes it plus ``L - 1`` with ``L`` of 38 or more,
+so an entry is stable for about two bunch clocks before the read and for
+more than 30 bunch clocks after it. A read that finds an entry being
+rewritten would need a latency outside that range. The array has no reset,
+and it is left out of the handshake's clear, because the core writes it
+every bunch through a bunch soft reset and ``gr_tplink`` checks the tag of
+every entry it takes.
+
+.. list-table:: Trigger-primitive ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Function
+   * - ``i_ts_gray``
+     - in
+     - bunch
+     - bunch count in Gray code, from a register
+   * - ``o_core_ts``
+     - out
+     - core
+     - bunch count in binary
+   * - ``i_tp_w_valid``, ``i_tp_w_slot``, ``i_tp_w_data``
+     - in
+     - core
+     - array write
+   * - ``i_tp_r_slot``
+     - in
+     - bunch
+     - entry to read at the next falling edge
+   * - ``o_tp_r_data``
+     - out
+     - bunch, falling edge
+     - entry read
 
 Discriminator capture
 ---------------------
@@ -506,6 +579,15 @@ level inputs into their synchronizers. Each of
 these sources is stable for at least one synchronizer delay before its
 destination uses it, so a maximum delay is the only requirement. Keep the two
 flops of each ``gr_cell_sync`` next to each other.
+
+The continuous build adds two such paths. The bunch count's Gray register
+(``gray_r`` in ``gr_tplink``) goes into its synchronizer (``u_ts_to_core``),
+as the level inputs do. The result array (``entry_r`` in ``gr_tp_array``)
+goes through the read multiplexer into the read register (``read_r``), which
+the falling bunch edge loads. An entry is stable for more than one bunch
+clock before that edge, so the maximum delay of one core period leaves a wide
+margin. The mask levels use the bank ``u_levels_to_core``, whose inputs come
+from one bunch register in ``gr_core``.
 
 Verification
 ------------
