@@ -20,6 +20,11 @@ module tb_xdom;
   localparam int COUNT_LATENCY = 7;
   localparam longint DRIVE = 1;
   localparam longint SPEC_HANDSHAKE_BX = 12;
+  localparam int TS_W = 9;
+  localparam int TP_SLOT_W = 6;
+  localparam int TP_ENTRY_W = 38;
+  localparam int TP_WRITE_AGE = 3;
+  localparam int TP_READ_AGE = 8;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -146,6 +151,14 @@ module tb_xdom;
   logic [COUNTS_C2B-1:0] core_counts;
   logic [COUNTS_C2B-1:0][COUNT_W-1:0] bx_counts;
 
+  logic [TS_W-1:0] ts_gray;
+  logic [TS_W-1:0] core_ts;
+  logic tp_w_valid;
+  logic [TP_SLOT_W-1:0] tp_w_slot;
+  logic [TP_ENTRY_W-1:0] tp_w_data;
+  logic [TP_SLOT_W-1:0] tp_r_slot;
+  logic [TP_ENTRY_W-1:0] tp_r_data;
+
   gr_xdom #(
       .STREAM_W      (STREAM_W),
       .B2C_DEPTH_LOG2(B2C_DEPTH_LOG2),
@@ -158,7 +171,11 @@ module tb_xdom;
       .LEVELS_C2B    (LEVELS_C2B),
       .LEVELS_B2C    (LEVELS_B2C),
       .COUNTS_C2B    (COUNTS_C2B),
-      .COUNT_W       (COUNT_W)
+      .COUNT_W       (COUNT_W),
+      .TP_ARRAY      (1'b1),
+      .TS_W          (TS_W),
+      .TP_SLOT_W     (TP_SLOT_W),
+      .TP_ENTRY_W    (TP_ENTRY_W)
   ) dut (
       .i_clk_bx           (clk_bx),
       .i_clk_core         (clk_core),
@@ -218,7 +235,14 @@ module tb_xdom;
       .i_levels_b2c       (bx_levels),
       .o_levels_b2c       (core_levels_out),
       .i_counts_c2b       (core_counts),
-      .o_counts_c2b       (bx_counts)
+      .o_counts_c2b       (bx_counts),
+      .i_ts_gray          (ts_gray),
+      .o_core_ts          (core_ts),
+      .i_tp_w_valid       (tp_w_valid),
+      .i_tp_w_slot        (tp_w_slot),
+      .i_tp_w_data        (tp_w_data),
+      .i_tp_r_slot        (tp_r_slot),
+      .o_tp_r_data        (tp_r_data)
   );
 
   // Core clear, read by the scoreboards
@@ -927,6 +951,109 @@ module tb_xdom;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bunch count and result array. The bunch side counts every bunch and sends
+  // the count in Gray code. The core writes the entry of count - 3 at every
+  // step it sees, and the bunch side reads the entry of count - 8 on the
+  // falling edge. Only the external reset restarts them.
+
+  logic [TS_W-1:0] ts_count;
+  logic [TS_W-1:0] core_ts_last;
+  logic [TP_ENTRY_W-1:0] tp_model[1 << TP_SLOT_W];
+  longint tp_written_at[int];
+  longint core_up_since;
+  longint bx_up_since;
+  int ts_steps;
+  int ts_checks;
+  int ts_lag_max;
+  int tp_reads;
+  int tp_tags;
+
+  function automatic logic [TP_ENTRY_W-1:0] tp_entry(logic [TS_W-1:0] tag);
+    return {tag, TP_ENTRY_W'(tag * 40'd2654435761)} >> TS_W;
+  endfunction
+
+  function automatic logic [TS_W-1:0] tp_tag_of(logic [TP_ENTRY_W-1:0] entry);
+    return entry[TP_ENTRY_W-1-:TS_W];
+  endfunction
+
+  always @(posedge clk_bx) begin
+    if (!bx_rst_n) begin
+      ts_count <= '0;
+      ts_gray <= '0;
+      bx_up_since <= bx_cycle;
+    end else begin
+      ts_count <= ts_count + 1'b1;
+      ts_gray  <= (ts_count + 1'b1) ^ ((ts_count + 1'b1) >> 1);
+    end
+  end
+
+  // Check that the core's copy only steps forward and lags by at most one
+  // synchronizer delay, then write the array at every step. A core slower than
+  // the bunch clock sees several steps at once.
+  function automatic bit tp_tags_checked();
+    return 3 * core_ps < bx_ps;
+  endfunction
+
+  always @(posedge clk_core) begin
+    int lag;
+    int step;
+    #DRIVE;
+    tp_w_valid = 1'b0;
+    if (!core_rst_n) begin
+      core_up_since = core_cycle;
+      core_ts_last  = '0;
+    end else begin
+      lag = int'(TS_W'(ts_count - core_ts));
+      if (core_cycle - core_up_since > 4 && bx_cycle - bx_up_since > 2) begin
+        ts_checks++;
+        if (lag > ts_lag_max) ts_lag_max = lag;
+        if (lag > 1 + (3 * core_ps + bx_ps - 1) / bx_ps)
+          error($sformatf("bunch count: core copy %0d lags %0d behind", core_ts, lag));
+        step = int'(TS_W'(core_ts - core_ts_last));
+        if (step > 1 + core_ps / bx_ps)
+          error($sformatf("bunch count: core copy jumped from %0d to %0d", core_ts_last, core_ts));
+      end
+      if (core_ts != core_ts_last) begin
+        logic [TS_W-1:0] tag;
+        ts_steps++;
+        tag = TS_W'(core_ts - TP_WRITE_AGE);
+        tp_w_valid = 1'b1;
+        tp_w_slot = TP_SLOT_W'(tag);
+        tp_w_data = tp_entry(tag);
+        tp_model[tp_w_slot] = tp_w_data;
+        tp_written_at[int'(tp_w_slot)] = bx_cycle;
+      end
+      core_ts_last = core_ts;
+    end
+  end
+
+  // Read on the falling edge the slot put up after the rising one, and check
+  // an entry that has been stable for a bunch cycle
+  always @(posedge clk_bx) begin
+    #DRIVE;
+    tp_r_slot = TP_SLOT_W'(ts_count - TP_READ_AGE);
+  end
+
+  always @(negedge clk_bx) begin
+    logic [TP_SLOT_W-1:0] slot;
+    bit stable;
+    slot   = tp_r_slot;
+    stable = tp_written_at.exists(int'(slot)) && bx_cycle - tp_written_at[int'(slot)] >= 2;
+    #DRIVE;
+    if (stable) begin
+      tp_reads++;
+      if (tp_r_data !== tp_model[slot])
+        error($sformatf("array: slot %0d reads %h, written %h", slot, tp_r_data, tp_model[slot]));
+      if (tp_tags_checked() && bx_rst_n && core_rst_n && bx_cycle - bx_up_since > 2 * TP_READ_AGE) begin
+        tp_tags++;
+        if (tp_tag_of(tp_r_data) != TS_W'(ts_count - TP_READ_AGE))
+          error($sformatf(
+                "array: entry of count %0d read at count %0d", tp_tag_of(tp_r_data), ts_count));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // External reset and its synchronizer
 
   int hard_count;
@@ -1115,6 +1242,8 @@ module tb_xdom;
       if (mb_race && mb_races == 0) error("no mailbox answer met the falling request");
     end
     if (hard_resets != 0 && hard_count < 3) error("too few external resets");
+    if (ts_checks < 1000 || tp_reads < 100 || (tp_tags_checked() && tp_tags < 100))
+      error("too few bunch-count or array checks");
 
     $display("tb_xdom: stream %0d sent, %0d read, %0d dropped, full %0d", stream_sent, stream_got,
              stream_dropped, stream_full_seen);
@@ -1136,6 +1265,9 @@ module tb_xdom;
         "tb_xdom: first-cycle accesses bunch %0d/%0d, core %0d/%0d; external resets %0d (synchronizer checked %0d); level checks %0d; frames %0d",
         bx_first_writes, bx_first_reads, core_first_writes, core_first_reads, hard_count,
         sync_checks, level_checks, frames);
+    $display(
+        "tb_xdom: bunch count %0d steps, %0d checks, largest lag %0d; array %0d reads, %0d tags checked",
+        ts_steps, ts_checks, ts_lag_max, tp_reads, tp_tags);
 
     if (errors == 0) begin
       $display("PASS: tb_xdom");
