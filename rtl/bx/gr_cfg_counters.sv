@@ -38,6 +38,7 @@ module gr_cfg_counters
 
   // The first counters exist in the continuous build only
   localparam int CONT_ONLY = 2;
+  localparam int FIRST_BUILT = (BUILD == BUILD_TRAIN) ? CONT_ONLY : 0;
 
   localparam logic [7:0] COUNTER_ADDR[COUNTERS] = '{
       GR_REG_CNT_TP_LOST,
@@ -143,7 +144,7 @@ module gr_cfg_counters
     o_rd_hit    = 1'b0;
     o_rd_offset = '0;
     o_rd_value  = '0;
-    for (int counter = 0; counter < COUNTERS; counter++) begin
+    for (int counter = FIRST_BUILT; counter < COUNTERS; counter++) begin
       if (i_rd_addr >= COUNTER_ADDR[counter]
           && i_rd_addr < 8'(COUNTER_ADDR[counter] + COUNTER_WIDTH[counter] / 8)) begin
         o_rd_hit    = 1'b1;
