@@ -271,8 +271,13 @@ target to ``gr_ped``, and takes the answer of either. An answer of ``gr_tp``
 while ``o_core_abort`` is high is dropped, because the mailbox's core side is
 cleared then. In the train build ``gr_tp``, ``gr_tplink``, the ``TP_CTRL``
 register and shadow, the two counters, the array and the new synchronizers
-are not built, ``o_tp_data`` reads ``TP_IDLE_WORD`` and every target goes to
-``gr_ped``.
+are not built, ``gr_core`` ties its ``o_tp_data`` to ``TP_IDLE_WORD``, and
+every target goes to ``gr_ped``.
+
+The unit testbench in ``dv/units/tplink`` (``make test-unit UNIT=tplink``)
+runs ``gr_tplink`` and the result array against a model of the start,
+latency and tag rules, with a core that skips some entries, random latency
+and enable changes at every bunch and soft resets in traffic.
 
 Train build
 -----------

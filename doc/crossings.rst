@@ -210,7 +210,8 @@ Counts
 ------
 
 The count crossing carries event counts from core pulses to bunch-domain
-increments, here the column fault counts of ``gr_wilk`` and ``gr_ped``. Each
+increments, here the column fault counts of ``gr_wilk`` and ``gr_ped`` and,
+in the continuous build, the lost closures of ``gr_tp``. Each
 count is kept in the core as a ``COUNT_W``-bit running total, registered in
 Gray code and passed through the core-to-bunch level bank. Because the registered Gray value changes one bit at a time, a sample
 taken while it changes reads either the old or the new total. The bunch side
@@ -226,7 +227,9 @@ being lost.
      - Value
    * - pulses per bunch period
      - at most ``2^COUNT_W - 1`` (15); columns end at least 12 core cycles
-       apart, which gives at most 7 at 384 MHz against 5 MHz
+       apart, which gives at most 7 at 384 MHz against 5 MHz, and ``gr_tp``
+       passes at most one lost closure per core cycle, at most 10 at 384 MHz
+       against 40 MHz
    * - latency
      - the increment is presented within seven bunch edges of the pulse, and
        the counter in ``gr_cfg`` adds it at the next edge
@@ -606,6 +609,14 @@ resets, and requests during a handshake, are issued in traffic, and
 attempts a transfer in the first cycle after every reset and clear. The runs
 cover 384 MHz against 40 MHz and 5 MHz, clock ratios close to 1 both ways,
 clock jitter and a random start state.
+
+``tb_xdom`` also builds the trigger-primitive crossings. It counts bunches
+in Gray code on the bunch side and checks that the core's copy steps forward
+only and lags by no more than the synchronizer delay. The core writes the
+entry of every bunch three bunches later, the bunch side reads the entry of
+eight bunches back on every falling edge, and the read data must equal the
+last entry written. Where the core clock is more than three times faster
+than the bunch clock, the tag read must also be the bunch eight back.
 
 ``tb_cells`` checks the RAM wrapper against a model, with and without the
 macro mapping, and the capture path with pulses of 1 ns and more at random
