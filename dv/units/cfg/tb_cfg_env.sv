@@ -218,6 +218,9 @@ module tb_cfg_env
   // Shadows expected since the last load
   bx_cfg_t bx_expected;
   core_cfg_t core_expected;
+  tp_ctrl_t tp_expected = TP_CTRL_RESET;
+  tp_ctrl_t tp_ctrl_before = TP_CTRL_RESET;
+  bit tp_ctrl_checked = 1'b0;
   bit boundary_owed = 1'b0;
   realtime boundary_time = 0.0;
   int loads = 0;
@@ -385,6 +388,18 @@ module tb_cfg_env
     return value;
   endfunction
 
+  // TP_CTRL as the shadow will hold it, with the latency clamped
+  function automatic tp_ctrl_t expected_tp();
+    tp_ctrl_t value;
+    logic [63:0] register;
+    if (TRAIN) return TP_CTRL_RESET;
+    register = field("TP_CTRL");
+    value.enable = register[TP_CTRL_ENABLE];
+    value.latency = register[TP_CTRL_LATENCY_LSB+:TP_LAT_W];
+    if (value.latency < tp_lat_t'(TP_LAT_MIN)) value.latency = tp_lat_t'(TP_LAT_MIN);
+    return value;
+  endfunction
+
   function automatic longint unsigned counter_max(int entry);
     return (longint'(1) << map[entry].bits) - 1;
   endfunction
@@ -401,6 +416,7 @@ module tb_cfg_env
     ctrl_applied = 3'(field("CTRL"));
     bx_expected = expected_bx();
     core_expected = expected_core();
+    tp_expected = expected_tp();
     ind_pending = '0;
     ind_busy = 1'b0;
     ind_not_ready = 1'b0;
@@ -602,9 +618,18 @@ module tb_cfg_env
               "shadows loaded inside an I2C transaction");
         bx_expected = expected_bx();
         core_expected = expected_core();
+        tp_expected = expected_tp();
         boundary_owed = 1'b0;
       end
       check(bx_cfg == bx_expected, $sformatf("bunch shadows %h, expected %h", bx_cfg, bx_expected));
+
+      // The link takes TP_CTRL one bunch clock ahead of the shadow
+      if (tp_ctrl_checked) begin
+        check(tp_ctrl_before == tp_expected,
+              $sformatf("TP_CTRL ahead %h, expected %h", tp_ctrl_before, tp_expected));
+      end
+      tp_ctrl_before  = tp_ctrl;
+      tp_ctrl_checked = 1'b1;
       check(core_cfg == core_expected, $sformatf("core snapshot %h, expected %h", core_cfg, core_expected));
       if (boundary_owed && !u_master.busy) begin
         realtime due;
@@ -615,6 +640,8 @@ module tb_cfg_env
         boundary_owed = 1'b1;
         boundary_time = $realtime;
       end
+    end else begin
+      tp_ctrl_checked = 1'b0;
     end
   end
 
@@ -1218,6 +1245,11 @@ module tb_cfg_env
               "RAMP_RESET", "RATE_WINDOW", "RATE_WINDOW", "UPLINK_GAP", "UPLINK_GAP"};
     values = '{0, 1, 255, 0, 3, 4, 5, COLUMNS - 1, COLUMNS, COLUMNS + 1, 63, 0, 7, 8, 12, 13, 15, 0, 3, 4, 5, 511, 0,
                1, 0, 1, 0, 1};
+    if (!TRAIN) begin
+      // TP_CTRL latency below, at and above its lower limit, with ENABLE set
+      names = {names, "TP_CTRL", "TP_CTRL", "TP_CTRL", "TP_CTRL"};
+      values = {values, 16'h0001, 16'h2501, 16'h2601, 16'h3FFF};
+    end
     foreach (names[index]) begin
       int entry;
       entry = find(names[index]);
