@@ -284,8 +284,8 @@ every target goes to ``gr_ped``.
 
 The unit testbench in ``dv/units/tplink`` (``make test-unit UNIT=tplink``)
 runs ``gr_tplink`` and the result array against a model of the start,
-latency and tag rules, with a core that skips some entries, random latency
-and enable changes at every bunch and soft resets in traffic.
+latency and tag rules, with a core that skips some entries, latency
+and enable changes at random bunches, and soft resets in traffic.
 
 Train build
 -----------
