@@ -96,6 +96,9 @@ module tb_cfg_env
   bit cnt_frame = 1'b0;
   fault_count_t cnt_ped_stale = '0;
   bit cnt_dropped_hits = 1'b0;
+  fault_count_t cnt_tp_lost = '0;
+  bit cnt_tp_missing = 1'b0;
+  tp_ctrl_t tp_ctrl;
   bit req_ready = 1'b0;
   bit rsp_valid = 1'b0;
   ind_rsp_t rsp_data = '0;
@@ -139,6 +142,7 @@ module tb_cfg_env
       .o_core_cfg        (core_cfg),
       .o_cfg_load        (cfg_load),
       .o_direct          (direct),
+      .o_tp_ctrl         (tp_ctrl),
       .o_automask_clear  (automask_clear),
       .o_sreq_bx         (sreq_bx),
       .o_sreq_core       (sreq_core),
@@ -169,6 +173,8 @@ module tb_cfg_env
       .i_cnt_frame       (cnt_frame),
       .i_cnt_ped_stale   (cnt_ped_stale),
       .i_cnt_dropped_hits(cnt_dropped_hits),
+      .i_cnt_tp_lost     (cnt_tp_lost),
+      .i_cnt_tp_missing  (cnt_tp_missing),
       .o_req_valid       (req_valid),
       .i_req_ready       (req_ready),
       .o_req_data        (req_data),
@@ -212,6 +218,9 @@ module tb_cfg_env
   // Shadows expected since the last load
   bx_cfg_t bx_expected;
   core_cfg_t core_expected;
+  tp_ctrl_t tp_expected = TP_CTRL_RESET;
+  tp_ctrl_t tp_ctrl_before = TP_CTRL_RESET;
+  bit tp_ctrl_checked = 1'b0;
   bit boundary_owed = 1'b0;
   realtime boundary_time = 0.0;
   int loads = 0;
@@ -299,6 +308,7 @@ module tb_cfg_env
     add(8'h28, "FE_SETTLE", 16, 10, ACC_RW);
     add(8'h2A, "ADC_SETTLE", 16, 6, ACC_RW);
     add(8'h2C, "HOLD_LIMIT", 16, 20000, ACC_RW);
+    if (!TRAIN) add(8'h2E, "TP_CTRL", 14, 64'h2800, ACC_RW);
     add(8'h30, "IND_ADDR", 16, 0, ACC_RW);
     add(8'h32, "IND_DATA", 64, 0, ACC_RW);
     add(8'h3A, "IND_CMD", 2, 0, ACC_W1S);
@@ -324,6 +334,8 @@ module tb_cfg_env
     add(8'h66, "CNT_FRAMES", 32, 0, ACC_WC);
     add(8'h6A, "CNT_PED_STALE", 16, 0, ACC_WC);
     add(8'h6C, "CNT_DROPPED_HITS", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h6E, "CNT_TP_LOST", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h70, "CNT_TP_MISSING", 16, 0, ACC_WC);
 
     foreach (entry_of[addr]) begin
       entry_of[addr]  = -1;
@@ -376,6 +388,18 @@ module tb_cfg_env
     return value;
   endfunction
 
+  // TP_CTRL as the shadow will hold it, with the latency clamped
+  function automatic tp_ctrl_t expected_tp();
+    tp_ctrl_t value;
+    logic [63:0] register;
+    if (TRAIN) return TP_CTRL_RESET;
+    register = field("TP_CTRL");
+    value.enable = register[TP_CTRL_ENABLE];
+    value.latency = register[TP_CTRL_LATENCY_LSB+:TP_LAT_W];
+    if (value.latency < tp_lat_t'(TP_LAT_MIN)) value.latency = tp_lat_t'(TP_LAT_MIN);
+    return value;
+  endfunction
+
   function automatic longint unsigned counter_max(int entry);
     return (longint'(1) << map[entry].bits) - 1;
   endfunction
@@ -392,6 +416,7 @@ module tb_cfg_env
     ctrl_applied = 3'(field("CTRL"));
     bx_expected = expected_bx();
     core_expected = expected_core();
+    tp_expected = expected_tp();
     ind_pending = '0;
     ind_busy = 1'b0;
     ind_not_ready = 1'b0;
@@ -498,6 +523,7 @@ module tb_cfg_env
       {cnt_sec, cnt_ded, cnt_blind, cnt_overflow, cnt_veto} = '1;
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '1;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '1;
+      {cnt_tp_lost, cnt_tp_missing} = '1;
       cnt_automask_n = 7'(CHANNELS);
       cnt_lost_valid = 1'b1;
       cnt_lost_count = 16'hFFFF;
@@ -514,6 +540,8 @@ module tb_cfg_env
       cnt_frame = $urandom_range(0, 99) < pulse_pct;
       cnt_ped_stale = fault_step();
       cnt_dropped_hits = $urandom_range(0, 99) < pulse_pct;
+      cnt_tp_lost = fault_step();
+      cnt_tp_missing = $urandom_range(0, 99) < pulse_pct;
       cnt_automask_n = ($urandom_range(0, 99) < 5) ? 7'($urandom_range(1, CHANNELS)) : '0;
       cnt_lost_valid = $urandom_range(0, 99) < 3;
       cnt_lost_count = 16'($urandom_range(0, 700));
@@ -528,6 +556,7 @@ module tb_cfg_env
       {cnt_sec, cnt_ded, cnt_blind, cnt_overflow, cnt_veto} = '0;
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '0;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '0;
+      {cnt_tp_lost, cnt_tp_missing} = '0;
       cnt_automask_n = '0;
       cnt_lost_valid = 1'b0;
       cnt_lost_count = 16'($urandom);
@@ -557,6 +586,7 @@ module tb_cfg_env
         64'(cnt_ped_stale),
         64'(cnt_dropped_hits)
     };
+    if (!TRAIN) step = {step, 64'(cnt_tp_lost), 64'(cnt_tp_missing)};
     foreach (counter_entries[index]) begin
       int slot;
       slot = latched_slot[counter_entries[index]];
@@ -588,9 +618,18 @@ module tb_cfg_env
               "shadows loaded inside an I2C transaction");
         bx_expected = expected_bx();
         core_expected = expected_core();
+        tp_expected = expected_tp();
         boundary_owed = 1'b0;
       end
       check(bx_cfg == bx_expected, $sformatf("bunch shadows %h, expected %h", bx_cfg, bx_expected));
+
+      // The link takes TP_CTRL one bunch clock ahead of the shadow
+      if (tp_ctrl_checked) begin
+        check(tp_ctrl_before == tp_expected,
+              $sformatf("TP_CTRL ahead %h, expected %h", tp_ctrl_before, tp_expected));
+      end
+      tp_ctrl_before  = tp_ctrl;
+      tp_ctrl_checked = 1'b1;
       check(core_cfg == core_expected, $sformatf("core snapshot %h, expected %h", core_cfg, core_expected));
       if (boundary_owed && !u_master.busy) begin
         realtime due;
@@ -601,6 +640,8 @@ module tb_cfg_env
         boundary_owed = 1'b1;
         boundary_time = $realtime;
       end
+    end else begin
+      tp_ctrl_checked = 1'b0;
     end
   end
 
@@ -1204,6 +1245,11 @@ module tb_cfg_env
               "RAMP_RESET", "RATE_WINDOW", "RATE_WINDOW", "UPLINK_GAP", "UPLINK_GAP"};
     values = '{0, 1, 255, 0, 3, 4, 5, COLUMNS - 1, COLUMNS, COLUMNS + 1, 63, 0, 7, 8, 12, 13, 15, 0, 3, 4, 5, 511, 0,
                1, 0, 1, 0, 1};
+    if (!TRAIN) begin
+      // TP_CTRL latency below, at and above its lower limit, with ENABLE set
+      names = {names, "TP_CTRL", "TP_CTRL", "TP_CTRL", "TP_CTRL"};
+      values = {values, 16'h0001, 16'h2501, 16'h2601, 16'h3FFF};
+    end
     foreach (names[index]) begin
       int entry;
       entry = find(names[index]);
