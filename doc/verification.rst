@@ -580,6 +580,151 @@ The train build's tests, its model and its test plan are described in
 ``doc/verification_train.rst``.
 
 
+Trigger-primitive sums unit
+---------------------------
+
+The unit testbench of ``gr_tp`` (``dv/units/tp``) drives the unit's ports
+and runs a cycle model in SystemVerilog (``tp_model.sv``) in lockstep. At
+every core clock edge the testbench samples the inputs as the unit does,
+steps the model and compares the outputs that the model expects at that
+edge. The model follows the core-cycle pipeline table of ``gr_tp`` in
+``doc/architecture.rst``. Its latencies are the constant ``LATENCY`` in
+``tb_tp.sv``, so a change of the table is a change of that constant.
+
+Run the unit with:
+
+.. code-block:: sh
+
+   make test-unit UNIT=tp
+   make test-unit UNIT=tp RUNS=lost
+
+A run takes one to two seconds. The plusargs are ``+test=NAME``,
+``+ratio=R`` (core cycles per bunch step, 9.6 by default) and
+``+bunches=N`` (length of the random runs, 1,200 by default).
+
+Stimulus
+~~~~~~~~
+
+Each ``i_disc`` bit changes a quarter of a core period after a clock edge,
+so the first synchronizer flop samples a pulse that rises after edge ``a``
+and falls after edge ``b`` high at exactly ``b - a`` edges, and that number
+is the pulse's TOT. ``i_ts`` steps by one at edges drawn from the ratio, 9
+or 10 cycles apart at 9.6. ``i_mask``, the resets and the settings requests
+change just after an edge. One request is outstanding at a time, as from the
+indirect window.
+
+Checks
+~~~~~~
+
+The testbench compares:
+
+* every write (``o_res_slot`` and the whole entry: tag, error bit and the
+  four codes) at the edge the model gives, and no write at any other edge;
+* ``o_cnt_lost`` at every edge, including those of a core soft reset,
+  through which the pending count drains;
+* every answer of the settings window at its edge (a read or an error two
+  edges after the request, a write one edge after the step that loads it);
+* no write and no answer while ``i_rst_n`` is low.
+
+Two checks do not use the model. After a reset the testbench counts the
+steps of ``i_ts``. Each step after the 35th must give exactly one write
+before the next step, and no slot may be written twice within 64 steps. The
+model also flags any closure that it would add into a bunch at or after the
+step that finalizes that bunch, so a run fails if its stimulus leaves the
+range of the specification's finalization age.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 56 26
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``random``
+     - 1,200 bunches of random pulses (TOT 1 to 12, some up to 60, a few
+       of 200 to 320), random offsets, ``TP_EN`` bits, thresholds and mask
+       bits; in the second half 60 % of the channels in cell 0 and bursts of
+       short pulses, so that closures are lost
+     - known issue (early ``o_cnt_lost``)
+   * - ``random_drift``
+     - the same over 1,600 bunches with 9.45 core cycles per step
+     - known issue (early ``o_cnt_lost``)
+   * - ``saturate``
+     - TOT 254, 255, 256, 300 and 700, each followed by pulses right after
+       the fall, pulses high across ``i_rst_n`` and a core soft reset
+     - passes
+   * - ``offsets``
+     - offsets from 0 to 255 and TOT at, one above and one below them
+     - passes
+   * - ``enable_mask``
+     - ``TP_EN`` cleared on a third of the channels, mask bits changing
+       between and during pulses, ``TP_EN`` rewritten in traffic
+     - passes
+   * - ``one_cell``
+     - every channel mapped to one cell, a pulse from each channel rising
+       at the same edge, then 64 pulses of TOT 255 or more rising at the end
+       of a bunch, which close at the same edge, for each cell in turn
+     - passes, the last add of a bunch lands 7 edges before the step that
+       finalizes it
+   * - ``lost``
+     - back-to-back pulses of TOT 1 on one channel, alone and while the rest
+       of its cell closes, closures of energy 0 in a busy cell, and every
+       channel in one cell with several channels closing fast
+     - known issue (early ``o_cnt_lost``)
+   * - ``sum_saturate``
+     - every channel in one cell with a threshold of 16,383, sums of 16,382,
+       16,383, 16,384 and 16,704 in one bunch
+     - passes
+   * - ``thresholds``
+     - thresholds 100, 1, 4,000 and 0, sums one below, at and one above
+       them, then 16,383 minus the cell number
+     - passes
+   * - ``compress``
+     - sums of every exponent, the boundary values of the compression table
+       and 4,095 to 16,320 with every channel in one cell
+     - passes
+   * - ``settings``
+     - read of every index after ``i_rst_n``, random writes with bits above
+       the fields, read back, ERROR reads and writes (indices 68, 69, 100,
+       127, 2,048, 4,095), traffic under the new settings, and writes of an
+       offset, a threshold, a ``TP_EN`` bit and a cell while closures and
+       finalizations go on at every edge
+     - known issue (early ``o_cnt_lost``)
+   * - ``sreset``
+     - eight resets of 1 to 40 cycles in traffic (the sixth is ``i_rst_n``,
+       the others core soft resets) with pulses high across them, a pulse
+       rising and a read or write sampled at the first edge after each
+       reset, and three writes dropped by a core soft reset while they wait
+       for their step
+     - passes
+   * - ``random_state``
+     - ``sreset`` with every register of ``gr_tp`` started from a random
+       value
+     - passes
+
+The results are those of ``make test-unit UNIT=tp`` and
+``make verilate-unit UNIT=tp``. The four failing runs are listed in
+``dv/known_issues.txt``. In each of them every loss count, error bit and
+sum agrees with the model, and only the edge of each ``o_cnt_lost`` pulse
+differs.
+
+Limits
+~~~~~~
+
+* ``i_ts`` steps by one only. A jump of the bunch count is not driven.
+* The ratios run are 9.6 and 9.45 core cycles per step. The case of 64
+  pulses of TOT 255 in one cell runs at 9.6 only. At 9.3 cycles per step
+  and below the model flags closures of that case that arrive after their
+  bunch is finalized, because the finalization age then covers less than
+  the longest TOT and a full round-robin wait.
+* Requests reach ``gr_tp`` with target 3 only, as the core routes them.
+* The model takes its cycle timing from the pipeline table, not from the
+  specification, which fixes no latency inside ``gr_tp``.
+
+
 Formal proofs
 -------------
 
@@ -918,7 +1063,7 @@ Cover points
 A testbench prints each of its cover points at the end of a run as
 ``cover <name>: <count>``, and ``make coverage`` adds the counts of the
 unit's runs. ``dv/cover_points.txt`` lists the cover points of the test plan:
-those of the column manager and matching testbenches, and the corner cases of
+those of the column manager, matching and trigger-primitive testbenches, and the corner cases of
 the requirements at each top. The corner cases are counted by
 ``tb_cover_cont`` and ``tb_cover_train``, which the file lists of
 ``cont_top`` and ``train_top`` bind into ``gr_cont_top`` and

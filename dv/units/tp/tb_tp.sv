@@ -835,11 +835,15 @@ module tb_tp;
         end
       end
       wait_edges(4);
-      $display("  soft reset %0d: %0d edges at bunch %0d", round, length, ts);
+      // Make one of them i_rst_n, which also restores the settings
+      $display("  %s %0d: %0d edges at bunch %0d", round == 5 ? "i_rst_n" : "soft reset", round,
+               length, ts);
       rst_n = 1'b0;
+      hard_rst_n = (round != 5);
       wait_edges(length);
       release_resets();
-      soft_resets++;
+      if (round == 5) hard_resets++;
+      else soft_resets++;
 
       // First cycle after the reset: a pulse rises and an access is sampled
       for (int ch = 4; ch < 8; ch++) begin
@@ -959,6 +963,8 @@ module tb_tp;
 
     $display("%0d pulses, %0d closures, %0d kept, %0d lost, %0d entries checked, %0d accesses",
              pulses_sent, model.closures, model.kept, model.losses, writes_checked, accesses);
+    $display("least gap from the last add of a bunch to the step that finalizes it: %0d edges",
+             model.least_margin);
     if (model.writes.size() != 0 && model.writes[0].cycle < edge_count) begin
       $error("expected writes still pending at the end");
       errors++;

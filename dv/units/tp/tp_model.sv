@@ -102,6 +102,7 @@ package tp_model_pkg;
     int sum[TP_SLOTS][TP_CELLS];
     bit error[TP_SLOTS];
     bit closed[TS_COUNT];
+    longint last_add[TS_COUNT];
 
     // Bunch count and the write suppression after a reset
     ts_t ts_history[HISTORY];
@@ -130,6 +131,7 @@ package tp_model_pkg;
     int applied;
     bit exponent_seen[16];
     int long_waits;
+    longint least_margin;
 
     function new(latency_t lat);
       this.lat = lat;
@@ -149,6 +151,7 @@ package tp_model_pkg;
       threshold_zeroed = 0;
       applied = 0;
       long_waits = 0;
+      least_margin = 1_000_000;
       foreach (exponent_seen[e]) exponent_seen[e] = 0;
       foreach (ts_history[h]) ts_history[h] = '0;
     endfunction
@@ -186,6 +189,7 @@ package tp_model_pkg;
       foreach (sum[s, c]) sum[s][c] = 0;
       foreach (error[s]) error[s] = 0;
       foreach (closed[t]) closed[t] = 0;
+      foreach (last_add[t]) last_add[t] = -1;
       channel_cfg = table_channel;
       threshold = table_threshold;
       write_waiting = 0;
@@ -328,6 +332,7 @@ package tp_model_pkg;
         $error("model: closure of channel %0d, bunch %0d, added after the step that finalizes it",
                item.channel, item.tag);
       end
+      last_add[item.tag] = item.due;
       sum[slot][item.cell_number] += item.energy;
       if (sum[slot][item.cell_number] > TP_SUM_MAX) begin
         sum[slot][item.cell_number] = TP_SUM_MAX;
@@ -398,6 +403,10 @@ package tp_model_pkg;
         int tag = (int'(ts) - TP_FINAL_AGE + TS_COUNT) % TS_COUNT;
         closed[tag] = 1'b1;
         closed[(tag+TS_COUNT/2)%TS_COUNT] = 1'b0;
+        if (last_add[tag] >= 0 && cycle - last_add[tag] < least_margin) begin
+          least_margin = cycle - last_add[tag];
+        end
+        last_add[tag] = -1;
         final_list.push_back('{due: cycle + longint'(lat.final_read), tag: tag});
         if (write_waiting) load_write(cycle);
       end
