@@ -716,10 +716,10 @@ Limits
 
 * ``i_ts`` steps by one only. A jump of the bunch count is not driven.
 * The ratios run are 9.6 and 9.45 core cycles per step. The case of 64
-  pulses of TOT 255 in one cell runs at 9.6 only. At 9.3 cycles per step
-  and below the model flags closures of that case that arrive after their
-  bunch is finalized, because the finalization age then covers less than
-  the longest TOT and a full round-robin wait.
+  pulses of TOT 255 in one cell runs at 9.6 only. Run by hand at 9.3 and
+  9.0 cycles per step, the model flags closures of that case that arrive
+  after their bunch is finalized, because the finalization age then covers
+  less than the longest TOT and a full round-robin wait.
 * Requests reach ``gr_tp`` with target 3 only, as the core routes them.
 * The model takes its cycle timing from the pipeline table, not from the
   specification, which fixes no latency inside ``gr_tp``.

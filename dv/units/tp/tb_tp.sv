@@ -11,7 +11,6 @@ module tb_tp;
   localparam int DISC_DELAY = PERIOD / 4;
   localparam int WATCHDOG_EDGES = 200_000;
   localparam int MAX_ERRORS = 30;
-  localparam int NEVER = 64'h7fff_ffff;
 
   // Core-cycle pipeline of gr_tp, from the table in doc/architecture.rst
   localparam latency_t LATENCY = '{
@@ -191,10 +190,10 @@ module tb_tp;
       end else if (res_slot != expected.slot || res_data != expected.data) begin
         $error(
             "edge %0d: write slot %0d tag %0d error %0d codes %h %h %h %h, expected slot %0d tag %0d error %0d codes %h %h %h %h",
-            edge_count, res_slot, res_data.tag, res_data.error, res_data.code[3],
-            res_data.code[2], res_data.code[1], res_data.code[0], expected.slot,
-            expected.data.tag, expected.data.error, expected.data.code[3],
-            expected.data.code[2], expected.data.code[1], expected.data.code[0]);
+            edge_count, res_slot, res_data.tag, res_data.error, res_data.code[3], res_data.code[2],
+            res_data.code[1], res_data.code[0], expected.slot, expected.data.tag,
+            expected.data.error, expected.data.code[3], expected.data.code[2],
+            expected.data.code[1], expected.data.code[0]);
         errors++;
       end
       writes_checked++;
@@ -254,16 +253,17 @@ module tb_tp;
       errors++;
     end
     if (expected) begin
-      request_answer = mrsp_data;
+      request_answer   = mrsp_data;
       request_answered = 1'b1;
     end
   endtask
 
-  // The pending lost count drains through a core soft reset
-  task automatic sample();
+  task automatic sample ();
     bit stepped;
 
-    // Skip the outputs at the first edge, which no reset edge has reached yet
+    // Skip the outputs at the first edge, which no reset edge has reached yet.
+    // The pending lost count drains through a core soft reset, so o_cnt_lost
+    // is checked in reset too.
     if (edge_count > 1) begin
       check_lost();
       if (!rst_q && (res_valid || mrsp_valid)) begin
@@ -303,7 +303,7 @@ module tb_tp;
         $display("FAIL: tb_tp watchdog after %0d edges", edge_count);
         $fatal(1, "tb_tp: watchdog");
       end
-      sample();
+      sample ();
       if (errors > MAX_ERRORS) begin
         $display("FAIL: tb_tp %s, stopped after %0d errors", test_name, errors);
         $fatal(1, "tb_tp: too many errors");
@@ -316,7 +316,7 @@ module tb_tp;
       mreq_valid <= 1'b0;
       if (request_pending) begin
         mreq_valid <= 1'b1;
-        mreq_data <= request;
+        mreq_data  <= request;
         request_pending = 1'b0;
       end
       #(DISC_DELAY - DRIVE_DELAY);
@@ -340,8 +340,8 @@ module tb_tp;
   // Settings window
 
   // Drive a request from the next edge, or at once for the first cycle after a reset
-  task automatic access(bit write, int index, logic [63:0] data, output ind_rsp_t answer,
-                        input bit at_once = 1'b0);
+  task automatic access (bit write, int index, logic [63:0] data, output ind_rsp_t answer,
+                         input bit at_once = 1'b0);
     request = '{write: write, target: IND_TP_SETTINGS, index: 12'(index), data: data};
     request_answered = 1'b0;
     if (at_once) begin
@@ -358,7 +358,7 @@ module tb_tp;
 
   task automatic write_setting(int index, logic [63:0] data);
     ind_rsp_t answer;
-    access(1'b1, index, data, answer);
+    access (1'b1, index, data, answer);
   endtask
 
   function automatic logic [63:0] channel_word(int offset, int cell_number, bit enable);
@@ -433,7 +433,7 @@ module tb_tp;
 
       // Set a few mask bits and clear most
       if ($urandom_range(99) < mask_percent) begin
-        mask[$urandom_range(channel_count - 1)] = ($urandom_range(99) < 15);
+        mask[$urandom_range(channel_count-1)] = ($urandom_range(99) < 15);
       end
       wait_step(1);
       if (bunch % 200 == 199) begin
@@ -472,23 +472,18 @@ module tb_tp;
     base_tot = value / count;
     extra = value % count;
     for (int k = 0; k < count; k++) begin
-      start = bunch_first_start(index) + longint'($urandom_range(
-          int'(bunch_last_start(index) - bunch_first_start(index))));
+      start = bunch_first_start(index) +
+          longint'($urandom_range(int'(bunch_last_start(index) - bunch_first_start(index))));
       pulse(channels[k], start, base_tot + (k < extra ? 1 : 0));
     end
   endtask
 
-  function automatic bit bunch_free(int channels[$], int index);
-    foreach (channels[k]) begin
-      if (!channel_free(channels[k], bunch_first_start(index))) return 0;
-    end
-    return 1;
-  endfunction
-
   // Channels of a cell in the default map
   function automatic void cell_channels(int cell_number, ref int channels[$]);
     channels.delete();
-    for (int k = 0; k < TP_CHANNELS_PER_CELL; k++) channels.push_back(cell_number * TP_CHANNELS_PER_CELL + k);
+    for (int k = 0; k < TP_CHANNELS_PER_CELL; k++) begin
+      channels.push_back(cell_number * TP_CHANNELS_PER_CELL + k);
+    end
   endfunction
 
   task automatic map_all(int cell_number);
@@ -604,7 +599,7 @@ module tb_tp;
     settle(TP_FINAL_AGE + 2);
   endtask
 
-  // Every channel in one cell, one closure each at the same edge
+  // Every channel in one cell, bursts of closures from all of them
   task automatic test_one_cell();
     $display("every channel mapped to one cell, bursts of 64 closures");
     for (int cell_number = 0; cell_number < cell_count; cell_number++) begin
@@ -705,10 +700,18 @@ module tb_tp;
     int values[4][$];
     int limits[4] = '{100, 1, 4000, 0};
     $display("cell thresholds");
-    for (int cell_number = 0; cell_number < cell_count; cell_number++) set_threshold(cell_number, limits[cell_number]);
+    for (int cell_number = 0; cell_number < cell_count; cell_number++)
+      set_threshold(cell_number, limits[cell_number]);
     settle(2);
     for (int cell_number = 0; cell_number < cell_count; cell_number++) begin
-      values[cell_number] = '{limits[cell_number] - 1, limits[cell_number], limits[cell_number] + 1, 0, 7, 255};
+      values[cell_number] = '{
+          limits[cell_number] - 1,
+          limits[cell_number],
+          limits[cell_number] + 1,
+          0,
+          7,
+          255
+      };
     end
     values[2] = '{3999, 4000, 4001, 4080, 1, 0};
     for (int round = 0; round < 6; round++) begin
@@ -721,24 +724,50 @@ module tb_tp;
     settle(TP_FINAL_AGE + 2);
 
     // New thresholds in force from the next bunch
-    for (int cell_number = 0; cell_number < cell_count; cell_number++) set_threshold(cell_number, 16383 - cell_number);
+    for (int cell_number = 0; cell_number < cell_count; cell_number++)
+      set_threshold(cell_number, 16383 - cell_number);
     settle(2);
     for (int cell_number = 0; cell_number < cell_count; cell_number++) begin
       cell_channels(cell_number, channels);
       place_sum(channels, 4000 + cell_number, 2);
     end
     settle(TP_FINAL_AGE + 2);
-    for (int cell_number = 0; cell_number < cell_count; cell_number++) set_threshold(cell_number, 0);
+    for (int cell_number = 0; cell_number < cell_count; cell_number++)
+      set_threshold(cell_number, 0);
     settle(2);
   endtask
 
   task automatic test_compress();
-    int channels[$];
-    int low_sums[$];
+    int channels [$];
+    int low_sums [$];
     int high_sums[$];
     $display("compression: every exponent and the table's boundary values");
-    low_sums = '{0, 7, 8, 15, 16, 17, 31, 32, 1023, 1024, 1, 2, 63, 64, 127, 128, 255, 256, 511,
-              512, 2047, 2048, 3, 4080};
+    low_sums = '{
+        0,
+        7,
+        8,
+        15,
+        16,
+        17,
+        31,
+        32,
+        1023,
+        1024,
+        1,
+        2,
+        63,
+        64,
+        127,
+        128,
+        255,
+        256,
+        511,
+        512,
+        2047,
+        2048,
+        3,
+        4080
+    };
     for (int p = 3; p <= 11; p++) begin
       low_sums.push_back((1 << p) + $urandom_range((1 << p) - 1));
     end
@@ -756,8 +785,16 @@ module tb_tp;
     map_all(0);
     channels.delete();
     for (int ch = 0; ch < channel_count; ch++) channels.push_back(ch);
-    high_sums = '{4095, 4096, 8191, 8192, 12345, 16320, 4097 + $urandom_range(4000),
-              8193 + $urandom_range(8000)};
+    high_sums = '{
+        4095,
+        4096,
+        8191,
+        8192,
+        12345,
+        16320,
+        4097 + $urandom_range(4000),
+        8193 + $urandom_range(8000)
+    };
     foreach (high_sums[k]) begin
       place_sum(channels, high_sums[k], 2);
       settle(1);
@@ -771,24 +808,24 @@ module tb_tp;
     logic [63:0] written[TP_IND_COUNT];
     int bad[6] = '{68, 69, 100, 127, 2048, 4095};
     $display("settings: defaults, read back, bits above the fields, ERROR answers");
-    for (int index = 0; index < TP_IND_COUNT; index++) access(1'b0, index, '0, answer);
+    for (int index = 0; index < TP_IND_COUNT; index++) access (1'b0, index, '0, answer);
     for (int index = 0; index < TP_IND_COUNT; index++) begin
       written[index] = {$urandom, $urandom};
-      access(1'b1, index, written[index], answer);
+      access (1'b1, index, written[index], answer);
     end
-    for (int index = TP_IND_COUNT - 1; index >= 0; index--) access(1'b0, index, '0, answer);
+    for (int index = TP_IND_COUNT - 1; index >= 0; index--) access (1'b0, index, '0, answer);
     foreach (bad[k]) begin
-      access(1'b1, bad[k], {$urandom, $urandom}, answer);
-      access(1'b0, bad[k], '0, answer);
+      access (1'b1, bad[k], {$urandom, $urandom}, answer);
+      access (1'b0, bad[k], '0, answer);
     end
-    for (int index = 0; index < TP_IND_COUNT; index++) access(1'b0, index, '0, answer);
+    for (int index = 0; index < TP_IND_COUNT; index++) access (1'b0, index, '0, answer);
 
     // Traffic under the random settings, then the defaults after i_rst_n
     settle(2);
     random_traffic(60, 30, 2, 0);
     settle(TP_FINAL_AGE + 2);
     hard_reset(6);
-    for (int index = 0; index < TP_IND_COUNT; index++) access(1'b0, index, '0, answer);
+    for (int index = 0; index < TP_IND_COUNT; index++) access (1'b0, index, '0, answer);
     random_traffic(60, 30, 2, 0);
     settle(TP_FINAL_AGE + 2);
     settings_in_traffic();
@@ -808,7 +845,9 @@ module tb_tp;
     end
     wait_until = start + 1400;
     while (edge_count < wait_until) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: set_channel(0, $urandom_range(1) * TP_TOT_MAX, 0, 1'b1);
         1: set_threshold(1, $urandom_range(1) * TP_SUM_MAX);
         2: set_channel(17, 0, 1, 1'($urandom_range(1)));
@@ -853,9 +892,9 @@ module tb_tp;
         end
       end
       if (round % 2 == 0) begin
-        access(1'b0, $urandom_range(TP_IND_COUNT - 1), '0, answer, 1'b1);
+        access (1'b0, $urandom_range(TP_IND_COUNT - 1), '0, answer, 1'b1);
       end else begin
-        access(1'b1, TP_IND_THR_BASE + round % 4, 64'($urandom_range(30)), answer, 1'b1);
+        access (1'b1, TP_IND_THR_BASE + round % 4, 64'($urandom_range(30)), answer, 1'b1);
       end
     end
 
@@ -864,7 +903,12 @@ module tb_tp;
       int index = TP_IND_THR_BASE + round;
       wait_step(0);
       wait_edges(1);
-      request = '{write: 1'b1, target: IND_TP_SETTINGS, index: 12'(index), data: 64'(100 + round)};
+      request = '{
+          write: 1'b1,
+          target: IND_TP_SETTINGS,
+          index: 12'(index),
+          data: 64'(100 + round)
+      };
       request_pending = 1'b1;
       wait_edges(2 + round);
       rst_n = 1'b0;
@@ -873,7 +917,7 @@ module tb_tp;
       soft_resets++;
       dropped_writes++;
       wait_edges(20);
-      access(1'b0, index, '0, answer);
+      access (1'b0, index, '0, answer);
     end
     random_traffic(60, 35, 4, 10);
     settle(TP_FINAL_AGE + 2);
@@ -1008,6 +1052,7 @@ module tb_tp;
         require("accesses in the first cycle after a reset", first_cycle_accesses);
         require("pulses in the first cycle after a reset", first_cycle_pulses);
         require("writes dropped by a soft reset", dropped_writes);
+        require("i_rst_n in traffic", hard_resets);
       end
       default: ;
     endcase

@@ -12,17 +12,17 @@ package tp_model_pkg;
   // that samples the input named first. The raw sample of an edge is i_disc as
   // the first synchronizer flop takes it there.
   typedef struct {
-    int tag;          // first high raw sample to the edge whose i_ts tags the pulse
-    int judge;        // closing raw sample to the edge whose i_mask and settings judge it
-    int push;         // closing raw sample to the edge that pushes it into its queue
-    int request;      // push to the first edge at which the cell may grant it
-    int add;          // grant to the edge at which the sum holds the energy
-    int apply;        // step to the first edge that uses a setting loaded at the step
-    int final_read;   // step to the edge that reads the slot
-    int write;        // step to the edge that samples o_res_valid high
-    int lost;         // push edge of a lost closure to its first o_cnt_lost sample
-    int answer;       // request to the answer of a read or an error
-    int write_answer; // step that loads a write to its answer
+    int tag;            // first high raw sample to the edge whose i_ts tags the pulse
+    int judge;          // closing raw sample to the edge whose i_mask and settings judge it
+    int push;           // closing raw sample to the edge that pushes it into its queue
+    int request;        // push to the first edge at which the cell may grant it
+    int add;            // grant to the edge at which the sum holds the energy
+    int apply;          // step to the first edge that uses a setting loaded at the step
+    int final_read;     // step to the edge that reads the slot
+    int write;          // step to the edge that samples o_res_valid high
+    int lost;           // push edge of a lost closure to its first o_cnt_lost sample
+    int answer;         // request to the answer of a read or an error
+    int write_answer;   // step that loads a write to its answer
     bit push_sees_pop;  // a grant frees its queue entry for a push at the same edge
   } latency_t;
 
@@ -215,11 +215,11 @@ package tp_model_pkg;
     endfunction
 
     function ts_t ts_at(longint cycle);
-      return ts_history[cycle % HISTORY];
+      return ts_history[cycle%HISTORY];
     endfunction
 
     // Settings window: reads and errors answer at once, a write waits for the next step
-    function void access(ind_req_t request, longint cycle);
+    function void access (ind_req_t request, longint cycle);
       int index = int'(request.index);
       answer_data = '{error: 1'b0, data: '0};
       if (request.target != IND_TP_SETTINGS || index >= TP_IND_COUNT) begin
@@ -248,7 +248,7 @@ package tp_model_pkg;
         table_threshold[index-TP_IND_THR_BASE] = tp_sum_t'(write_request.data);
       end
       answer_data = '{error: 1'b0, data: write_request.data};
-      answer_due = cycle + longint'(lat.write_answer);
+      answer_due  = cycle + longint'(lat.write_answer);
       apply_list.push_back(cycle + longint'(lat.apply));
     endfunction
 
@@ -294,11 +294,8 @@ package tp_model_pkg;
         return;
       end
       kept++;
-      queue[closure.channel].push_back('{
-          tag: closure.tag,
-          energy: closure.energy,
-          ready: cycle + longint'(lat.request)
-      });
+      queue[closure.channel].push_back('{tag: closure.tag, energy: closure.energy,
+                                       ready: cycle + longint'(lat.request)});
     endfunction
 
     // One round-robin grant per cell, in channel order after the last grant
@@ -311,13 +308,8 @@ package tp_model_pkg;
             closure_t head = queue[ch].pop_front();
             int wait_edges = int'(cycle - head.ready);
             if (wait_edges >= TP_CH - 1) long_waits++;
-            add_list.push_back('{
-                due: cycle + longint'(lat.add),
-                cell_number: cell_number,
-                tag: head.tag,
-                energy: head.energy,
-                channel: ch
-            });
+            add_list.push_back('{due: cycle + longint'(lat.add), cell_number: cell_number,
+                               tag: head.tag, energy: head.energy, channel: ch});
             last_grant[cell_number] = ch;
             break;
           end
@@ -385,7 +377,7 @@ package tp_model_pkg;
       if (in_reset) begin
         in_reset = 0;
         ts_start = ts;
-        ts_last = ts;
+        ts_last  = ts;
         foreach (state[ch]) state[ch] = disc[ch] ? CH_WAIT : CH_IDLE;
       end
 
@@ -413,7 +405,7 @@ package tp_model_pkg;
       ts_last = ts;
 
       // Settings window
-      if (mreq_valid) access(mreq_data, cycle);
+      if (mreq_valid) access (mreq_data, cycle);
 
       // Channels on their raw samples
       for (int ch = 0; ch < TP_CH; ch++) begin
@@ -421,22 +413,16 @@ package tp_model_pkg;
           CH_IDLE: begin
             if (disc[ch]) begin
               state[ch] = CH_HIGH;
-              tot[ch] = 1;
-              lead[ch] = cycle;
+              tot[ch]   = 1;
+              lead[ch]  = cycle;
             end
           end
           CH_HIGH: begin
             if (disc[ch]) tot[ch]++;
             if (!disc[ch] || tot[ch] == TP_TOT_MAX) begin
               if (tot[ch] == TP_TOT_MAX) saturated_tot++;
-              judge_list.push_back('{
-                  channel: ch,
-                  due: cycle + longint'(lat.judge),
-                  lead: lead[ch],
-                  tot: tot[ch],
-                  tag: 0,
-                  energy: 0
-              });
+              judge_list.push_back('{channel: ch, due: cycle + longint'(lat.judge),
+                                   lead: lead[ch], tot: tot[ch], tag: 0, energy: 0});
               state[ch] = disc[ch] ? CH_WAIT : CH_IDLE;
             end
           end
