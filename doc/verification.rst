@@ -648,10 +648,10 @@ Runs
        of 200 to 320), random offsets, ``TP_EN`` bits, thresholds and mask
        bits; in the second half 60 % of the channels in cell 0 and bursts of
        short pulses, so that closures are lost
-     - known issue (early ``o_cnt_lost``)
+     - passes
    * - ``random_drift``
      - the same over 1,600 bunches with 9.45 core cycles per step
-     - known issue (early ``o_cnt_lost``)
+     - passes
    * - ``saturate``
      - TOT 254, 255, 256, 300 and 700, each followed by pulses right after
        the fall, pulses high across ``i_rst_n`` and a core soft reset
@@ -673,7 +673,7 @@ Runs
      - back-to-back pulses of TOT 1 on one channel, alone and while the rest
        of its cell closes, closures of energy 0 in a busy cell, and every
        channel in one cell with several channels closing fast
-     - known issue (early ``o_cnt_lost``)
+     - passes
    * - ``sum_saturate``
      - every channel in one cell with a threshold of 16,383, sums of 16,382,
        16,383, 16,384 and 16,704 in one bunch
@@ -692,7 +692,7 @@ Runs
        127, 2,048, 4,095), traffic under the new settings, and writes of an
        offset, a threshold, a ``TP_EN`` bit and a cell while closures and
        finalizations go on at every edge
-     - known issue (early ``o_cnt_lost``)
+     - passes
    * - ``sreset``
      - eight resets of 1 to 40 cycles in traffic (the sixth is ``i_rst_n``,
        the others core soft resets) with pulses high across them, a pulse
@@ -705,11 +705,8 @@ Runs
        value
      - passes
 
-The results are those of ``make test-unit UNIT=tp`` and
-``make verilate-unit UNIT=tp``. The four failing runs are listed in
-``dv/known_issues.txt``. In each of them every loss count, error bit and
-sum agrees with the model, and only the edge of each ``o_cnt_lost`` pulse
-differs.
+The results are those of ``make test-unit UNIT=tp``. Every run also passes
+in Verilator, as ``make coverage`` runs them.
 
 Limits
 ~~~~~~

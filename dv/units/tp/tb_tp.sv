@@ -21,8 +21,8 @@ module tb_tp;
       add: 2,
       apply: 1,
       final_read: 1,
-      write: 2,
-      lost: 4,
+      write: 3,
+      lost: 2,
       answer: 2,
       write_answer: 1,
       push_sees_pop: 1'b0

@@ -139,7 +139,8 @@ as its argument, to generate files that the testbench includes.
 
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
-a unit whose Verilator build or run is known to fail.
+a unit whose Verilator build or run is known to fail. No run is listed there
+at present.
 
 ## Measured results
 
@@ -230,11 +231,6 @@ a unit whose Verilator build or run is known to fail.
 
 ## Known issues
 
-- The runs `tp/random`, `tp/random_drift`, `tp/lost` and `tp/settings` fail
-  and are listed in `dv/known_issues.txt`. `gr_tp` raises `o_cnt_lost` two
-  core cycles after a lost closure, while the pipeline table of
-  `doc/architecture.rst` gives four. The count of pulses, the error bits and
-  the sums agree with the model. The same runs fail in Verilator.
 - The proof of accept order is bounded (depth 10 from reset, depth 54 from a
   full accept queue). The unbounded attempts (property-directed reachability,
   and k-induction with the queue layout as an invariant) gave no answer
