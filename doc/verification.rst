@@ -598,7 +598,7 @@ Run the unit with:
    make test-unit UNIT=tp
    make test-unit UNIT=tp RUNS=lost
 
-A run takes one to two seconds. The plusargs are ``+test=NAME``,
+A run takes one to three seconds. The plusargs are ``+test=NAME``,
 ``+ratio=R`` (core cycles per bunch step, 9.6 by default) and
 ``+bunches=N`` (length of the random runs, 1,200 by default).
 
@@ -674,6 +674,11 @@ Runs
        of its cell closes, closures of energy 0 in a busy cell, and every
        channel in one cell with several channels closing fast
      - passes
+   * - ``lost_flood``
+     - every channel in one cell closing at every other edge for 2,600
+       edges, so that about 80,000 closures are lost and the pending lost
+       count reaches its limit of 65,535, then the drain
+     - passes
    * - ``sum_saturate``
      - every channel in one cell with a threshold of 16,383, sums of 16,382,
        16,383, 16,384 and 16,704 in one bunch
@@ -719,7 +724,10 @@ Limits
   less than the longest TOT and a full round-robin wait.
 * Requests reach ``gr_tp`` with target 3 only, as the core routes them.
 * The model takes its cycle timing from the pipeline table, not from the
-  specification, which fixes no latency inside ``gr_tp``.
+  specification, which fixes no latency inside ``gr_tp``. The limit of the
+  pending lost count and the order of its steps are not in that table. The
+  model takes a limit of 65,535 and, at each edge, takes one pulse from the
+  count before it adds the new losses and clips the sum.
 
 
 Formal proofs

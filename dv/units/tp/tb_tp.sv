@@ -9,7 +9,7 @@ module tb_tp;
   localparam int PERIOD = 2604;
   localparam int DRIVE_DELAY = 1;
   localparam int DISC_DELAY = PERIOD / 4;
-  localparam int WATCHDOG_EDGES = 200_000;
+  localparam int WATCHDOG_EDGES = 300_000;
   localparam int MAX_ERRORS = 30;
 
   // Core-cycle pipeline of gr_tp, from the table in doc/architecture.rst
@@ -665,6 +665,21 @@ module tb_tp;
     map_default();
   endtask
 
+  // Every channel closing at every other edge into one cell, until the pending
+  // lost count saturates
+  task automatic test_lost_flood();
+    longint start;
+    $display("lost closures past the limit of the pending count");
+    map_all(3);
+    start = bunch_first_start(2);
+    for (int ch = 0; ch < channel_count; ch++) begin
+      pulse(ch, start + longint'(ch % 2), 1);
+      while (last_stop[ch] < start + 2600) pulse(ch, last_stop[ch] + 1, 1);
+    end
+    settle(TP_FINAL_AGE + 2);
+    map_default();
+  endtask
+
   task automatic test_sum_saturate();
     $display("sums at and above 16,383");
     map_all(1);
@@ -987,6 +1002,7 @@ module tb_tp;
       "enable_mask": test_enable_mask();
       "one_cell": test_one_cell();
       "lost": test_lost();
+      "lost_flood": test_lost_flood();
       "sum_saturate": test_sum_saturate();
       "thresholds": test_thresholds();
       "compress": test_compress();
@@ -999,7 +1015,7 @@ module tb_tp;
     endcase
 
     // Let the pending lost count drain
-    repeat (20000) begin
+    repeat (100_000) begin
       if (model.lost_pending == 0 && model.loss_list.size() == 0) break;
       wait_edges(1);
     end
@@ -1013,8 +1029,9 @@ module tb_tp;
       $error("expected writes still pending at the end");
       errors++;
     end
-    if (lost_pulses != model.losses) begin
-      $error("%0d o_cnt_lost pulses for %0d lost closures", lost_pulses, model.losses);
+    if (lost_pulses != model.losses - model.lost_dropped) begin
+      $error("%0d o_cnt_lost pulses for %0d lost closures, %0d of them beyond the pending limit",
+             lost_pulses, model.losses, model.lost_dropped);
       errors++;
     end
     require("closures kept", model.kept);
@@ -1040,6 +1057,7 @@ module tb_tp;
         require("lost closures", model.losses);
         require("entries with the error bit", error_entries);
       end
+      "lost_flood": require("pending lost count saturated", model.lost_saturated);
       "sum_saturate": require("saturated sums", model.saturated_sums);
       "thresholds": require("sums zeroed by a threshold", model.threshold_zeroed);
       "compress": begin

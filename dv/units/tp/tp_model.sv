@@ -7,6 +7,7 @@ package tp_model_pkg;
   localparam int TP_CH = CONT_CHANNELS;
   localparam int TS_COUNT = 1 << TS_W;
   localparam int HISTORY = 1024;
+  localparam int LOST_PENDING_MAX = 65535;
 
   // Core-cycle pipeline of gr_tp. Each figure counts clock edges from the edge
   // that samples the input named first. The raw sample of an edge is i_disc as
@@ -122,6 +123,8 @@ package tp_model_pkg;
     int dropped_disabled;
     int dropped_masked;
     int losses;
+    int lost_saturated;
+    int lost_dropped;
     int saturated_tot;
     int saturated_sums;
     int late_adds;
@@ -143,6 +146,8 @@ package tp_model_pkg;
       dropped_disabled = 0;
       dropped_masked = 0;
       losses = 0;
+      lost_saturated = 0;
+      lost_dropped = 0;
       saturated_tot = 0;
       saturated_sums = 0;
       late_adds = 0;
@@ -252,15 +257,20 @@ package tp_model_pkg;
       apply_list.push_back(cycle + longint'(lat.apply));
     endfunction
 
-    // Expected o_cnt_lost at an edge
+    // Expected o_cnt_lost at an edge, then the pending count after that edge
     function bit lost_at(longint cycle);
+      bit pulse = lost_pending != 0;
+      if (pulse) lost_pending--;
       while (loss_list.size() > 0 && loss_list[0] <= cycle) begin
         void'(loss_list.pop_front());
         lost_pending++;
       end
-      if (lost_pending == 0) return 0;
-      lost_pending--;
-      return 1;
+      if (lost_pending > LOST_PENDING_MAX) begin
+        lost_dropped += lost_pending - LOST_PENDING_MAX;
+        lost_pending = LOST_PENDING_MAX;
+        lost_saturated++;
+      end
+      return pulse;
     endfunction
 
     // Closure judged against the mask and the settings in force
@@ -290,7 +300,7 @@ package tp_model_pkg;
       if (queue[closure.channel].size() >= TP_QUEUE_DEPTH) begin
         losses++;
         error[closure.tag%TP_SLOTS] = 1'b1;
-        loss_list.push_back(cycle + longint'(lat.lost));
+        loss_list.push_back(cycle + longint'(lat.lost) - 1);
         return;
       end
       kept++;
