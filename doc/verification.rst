@@ -700,10 +700,11 @@ Runs
      - passes
    * - ``sreset``
      - eight resets of 1 to 40 cycles in traffic (the sixth is ``i_rst_n``,
-       the others core soft resets) with pulses high across them, a pulse
-       rising and a read or write sampled at the first edge after each
-       reset, and three writes dropped by a core soft reset while they wait
-       for their step
+       the others core soft resets) with pulses high across them, closures
+       lost just ahead of every other reset so that ``o_cnt_lost`` still
+       pulses in it, a pulse rising and a read or write sampled at the first
+       edge after each reset, and three writes dropped by a core soft reset
+       while they wait for their step
      - passes
    * - ``random_state``
      - ``sreset`` with every register of ``gr_tp`` started from a random

@@ -89,6 +89,7 @@ module tb_tp;
   int lost_pulses;
   int first_cycle_pulses;
   int dropped_writes;
+  int lost_in_reset;
   int across_reset;
 
   // ---------------------------------------------------------------------------
@@ -231,6 +232,7 @@ module tb_tp;
   task automatic check_lost();
     bit expected = model.lost_at(edge_count);
     if (cnt_lost) lost_pulses++;
+    if (cnt_lost && !rst_q) lost_in_reset++;
     if (cnt_lost != expected) begin
       $error("edge %0d: o_cnt_lost %0d, expected %0d", edge_count, cnt_lost, expected);
       errors++;
@@ -888,7 +890,18 @@ module tb_tp;
           across_reset++;
         end
       end
-      wait_edges(4);
+
+      // Lose closures just ahead of every other reset, so that the pending
+      // lost count still drains when the reset starts
+      if (round % 2 == 1) begin
+        for (int ch = 16; ch < 32; ch++) begin
+          longint start = edge_count + 1;
+          if (last_stop[ch] + 1 > start) start = last_stop[ch] + 1;
+          for (int k = 0; k < 12; k++) pulse(ch, k == 0 ? start : last_stop[ch] + 1, 1);
+        end
+      end
+      wait_edges(round % 2 == 1 ? 16 : 4);
+
       // Make one of them i_rst_n, which also restores the settings
       $display("  %s %0d: %0d edges at bunch %0d", round == 5 ? "i_rst_n" : "soft reset", round,
                length, ts);
@@ -958,6 +971,7 @@ module tb_tp;
     first_cycle_accesses = 0;
     first_cycle_pulses = 0;
     dropped_writes = 0;
+    lost_in_reset = 0;
     writes_checked = 0;
     error_entries = 0;
     lost_pulses = 0;
@@ -1071,6 +1085,7 @@ module tb_tp;
         require("pulses in the first cycle after a reset", first_cycle_pulses);
         require("writes dropped by a soft reset", dropped_writes);
         require("i_rst_n in traffic", hard_resets);
+        require("o_cnt_lost in a core soft reset", lost_in_reset);
       end
       default: ;
     endcase
