@@ -9,6 +9,8 @@ import os
 import sys
 import zlib
 
+from gr_tp_model import SETTINGS_COUNT as TP_SETTINGS, TARGET_TP, TpError, TpModel, parse_tot
+
 BUNCH_NS = 25.0
 CORE_PER_BUNCH = 9.6
 CHANNELS = 64
@@ -86,6 +88,7 @@ REGISTERS = [
     ("FE_SETTLE", 0x28, 2, 16, 10, "RW"),
     ("ADC_SETTLE", 0x2A, 2, 16, 6, "RW"),
     ("HOLD_LIMIT", 0x2C, 2, 16, 20000, "RW"),
+    ("TP_CTRL", 0x2E, 2, 14, 0x2800, "RW"),
     ("IND_ADDR", 0x30, 2, 16, 0, "RW"),
     ("IND_DATA", 0x32, 8, 64, 0, "RW"),
     ("IND_CMD", 0x3A, 1, 2, 0, "W1S"),
@@ -111,6 +114,8 @@ REGISTERS = [
     ("CNT_FRAMES", 0x66, 4, 32, 0, "WC"),
     ("CNT_PED_STALE", 0x6A, 2, 16, 0, "WC"),
     ("CNT_DROPPED_HITS", 0x6C, 2, 16, 0, "WC"),
+    ("CNT_TP_LOST", 0x6E, 2, 16, 0, "WC"),
+    ("CNT_TP_MISSING", 0x70, 2, 16, 0, "WC"),
 ]
 REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
 REG_AT = {}
@@ -129,7 +134,8 @@ LOSSY_COMPARED = TIMED_STATUS + ["TRAIN_PHASE"]
 COLUMN_FAULT_COUNTERS = {"timeout": "CNT_CONV_TIMEOUT", "stuck": "CNT_CONV_STUCK", "stale": "CNT_PED_STALE"}
 
 # Bunch-domain registers loaded at a phase boundary
-SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMIT", "AQ_HIGH_WATER", "CH_MASK"]
+SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMIT", "AQ_HIGH_WATER", "CH_MASK",
+            "TP_CTRL"]
 
 PED_RESET = (7 << 61) | (12 << 48)
 
@@ -358,6 +364,8 @@ class Stimulus:
         self.end = None
         self.drain = 0
         self.warnings = []
+        self.tp_pulses = []
+        self.tp_last_fall = {}
 
     def add_pulse(self, bunch, offset, width, channel, line_number):
         start = bunch * BUNCH_NS + offset
@@ -419,6 +427,8 @@ class Stimulus:
             if not 0 <= channel < CHANNELS:
                 raise ValueError("channel out of range")
             self.add_pulse(bunch, float(args[1]), float(args[2]), channel, line_number)
+        elif key == "tot":
+            parse_tot(self, bunch, args, line_number)
         elif key == "ext":
             self.add_pulse(bunch, float(args[0]), float(args[1]), None, line_number)
         elif key == "gain":
@@ -632,6 +642,7 @@ class Model:
         self.counters = {name: 0 for name in COUNTERS}
         self.ped = [PED_RESET] * (2 * CHANNELS)
         self.stats = Statistics()
+        self.tp = TpModel(stim)
         self.core_counters = {name: 0 for name in CORE_COUNTERS}
         self.ind_status = 0
         self.ind_known = (1 << 64) - 1
@@ -814,6 +825,7 @@ class Model:
     def apply_boundary(self, bunch):
         old = (self.shadow["LATENCY"], self.shadow["WINDOW"])
         self.load_shadows()
+        self.tp.boundary(bunch, self.shadow["TP_CTRL"])
         new = (self.shadow["LATENCY"], self.shadow["WINDOW"])
         if new != old:
             while self.pending:
@@ -834,6 +846,7 @@ class Model:
 
     def soft_reset(self, bunch, bits):
         all_columns = (1 << COLUMNS) - 1
+        self.tp.soft_reset(bunch, bits)
         self.handshake_until = bunch + HANDSHAKE_BUNCHES
         if bits & 1:
             self.pending.clear()
@@ -921,6 +934,10 @@ class Model:
                 self.load_ind_data(self.stats.mask)
         elif target == TARGET_STATS and index == 2 and not write:
             self.load_ind_data(self.stats.unfilled)
+        elif target == TARGET_TP and index < TP_SETTINGS:
+            answer = self.tp.indirect(bunch, index, write, data)
+            if not write:
+                self.load_ind_data(answer)
         else:
             self.ind_status = STATUS_ERROR
             self.notes.append(f"bunch {bunch}: indirect access to target {target} index {index} answers ERROR")
@@ -1043,6 +1060,7 @@ class Model:
             self.free_column(self.pending.popleft().col)
         while self.blind and self.blind[0] + span <= bunch:
             self.blind.popleft()
+        self.tp.bunch(bunch, self.bcid_history[bunch], self.shadow["CH_MASK"] | self.automask)
 
     def accept(self, bunch):
         evnum = self.evcnt
@@ -1378,12 +1396,19 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
             handle.write(f"note {note}\n")
         for note in estimate.notes:
             handle.write(f"note estimate: {note}\n")
+        for line in ideal.tp.summary():
+            handle.write(line + "\n")
+    ideal.tp.write(directory)
 
 
 def run_model(stim_path, stream_depth=4):
     stim = Stimulus.read(stim_path)
     ideal = Model(stim, ideal=True)
     ideal.run()
+    try:
+        ideal.tp.finish(ideal, 0, ideal.last_bunch)
+    except TpError as error:
+        raise StimulusError(f"trigger primitives: {error}")
     estimate = Model(stim, ideal=False, stream_depth=stream_depth)
     estimate.run()
     return ideal, estimate, compare_runs(ideal, estimate)

@@ -71,13 +71,13 @@ IDLE, ACQUISITION, CONVERSION, CONVERTED, READOUT, DONE = range(6)
 PHASE_NAMES = ["IDLE", "ACQUISITION", "CONVERSION", "CONVERTED", "READOUT", "DONE"]
 
 # Registers of the train build: physical depth 16 and the train bit of BUILD_INFO
-TRAIN_RESET = {"DEPTH": COLUMNS, "BUILD_INFO": 0x81}
+TRAIN_RESET = {"DEPTH": COLUMNS, "BUILD_INFO": 0x81, "TP_CTRL": 0}
 SHADOWED = ["DEPTH", "TRIG_CTRL", "CH_MASK", "FE_SETTLE", "ADC_SETTLE", "HOLD_LIMIT"]
 
 # Counters whose train-build meaning the specification gives
 TRAIN_COUNTERS = ["CNT_FCMD_SEC", "CNT_FCMD_DED", "CNT_BLIND", "CNT_VETO", "CNT_AUTOMASK", "CNT_TRUNCATED",
                   "CNT_WRONG_PHASE", "CNT_DROPPED_HITS", "CNT_CONV_TIMEOUT", "CNT_CONV_STUCK", "CNT_PED_STALE",
-                  "CNT_SRESET_LOST"]
+                  "CNT_SRESET_LOST", "CNT_TP_LOST", "CNT_TP_MISSING"]
 
 # Column counters made by the core, and the column flag each one counts
 FAULT_COUNTERS = {"CNT_CONV_TIMEOUT": "timeout", "CNT_CONV_STUCK": "stuck", "CNT_PED_STALE": "stale"}
