@@ -8,6 +8,9 @@ package tb_cont_pkg;
   localparam realtime BUNCH_PERIOD = 25.0ns;
   localparam logic [31:0] IDLE_WORD = 32'hBCBC_BCBC;
 
+  // Fraction of a core period from a core clock edge to each edge of a 'tot' pulse
+  localparam real TOT_PHASE = 0.5;
+
   // Decoded fast command data
   localparam int CMD_IDLE = 0;
   localparam int CMD_BC0 = 1;

@@ -47,6 +47,7 @@ module tb_cont_top;
   logic [CHANNELS-1:0] cmp;
   logic [31:0] up_data;
   logic up_throttle;
+  logic [31:0] tp_data;
   logic busy;
 
   // Between the memory and the comparators
@@ -60,6 +61,7 @@ module tb_cont_top;
   int cmp_errors;
   int i2c_errors;
   int rx_errors;
+  int tp_errors;
   int frames;
   int accepts;
   int resyncs;
@@ -154,6 +156,7 @@ module tb_cont_top;
       .i_cmp        (cmp),
       .o_up_data    (up_data),
       .i_up_throttle(up_throttle),
+      .o_tp_data    (tp_data),
       .o_busy       (busy)
   );
 
@@ -169,6 +172,7 @@ module tb_cont_top;
   );
 
   tb_disc u_disc (
+      .i_clk_core  (clk_core),
       .o_disc      (disc),
       .o_ext_trig  (ext_trig),
       .o_gain      (gain),
@@ -230,13 +234,22 @@ module tb_cont_top;
       .o_errors     (rx_errors)
   );
 
+  tb_tp_rx u_tp_rx (
+      .i_clk_bx   (clk_bx),
+      .i_rst_n    (rst_n),
+      .i_checks_on(checks_on),
+      .i_bunch    (bunch),
+      .i_tp_data  (tp_data),
+      .o_errors   (tp_errors)
+  );
+
   function automatic void error(string text);
     errors++;
     $display("ERROR %0t bunch %0d: %s", $realtime, bunch, text);
   endfunction
 
   function automatic int total_errors();
-    return errors + amem_errors + cmp_errors + i2c_errors + rx_errors;
+    return errors + amem_errors + cmp_errors + i2c_errors + rx_errors + tp_errors;
   endfunction
 
   // Stimulus reader
@@ -303,11 +316,17 @@ module tb_cont_top;
   endfunction
 
   int writes_seen = 0;
+  int reads_seen = 0;
 
   always @(negedge clk_bx) begin
     if (u_i2c.writes_done != writes_seen) begin
       writes_seen = u_i2c.writes_done;
       track_write(u_i2c.last_address, u_i2c.last_count, u_i2c.last_value);
+    end
+    if (u_i2c.reads_done != reads_seen) begin
+      reads_seen = u_i2c.reads_done;
+      u_tp_rx.check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
+                         u_i2c.last_read_value);
     end
     if (run_stop_grace > 0) begin
       run_stop_grace--;
@@ -353,6 +372,15 @@ module tb_cont_top;
         "disc": begin
           void'($sscanf(line, "%d %s %d %f %f", line_bunch, line_key, channel, offset, width));
           u_disc.pulse(channel, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
+        end
+        "tot": begin
+          int high;
+          int low;
+          int pulses;
+          low = 1;
+          pulses = 1;
+          void'($sscanf(line, "%d %s %d %f %d %d %d", line_bunch, line_key, channel, offset, high, low, pulses));
+          u_disc.tot(channel, BUNCH_PERIOD / 2 + offset * 1ns, high, low, pulses, core_period * TOT_PHASE * 1ns);
         end
         "ext": begin
           void'($sscanf(line, "%d %s %f %f", line_bunch, line_key, offset, width));
@@ -419,6 +447,7 @@ module tb_cont_top;
     erased = u_amem.take_erased();
     if (erased != '1) error($sformatf("columns %08x not erased during i_rst_n", ~erased));
     u_rx.restart();
+    u_tp_rx.restart();
     u_amem.restart();
     u_fcmd.restart();
     u_i2c.restart();
@@ -481,8 +510,9 @@ module tb_cont_top;
       $fatal(1, "no model outputs");
     end
     if (u_cmp.load({model_path, "/columns.txt"}, !u_rx.lossy) < 0 || u_i2c.load({model_path, "/reads.txt"},
-                                                                                stimulus_path) < 0) begin
-      $display("FAIL: cont_top %s: cannot read columns.txt or reads.txt in %s", case_name, model_path);
+                                                                                stimulus_path) < 0
+        || u_tp_rx.load(model_path) < 0) begin
+      $display("FAIL: cont_top %s: cannot read columns.txt, reads.txt or tp.txt in %s", case_name, model_path);
       $fatal(1, "no model outputs");
     end
     u_i2c.target = {3'b101, chip_id[3:0]};
@@ -554,6 +584,7 @@ module tb_cont_top;
              accepts, corrected, dropped, u_cmp.runs);
     $display("tb_cont_top: %0d I2C writes, %0d reads, %0d bunches", u_i2c.writes_done, u_i2c.reads_done,
              bunches_run);
+    u_tp_rx.finish();
     foreach (u_cmp.resolutions_seen[resolution])
       $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
                resolution);

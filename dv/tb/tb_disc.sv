@@ -6,6 +6,7 @@ module tb_disc
     parameter int CHANNELS = tb_cont_pkg::CHANNELS,
     parameter int COLUMNS  = tb_cont_pkg::COLUMNS
 ) (
+    input  logic                i_clk_core,
     output logic [CHANNELS-1:0] o_disc,
     output logic                o_ext_trig,
     output logic [CHANNELS-1:0] o_gain,
@@ -35,6 +36,29 @@ module tb_disc
         #(width);
         if (channel < 0) o_ext_trig = 1'b0;
         else o_disc[channel] = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Pulse one channel for a whole number of core cycles, a few times with cycles low between
+  //
+  // Each edge is placed a fixed fraction of a core period after a core clock edge, so every
+  // pulse is sampled high by exactly 'high' core edges whatever the phase of the two clocks.
+  task automatic tot(int channel, realtime delay, int high, int low, int count, realtime phase);
+    pulses += count;
+    fork
+      begin
+        #(delay);
+        @(posedge i_clk_core);
+        #(phase);
+        repeat (count) begin
+          o_disc[channel] = 1'b1;
+          repeat (high) @(posedge i_clk_core);
+          #(phase);
+          o_disc[channel] = 1'b0;
+          repeat (low) @(posedge i_clk_core);
+          #(phase);
+        end
       end
     join_none
   endtask

@@ -70,6 +70,12 @@ module tb_i2c_master
   int last_count;
   logic [8*MAX_BYTES-1:0] last_value;
 
+  // Last completed read, for checkers that judge the value themselves
+  int last_read_start;
+  logic [7:0] last_read_address;
+  int last_read_count;
+  logic [8*MAX_BYTES-1:0] last_read_value;
+
   assign o_sda = !(master_low || i_sda_oe === 1'b1);
 
   initial begin
@@ -275,6 +281,10 @@ module tb_i2c_master
       last_value = transfer.value;
       writes_done++;
     end else begin
+      last_read_start = transfer.start;
+      last_read_address = transfer.address;
+      last_read_count = transfer.count;
+      last_read_value = seen;
       reads_done++;
       check_read(transfer, seen);
     end

@@ -166,6 +166,7 @@ module tb_train_top;
         .CHANNELS(CHANNELS),
         .COLUMNS (COLUMNS)
     ) u_disc (
+        .i_clk_core  (clk_core),
         .o_disc      (disc),
         .o_ext_trig  (ext_trig),
         .o_gain      (gain),

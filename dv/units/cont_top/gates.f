@@ -10,6 +10,7 @@ dv/tb/tb_amem.sv
 dv/tb/tb_cmp.sv
 dv/tb/tb_i2c_master.sv
 dv/tb/tb_uplink_rx.sv
+dv/tb/tb_tp_rx.sv
 dv/tb/tb_gate_check.sv
 dv/units/cont_top/gates_bind.sv
 dv/tb/tb_cont_top.sv
