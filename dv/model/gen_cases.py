@@ -753,7 +753,7 @@ def case_stats_table_write(scenario):
     scenario.indirect_read(TARGET_STATS, 0)
 
     # An unknown target answers ERROR and leaves IND_DATA as it was
-    scenario.indirect_read(3, 0)
+    scenario.indirect_read(5, 0)
     scenario.epilogue()
     filled = {channel: bucket(codes, channel, lambda index: high, 1, k) for channel in range(8)}
     return {

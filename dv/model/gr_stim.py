@@ -88,6 +88,10 @@ class StimWriter:
     def pulse(self, bunch, channel, offset=PULSE_OFFSET, width=PULSE_WIDTH):
         self.add(bunch, f"disc {channel} {number(offset)} {number(width)}")
 
+    def tot(self, bunch, channel, offset, high, low=1, pulses=1):
+        tail = f" {low} {pulses}" if pulses > 1 else ""
+        self.add(bunch, f"tot {channel} {number(offset)} {high}{tail}")
+
     def ext(self, bunch, offset=PULSE_OFFSET, width=PULSE_WIDTH):
         self.add(bunch, f"ext {number(offset)} {number(width)}")
 
@@ -221,7 +225,7 @@ class Scenario:
         resolution = resolution or self.resolution
         quiet = self.last_activity + 2000 + self.columns * column_bunches(resolution)
         start = max(quiet, after or 0, self.cursor)
-        stop = self.writer.read(start, "CNT_FCMD_SEC", 30)
+        stop = self.writer.read(start, "CNT_FCMD_SEC", 34)
         stop = self.writer.read(stop + 20, "EVENT_COUNT", 5)
         if status:
             stop = self.status_read(stop + 20)
