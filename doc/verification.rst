@@ -2,7 +2,8 @@ Gustavia-ROC verification
 =========================
 
 The top-level tests drive ``gr_cont_top`` from a stimulus file and compare
-the uplink frames with those predicted by a Python reference model. The
+the uplink frames and the trigger-primitive words with those predicted by a
+Python reference model. The
 stimulus file lists what happens on the chip's inputs, bunch by bunch. The
 testbench replays it, models the analog memory and the comparators, and runs
 the I2C master. The model (``dv/model/gr_model.py``) reads the same file and
@@ -19,6 +20,7 @@ check each one against its intent, run from the repository root:
 .. code-block:: sh
 
    python3 dv/model/gen_cases.py --out dv/tests/cases --model-out build/model
+   python3 dv/model/gen_tp_cases.py --out dv/tests/cases --model-out build/model
    python3 dv/model/gen_loss.py --bunches 50000 --out dv/tests/cases/loss_short.stim --model-out build/model/loss_short
    python3 dv/model/gen_loss.py --out build/model/loss_long.stim --model-out build/model/loss_long
 
@@ -44,7 +46,10 @@ To run the model on one stimulus file:
    python3 dv/model/gr_model.py --stim dv/tests/cases/smoke.stim --out build/model/smoke
 
 The model's own tests run with ``python3 -m unittest discover dv/model``.
-They check the Hamming code table, the frame CRC against zlib and a
+``test_tp_model.py`` checks the compression table, the tags of leading
+edges, the start rule and the latency change of the link, and the bounds
+of closures lost in a busy cell. The other tests check the Hamming code
+table, the frame CRC against zlib and a
 bitwise CRC, the conversion codes, the pedestal finalization against NumPy,
 a hand-worked matching example, a statistics run and its abort, the error
 answers of the indirect window, the bunches in reset, the core soft-reset
@@ -100,6 +105,12 @@ edge that starts the bunch (25 ns per bunch).
    * - ``disc``
      - ``%d %f %f``
      - channel, start offset, width: a pulse on ``i_disc[channel]``.
+   * - ``tot``
+     - ``%d %f %d %d %d``
+     - channel, start offset, cycles high, cycles low, pulses (the last two
+       may be left out and are then 1): a train of pulses on
+       ``i_disc[channel]`` whose length is a whole number of core cycles
+       (see `Pulses of exact TOT`_).
    * - ``ext``
      - ``%f %f``
      - start offset, width: a pulse on ``i_ext_trig``.
@@ -145,6 +156,26 @@ generators place discriminator pulses 4 ns after the edge and make them
 A soft reset is a ``wr`` to ``SOFT_RESET`` (address ``03``, value ``01`` for
 the bunch domain, ``02`` for the core). The initial reset is the only
 ``i_rst_n`` pulse.
+
+Pulses of exact TOT
+~~~~~~~~~~~~~~~~~~~
+
+A ``tot`` pulse starts at the first rising edge of ``i_clk_core`` after the
+offset, plus half a core period, and falls half a core period after the
+core edge that ends its last high cycle. Each further pulse of the line
+starts half a core period after the core edge that ends its low cycles.
+Every edge therefore sits half a core period away from the core edges, and
+exactly ``high`` core edges sample the pulse, whatever the phase or the
+drift of the core clock. The trigger-primitive cases use ``tot`` lines for
+every pulse, so their TOTs are exact.
+
+The model does not know the phase of the core clock, so it takes each
+leading edge anywhere within one core period after the offset plus half a
+period. The generator chooses offsets for which every possible edge lies
+at least 1 ns from a bunch edge, and every leading edge lies more than one
+core period before the next bunch edge, so its tag is known. The only
+exceptions are the pulses that test the ambiguity window (offset 21.2 ns),
+and ``summary.txt`` lists them as warnings.
 
 I2C transactions
 ~~~~~~~~~~~~~~~~
@@ -271,6 +302,10 @@ Model outputs
      - ``bunch address bytes value mask`` per ``rd`` line, in hexadecimal
        with byte ``i`` of the read in bits ``8i+7:8i``; compare the bits set
        in the mask (see `Counters and status registers`_)
+   * - ``tp.txt``
+     - the trigger-primitive words: ``group`` and ``counter`` lines, then
+       one line per link bunch whose word is not the idle word (see
+       `Comparing trigger-primitive words`_)
    * - ``check.txt``
      - ``key value`` lines: ``frames``, ``words``, ``lossy``,
        ``predicted_lost``, ``end``, ``drain`` and, for a lossy case,
@@ -310,6 +345,49 @@ must not exceed ``max_lost``. In the overflow case at least one overflow
 record must arrive. In a lossy case the reads are compared only in
 ``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE``, and the counters are not
 compared.
+
+Comparing trigger-primitive words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_tp_rx`` reads ``o_tp_data`` at every falling edge of the bunch clock
+and compares the word with ``tp.txt``, in every run. A bunch without a line
+must carry the idle word ``8fffffff``, so the runs that leave the link
+disabled check that it stays idle. A line reads::
+
+   <link bunch> <described bunch> <count> <word 0> ... <group or ->
+
+The word seen must equal one of the listed words. Word 0 is what the model
+predicts when nothing uncertain happens, and the other words are the only
+alternatives that the specification allows. A group ties the choices of
+several lines together:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Group
+     - Rule
+   * - ``same``
+     - every line of the group takes the same alternative (a leading edge
+       tagged with its own bunch or with the next one)
+   * - ``window``
+     - the lines that take an alternative form one unbroken run of at least
+       the group's length (the idle words around a bunch soft reset, the
+       error words of a core soft reset)
+   * - none
+     - each line chooses alone (a mask change in force or not, the number
+       of closures a busy cell loses)
+
+A ``counter`` line gives the start bunch of a read, the counter's address
+and the bounds of its value. The receiver checks ``CNT_TP_LOST`` and
+``CNT_TP_MISSING`` against them when the read completes, with the number of
+alternative words taken in the listed groups added to both bounds, and
+fails if a listed read never completes. The counter bytes are masked in
+``reads.txt`` for that reason.
+
+While ``i_rst_n`` is low the link must send the idle word from the fifth
+bunch edge on. After ``i_rst_n`` in traffic the receiver forgets its group
+choices, because the stimulus is replayed from bunch 0.
 
 Counters and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,6 +434,19 @@ frame words, the CRC, the counters, and ``FREE_COLUMNS``, ``AQ_LEVEL`` and
 indirect window: pedestal table reads and writes, the core counters, the
 statistics run with its samples, finalization, aborts and unfilled mask, and
 the ``ERROR`` answer.
+
+The trigger-primitive part (``dv/model/gr_tp_model.py``) runs after the
+first run and takes from it the BCID of every bunch, the phase boundaries,
+the masks in force, the soft resets and the settings written through
+indirect target 3. It covers TOTs with their saturation, the offsets, the
+``TP_EN`` bits, ``CH_MASK`` and ``AUTOMASK``, the cell map, closures lost in a
+full holding queue, the saturating sums, the thresholds, the compression,
+the latency with its clamp and its start and change rules, the BCID of the
+described bunch, idle and error words, each soft reset and the two
+counters. A case fails to generate when a word would depend on more than
+one uncertain closure, when a closure falls while a setting is written, or
+when ``TP_CTRL`` changes at a boundary other than a RESYNC, because the
+bunch in which the chip sees an I2C STOP is known only within 8 bunches.
 
 It runs twice. The first run assumes unlimited queue space and columns
 returned at once, and gives the expected frames. The second run adds a
@@ -418,6 +509,27 @@ and the cases avoid the situations in which it matters.
   per column when its charge run, its time run or both show the fault.
 * A core soft reset starts the same handshake as a bunch soft reset, so
   accepts during it are numbered and lost.
+* A RESYNC in bunch ``k`` puts a new ``TP_CTRL`` in force in link bunch
+  ``k + 3``: it is decoded at the edge that starts ``k + 2`` and the shadow
+  loads at the next edge, and the word sent in bunch ``k + 3`` follows it.
+* A mask change decided with the hits of bunch ``k`` may apply or not to a
+  closure made from 2.5 to 6.5 bunch periods after the start of bunch
+  ``k``, and applies to every later one. After a write or a soft reset the
+  window opens 300 bunches earlier and, for a soft reset, closes 12 bunches
+  later, because the model places those at the end of the write's span.
+* A closure is made half a core period plus its TOT after its leading
+  edge. A cell serves a channel that is alone in it once per core cycle. In
+  a busy cell a channel's closure may be lost only if two earlier closures
+  of that channel came within the cell's channel count plus 16 core cycles,
+  and the cell loses at least the closures beyond two per channel less one
+  per core cycle of the burst. The loss must then fall into one bunch with
+  one energy, and every count between the bounds is accepted.
+* After a bunch soft reset the link may send the idle word from the STOP
+  on the pins ``s`` to ``s + 21 + L + 1``, in one run of at least ``L + 3``
+  words. After a core soft reset the described bunches from ``s - F - 1`` to
+  ``s + 20`` may be error words, in one run of at least ``F - 1``. Both
+  bounds take 8 bunches for the chip to see the STOP and 12 for the
+  handshake.
 
 Test plan
 ---------
@@ -575,6 +687,75 @@ The testbench also runs these cases with extra plusargs: ``throttle``
 while a frame is on the line, registers read right after), ``random_start``
 (the design started from random register state) and register reads right
 after each soft reset in ``sreset_bunch`` and ``sreset_core``.
+
+Every run checks every word of ``o_tp_data`` and ends by reading
+``CNT_TP_LOST`` and ``CNT_TP_MISSING`` with the other counters. The runs
+above leave the link disabled, so they check the idle word. The
+trigger-primitive runs below come from ``gen_tp_cases.py`` and enable the
+link with a ``TP_CTRL`` write taken at a RESYNC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 20 12
+
+   * - Run
+     - What it covers
+     - Case and plusargs
+     - Status
+   * - ``tp_random``
+     - about 4,500 random pulses over 4,000 bunches (TOT 1 to 400, so some
+       saturate) with accepts every 300 bunches at latency 20, offsets,
+       ``TP_EN`` clear, a channel moved to another cell and a cell
+       threshold, written from the first bunch after ``i_rst_n`` with a
+       pulse in that bunch, and one setting read back
+     - ``tp_random``
+     - not yet run against the RTL
+   * - ``tp_reset_traffic``
+     - ``i_rst_n`` pulled in the random traffic, then the whole case again
+     - ``tp_random``, ``+reset_at``
+     - not yet run against the RTL
+   * - ``tp_drift``
+     - the random traffic with the core clock 250 ppm slow
+     - ``tp_random``, ``+core_ppm``
+     - not yet run against the RTL
+   * - ``tp_energy``
+     - TOT 255, 256, 300 and 700 (the channel waits for the fall), offsets
+       above, at and below the TOT, the sums of the compression table up to
+       4,080, a cell threshold just missed and just met, and three leading
+       edges inside the ambiguity window checked against either bunch
+     - ``tp_energy``
+     - not yet run against the RTL
+   * - ``tp_loss``
+     - a lone channel closing four times in eight core cycles (nothing
+       lost), a burst of all 64 channels in one bunch once and twice
+       (nothing lost), and every channel of cell 0 closing three times in
+       five core cycles (11 to 16 closures lost, counted and flagged)
+     - ``tp_loss``
+     - not yet run against the RTL
+   * - ``tp_one_cell``
+     - every channel mapped to cell 0, a burst of all 64 channels through
+       one cell, sums of 8,191 and 8,192, and two closures per channel
+       saturating the sum at 16,383
+     - ``tp_one_cell``
+     - not yet run against the RTL
+   * - ``tp_latency``
+     - latency written as 0 (clamped to 38), then 63, 50, the link disabled,
+       and enabled again at 38, each at a RESYNC, with sparse traffic, a
+       BC0 and a RESYNC inside the latency and accepts at latency 12
+     - ``tp_latency``
+     - not yet run against the RTL
+   * - ``tp_mask``
+     - ``TP_EN`` clear in traffic, an automatic mask taking effect after
+       the 17th hit of a window, and ``CH_MASK`` taken at a RESYNC with
+       closures inside the window in which either mask may apply
+     - ``tp_mask``
+     - not yet run against the RTL
+   * - ``tp_sreset_bunch``, ``tp_sreset_core``
+     - each soft reset alone in random traffic with accepts before and
+       after, a pulse in the first bunch after the handshake and a setting
+       written as soon as the bus is free
+     - ``tp_sreset_bunch``, ``tp_sreset_core``
+     - not yet run against the RTL
 
 The train build's tests, its model and its test plan are described in
 ``doc/verification_train.rst``.
@@ -967,6 +1148,35 @@ and the counts are added.
      - a column leaves ``gr_wilk`` with its timeout flag
      - ``cmp_errors``, and in the train build ``cmp_faults``,
        ``hold_limit`` and ``sreset_bunch``
+
+The trigger-primitive receiver ``tb_tp_rx`` counts its own cover points
+from the words it checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Cover point
+     - Counted when
+     - Reached by
+   * - ``tp_lost_flagged``
+     - a word with the error bit and a sum other than 0
+     - ``tp_loss``
+   * - ``tp_sum_saturated``
+     - a sum field holds code ``5F``
+     - ``tp_one_cell``
+   * - ``tp_missing_words``
+     - an error word is taken inside the window of a core soft reset
+     - ``tp_sreset_core``
+   * - ``tp_idle_after_reset``
+     - an idle word is taken inside the window of a bunch soft reset
+     - ``tp_sreset_bunch``
+   * - ``tp_latency_grown``
+     - a word describes a bunch that is not later than the bunch before
+     - ``tp_latency``
+   * - ``tp_edge_window``
+     - a word depends on a leading edge inside the ambiguity window
+     - ``tp_energy``
 
 The continuous build has no trains, so saturation mid-train is a train
 case. The train build takes no accepts and has no window, so both window
