@@ -98,6 +98,195 @@ accept-queue level of ``gr_l1m`` and the train phase of ``gr_fcmd`` every
 bunch clock into the status registers ``FREE_COLUMNS``, ``AQ_LEVEL`` and
 ``TRAIN_PHASE``.
 
+Trigger-primitive sums
+----------------------
+
+In the continuous build ``gr_tp`` measures the discriminator pulses in the
+core domain, adds their energies into per-bunch cell sums and writes one
+compressed entry per bunch into the result array of ``gr_xdom``. The sums of
+a bunch are kept in a ring slot. ``gr_tp_final`` follows the core's bunch
+count, moves the current slot on by one at every step (40 slots, counted from
+0 after a reset), finalizes one slot per step, and keeps the error bit of
+every slot and the count of lost closures. Forty slots cover the 35 bunches a
+slot stays open, so the ring is smaller than the 64-entry result array. Each
+channel (``gr_tp_chan``) has a TOT counter, the slot of its pulse's bunch and
+a two-deep holding queue. Each cell (``gr_tp_cell``) has a registered
+round-robin arbiter and a ring of 40 sums of 14 bits, each with a valid bit
+so that a cleared slot reads as 0. ``gr_tp_cfg`` holds the settings of
+indirect target 3.
+
+The table gives the core clock edge at which each step takes effect. A value
+at edge ``e`` is the one sampled by that edge, and a register loaded at ``e``
+shows its new value after it. ``s(e)`` is the synchronized discriminator level
+at ``e``, which is ``i_disc`` as sampled by the first synchronizer flop at
+``e - 2``.
+
+.. list-table:: Core-cycle pipeline of ``gr_tp``
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Edge
+     - Step
+   * - ``n``
+     - Leading edge: the channel is armed and ``s(n)`` is 1. The TOT count
+       becomes 1 and the pulse takes the current slot at ``n``, which holds
+       the bunch that ``i_ts`` shows at ``n`` (the tag).
+   * - ``n + 1`` on
+     - The count goes up by one at every edge with ``s`` = 1.
+   * - ``m``
+     - Closure, when ``s(m)`` is 0 (TOT is the count) or when ``s(m)`` is 1
+       with the count at 254 (TOT 255). A fall arms the channel at ``m``, so
+       ``s(m + 1)`` = 1 is a new leading edge. After a saturated closure the
+       channel arms at the first edge with ``s`` = 0. ``OFFSET``, ``TP_EN``
+       and ``i_mask`` at ``m`` decide the energy and whether the closure is
+       kept.
+   * - ``m``
+     - A kept closure is pushed if its queue held fewer than two entries
+       after ``m - 1``. A pop at ``m`` makes no room for it. Otherwise it is
+       lost, and the error bit of its slot is set at ``m``.
+   * - ``m``, ``m + 1``
+     - The losses at ``m`` are counted at ``m`` and added to the pending
+       count at ``m + 1``. Every edge takes one from a pending count that is
+       not 0. ``o_cnt_lost`` is high while the pending count is not 0, so a
+       lone loss at ``m`` shows as ``o_cnt_lost`` sampled high at ``m + 2``.
+   * - ``g`` (``m + 1`` at the earliest)
+     - Grant: a cell's arbiter takes the channels whose queue is not empty
+       after ``g - 1`` and whose ``TP_CELL`` at ``g`` is the cell. It grants
+       the first of them at or after its pointer in channel order, with
+       wrap-around, pops that queue at ``g`` and moves the pointer to the
+       next channel.
+   * - ``g + 1``
+     - Read: the slot and energy of the popped entry are registered.
+   * - ``g + 2``
+     - Add: the slot's sum becomes ``min(sum + energy, 16383)``.
+   * - ``T``
+     - Step: ``i_ts`` at ``T`` differs from ``i_ts`` at ``T - 1``. The
+       current slot moves on at ``T``, so a leading edge at ``T`` takes the
+       new one. The slot opened 35 steps before and the tag
+       ``(i_ts - 35) mod 512`` are registered.
+   * - ``T + 1``
+     - Read: the four sums and the error bit of that slot are registered,
+       and the slot's sums and error bit are cleared.
+   * - ``T + 2``
+     - Each sum below its ``TP_THR`` is set to 0, the sums are compressed and
+       ``o_res_valid``, ``o_res_slot`` (the tag mod 64) and ``o_res_data``
+       are loaded.
+   * - ``r``
+     - A settings request (``i_mreq_valid``) is registered.
+   * - ``r + 1``
+     - A read or an error is answered (``o_mrsp_valid`` for one cycle).
+   * - first ``T`` after ``r``
+     - A write is loaded into the settings and answered. Closures, grants
+       and the threshold use it from ``T + 1``.
+
+An add into the slot being finalized must land by ``T - 1``. With the
+longest TOT and 64 channels in one cell the last add of a bunch lands about
+five edges before that, and an assertion checks at every add that the slot is
+younger than 35 bunches.
+
+At every edge with ``i_rst_n`` low the channels wait for a fall, the queues
+empty, every sum becomes invalid, the error bits clear, the current slot goes
+to 0, the pointers go to channel 0 and the pipelines empty. A settings
+request in progress is dropped without an answer. The synchronizers reset to
+1, so ``s`` is 1 at the first two edges after the reset, and a channel arms
+at the first later edge with ``s`` = 0. Steps are counted from the second edge with ``i_rst_n`` high. The
+first 35 steps finalize and clear their slots without loading
+``o_res_valid``, and the 36th writes the tag that follows ``i_ts`` at the
+first edge with ``i_rst_n`` high. Only ``i_hard_rst_n`` resets the settings
+and the pending lost count, which drains during a soft reset.
+
+Trigger-primitive link
+----------------------
+
+``gr_tplink`` sends one word per bunch on ``o_tp_data`` in the continuous
+build. It keeps the 9-bit bunch count that tags the pulses, a 64-entry
+history of ``BCID[2:0]``, and the state of the start and latency rules. The
+bunch count steps at every rising bunch edge and only ``i_rst_n`` resets it.
+The rest is reset by the bunch soft reset as well.
+
+.. list-table:: Registers of ``gr_tplink``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Register
+     - Content during bunch ``t``
+   * - ``count_r``
+     - bunch count ``S(t)``, the tag of bunch ``t``
+   * - ``gray_r``
+     - ``S(t)`` in Gray code, the source of the core's copy
+   * - ``bcid_r[64]``
+     - ``BCID[2:0]`` of bunch ``b`` in entry ``S(b) mod 64``, for the 63
+       bunches before ``t``
+   * - ``run_r``
+     - ``TP_CTRL.ENABLE`` in force
+   * - ``fill_r``
+     - bunches since the start ``t0``, up to 65
+   * - ``last_r``
+     - count of the last bunch described, ``S(t0) + 1`` until the first one
+   * - ``word_r``
+     - the word on ``o_tp_data``
+
+The core's copy of the count passes through two core flops and is turned
+back into binary without a register. The discriminators of ``gr_tp`` also
+pass through two flops, so a leading edge and the count are sampled by the
+same core edge, and the pulse is tagged with the count of the bunch in which
+it arrived. An edge less than one core period before a bunch edge can meet
+the new count. Note that an edge within the clock-to-output time of
+``gray_r`` after a bunch edge can still meet the old count and be tagged
+with the previous bunch.
+
+The word for bunch ``t`` is worked out during bunch ``t - 1`` and loaded at
+the edge that starts bunch ``t``. ``gr_cfg`` hands the link the ``TP_CTRL``
+setting that will be in force in bunch ``t`` (the shadow, or the value the
+shadow loads at that edge), so a boundary acts in the first bunch in which
+the shadow holds it.
+
+.. list-table:: Link pipeline for the word of bunch ``t``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - When
+     - Step
+   * - bunch ``t - 1``, first half
+     - described bunch ``d = S(t) - L(t)``, read slot ``d mod 64``
+   * - falling edge in bunch ``t - 1``
+     - the array's read register takes entry ``d mod 64``
+   * - bunch ``t - 1``, second half
+     - tag compare, ``BCID[2:0]`` of ``d`` from the history, choice of the
+       word
+   * - rising edge that starts ``t``
+     - word on ``o_tp_data``; ``CNT_TP_MISSING`` counts a missing entry at
+       the same edge
+
+``gr_fcmd`` holds the BCID of bunch ``t - 1`` during bunch ``t``, so the
+history stores it under ``S(t) - 1``. That is the BCID a column of bunch
+``t - 1`` carries, across BC0 and resync.
+
+The link starts when ``ENABLE`` is in force and was not in the previous
+bunch, which includes the first bunch after a reset with ``ENABLE`` set.
+``fill_r`` then restarts from 0 and ``last_r`` becomes ``S(t0) + 1``. The
+link sends the idle word while ``fill_r`` is below ``L + 2``, and from then
+on describes bunch ``d``. A bunch ``d`` that is not later than ``last_r``
+(modulo 512) gets an error word that is not counted and leaves ``last_r``
+alone. Any later ``d`` gets a data word when the entry's tag is ``d``, and
+an error word counted in ``CNT_TP_MISSING`` otherwise. Either way
+``last_r`` becomes ``d``.
+
+The masks reach ``gr_tp`` as ``CH_MASK | AUTOMASK``, registered once in the
+bunch domain in ``gr_core`` and passed through one level synchronizer per
+channel. ``gr_core`` sends indirect target 3 to ``gr_tp`` and every other
+target to ``gr_ped``, and takes the answer of either. An answer of ``gr_tp``
+while ``o_core_abort`` is high is dropped, because the mailbox's core side is
+cleared then. In the train build ``gr_tp``, ``gr_tplink``, the ``TP_CTRL``
+register and shadow, the two counters, the array and the new synchronizers
+are not built, ``gr_core`` ties its ``o_tp_data`` to ``TP_IDLE_WORD``, and
+every target goes to ``gr_ped``.
+
+The unit testbench in ``dv/units/tplink`` (``make test-unit UNIT=tplink``)
+runs ``gr_tplink`` and the result array against a model of the start,
+latency and tag rules, with a core that skips some entries, random latency
+and enable changes at every bunch and soft resets in traffic.
+
 Train build
 -----------
 
