@@ -37,10 +37,10 @@ EDGE_MARGIN_NS = 1.0
 TAG_MARGIN_NS = 0.3
 
 # Bunches from a boundary command to the first link bunch in which the TP_CTRL shadow is in force
-CTRL_DELAY = 3
+CTRL_DELAY = 2
 
 # Bunches after a mask change at the bunch-domain decision of bunch k in which a closure may see either value
-MASK_EITHER = (2.5, 6.5)
+MASK_EITHER = (1.5, 6.5)
 
 # Bunches after the STOP on the pins within which an indirect setting write is taken by the core
 SETTING_TAKEN = 13

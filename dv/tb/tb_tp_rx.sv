@@ -52,6 +52,7 @@ module tb_tp_rx (
   int alternative_words = 0;
   int counters_checked = 0;
   int last_described = -1;
+  bit replay_pending = 1'b0;
 
   // Cover points
   int lost_flagged = 0;
@@ -137,14 +138,14 @@ module tb_tp_rx (
       end
     end
     $fclose(file);
-    restart();
+    forget();
     $display("tb_tp_rx: %0d link bunches with data, %0d groups, %0d counter reads expected", line_count.size(),
              group_kind.size(), counter_start.size());
     return line_count.size();
   endfunction
 
-  // Forget the group choices and counter checks after an external reset, because the stimulus is replayed
-  function automatic void restart();
+  // Forget the group choices and counter checks
+  function automatic void forget();
     foreach (group_kind[group]) begin
       group_choice[group] = -1;
       group_state[group] = 0;
@@ -152,6 +153,13 @@ module tb_tp_rx (
       group_alternatives[group] = 0;
     end
     foreach (counter_checked[index]) counter_checked[index] = 1'b0;
+    last_described = -1;
+  endfunction
+
+  // Start again after an external reset, because the stimulus is replayed from bunch 0
+  function automatic void restart();
+    forget();
+    replay_pending = 1'b1;
   endfunction
 
   function automatic string expected_text(int bunch);
@@ -315,8 +323,11 @@ module tb_tp_rx (
         error($sformatf("link word %08x during i_rst_n, not the idle word", word));
     end else begin
       reset_bunches = 0;
+      if (replay_pending && i_bunch < 0) replay_pending = 1'b0;
       if ($isunknown(word)) error($sformatf("unknown bits on o_tp_data: %08x", word));
-      else if (i_checks_on && i_bunch >= 0) check_word(word);
+      else if (replay_pending && word !== IDLE_WORD)
+        error($sformatf("link word %08x after i_rst_n before the link is enabled", word));
+      else if (i_checks_on && i_bunch >= 0 && !replay_pending) check_word(word);
     end
   end
 
