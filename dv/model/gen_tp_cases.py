@@ -307,7 +307,9 @@ def case_tp_latency(scenario):
 
 @case(seed=46)
 def case_tp_mask(scenario):
-    pulses = begin_case(scenario, [("TRIG_CTRL", 4), ("RATE_WINDOW", 2000), ("RATE_LIMIT", 16)])
+    window = 2000
+    pulses = begin_case(scenario, [("TRIG_CTRL", 4), ("RATE_WINDOW", window), ("RATE_LIMIT", 16)])
+    run_start = scenario.cursor - 100
     writer = scenario.writer
     settings(scenario, [(22, channel_data(enable=0, channel=22))])
     resync = link(scenario, True, 40)
@@ -319,7 +321,10 @@ def case_tp_mask(scenario):
         pulses.add(bunch, 23, 2.0, 5)
         bunch += 40
 
-    # The 17th hit within the rate window masks channel 30 automatically, in traffic
+    # The 17th hit within the rate window masks channel 30 automatically, in traffic. The hits keep
+    # clear of the window edges, which the chip places up to 300 bunches before the model does.
+    while not 500 <= (bunch - run_start) % window <= 1300:
+        bunch += 1
     for index in range(24):
         pulses.add(bunch + 7 * index, 30, 2.0, 20 + index % 4)
     bunch += 200
