@@ -510,10 +510,10 @@ and the cases avoid the situations in which it matters.
 * A core soft reset starts the same handshake as a bunch soft reset, so
   accepts during it are numbered and lost.
 * A RESYNC in bunch ``k`` puts a new ``TP_CTRL`` in force in link bunch
-  ``k + 3``: it is decoded at the edge that starts ``k + 2`` and the shadow
-  loads at the next edge, and the word sent in bunch ``k + 3`` follows it.
+  ``k + 2``: it is decoded at the edge that starts ``k + 2``, the shadow
+  holds it from that edge, and the word sent in bunch ``k + 2`` follows it.
 * A mask change decided with the hits of bunch ``k`` may apply or not to a
-  closure made from 2.5 to 6.5 bunch periods after the start of bunch
+  closure made from 1.5 to 6.5 bunch periods after the start of bunch
   ``k``, and applies to every later one. After a write or a soft reset the
   window opens 300 bunches earlier and, for a soft reset, closes 12 bunches
   later, because the model places those at the end of the write's span.
@@ -709,53 +709,53 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
        threshold, written from the first bunch after ``i_rst_n`` with a
        pulse in that bunch, and one setting read back
      - ``tp_random``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_reset_traffic``
      - ``i_rst_n`` pulled in the random traffic, then the whole case again
      - ``tp_random``, ``+reset_at``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_drift``
      - the random traffic with the core clock 250 ppm slow
      - ``tp_random``, ``+core_ppm``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_energy``
      - TOT 255, 256, 300 and 700 (the channel waits for the fall), offsets
        above, at and below the TOT, the sums of the compression table up to
        4,080, a cell threshold just missed and just met, and three leading
        edges inside the ambiguity window checked against either bunch
      - ``tp_energy``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_loss``
      - a lone channel closing four times in eight core cycles (nothing
        lost), a burst of all 64 channels in one bunch once and twice
        (nothing lost), and every channel of cell 0 closing three times in
        five core cycles (11 to 16 closures lost, counted and flagged)
      - ``tp_loss``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_one_cell``
      - every channel mapped to cell 0, a burst of all 64 channels through
        one cell, sums of 8,191 and 8,192, and two closures per channel
        saturating the sum at 16,383
      - ``tp_one_cell``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_latency``
      - latency written as 0 (clamped to 38), then 63, 50, the link disabled,
        and enabled again at 38, each at a RESYNC, with sparse traffic, a
        BC0 and a RESYNC inside the latency and accepts at latency 12
      - ``tp_latency``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_mask``
      - ``TP_EN`` clear in traffic, an automatic mask taking effect after
        the 17th hit of a window, and ``CH_MASK`` taken at a RESYNC with
        closures inside the window in which either mask may apply
      - ``tp_mask``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_sreset_bunch``, ``tp_sreset_core``
      - each soft reset alone in random traffic with accepts before and
        after, a pulse in the first bunch after the handshake and a setting
        written as soon as the bus is free
      - ``tp_sreset_bunch``, ``tp_sreset_core``
-     - not yet run against the RTL
+     - passes, ``make test-unit UNIT=cont_top``
 
 The train build's tests, its model and its test plan are described in
 ``doc/verification_train.rst``.
