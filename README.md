@@ -186,16 +186,19 @@ at present.
 - The continuous top-level testbench (`dv/tb`, `dv/units/cont_top`) replays
   stimulus files through bus-functional models of the discriminators, the
   analog memory, the comparators (driven by the ramp range output), the fast
-  command source, the I2C master and the serializer receiver, and compares
-  every frame word by word with the Python reference model (`dv/model`). Its
-  29 runs include throttle, fast command errors, each soft reset alone in
+  command source, the I2C master and the receivers of both links, and
+  compares every frame and every trigger-primitive word with the Python
+  reference model (`dv/model`). Its 39 runs include throttle, fast command errors, each soft reset alone in
   traffic, `i_rst_n` in traffic, a random start state, an accept, a hit and an
   I2C START in the first bunch after each reset, vetoes, BCID wraps and
   resyncs in the window, resolution changes in flight, comparator faults,
   window 3, truncation, suppression, and pedestal statistics runs read back
-  through the indirect window, aborted and overlapped by table writes. Every
-  run ends by reading the counters, and the status registers are read in
-  traffic and at rest.
+  through the indirect window, aborted and overlapped by table writes. Ten of
+  them enable the trigger-primitive link: random traffic with accepts (also
+  with `i_rst_n` in it and with a drifted core clock), saturated TOTs and
+  offsets, lost closures, every channel in one cell, latency and enable
+  changes, masks, and each soft reset. Every run ends by reading the
+  counters, and the status registers are read in traffic and at rest.
 - The train top-level testbench (`dv/units/train_top`) puts four
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
