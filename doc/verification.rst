@@ -174,8 +174,8 @@ leading edge anywhere within one core period after the offset plus half a
 period. The generator chooses offsets for which every possible edge lies
 at least 1 ns from a bunch edge, and every leading edge lies more than one
 core period before the next bunch edge, so its tag is known. The only
-exceptions are the pulses that test the ambiguity window (offset 21.2 ns),
-and ``summary.txt`` lists them as warnings.
+exceptions are the pulses that test the ambiguity window (offsets 21.2 and
+22.6 ns), and ``summary.txt`` lists them as warnings.
 
 I2C transactions
 ~~~~~~~~~~~~~~~~
@@ -721,7 +721,7 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
    * - ``tp_energy``
      - TOT 255, 256, 300 and 700 (the channel waits for the fall), offsets
        above, at and below the TOT, the sums of the compression table up to
-       4,080, a cell threshold just missed and just met, and three leading
+       4,080, a cell threshold just missed and just met, and eight leading
        edges inside the ambiguity window checked against either bunch
      - ``tp_energy``
      - passes, ``make test-unit UNIT=cont_top``

@@ -18,8 +18,8 @@ CASES = {}
 # Leading edges of ordinary pulses, in ns after the bunch edge, far from the ambiguity window
 OFFSET_RANGE = (1.0, 16.0)
 
-# An offset whose leading edge lands in the last core period of its bunch, or just after it
-AMBIGUOUS_OFFSET = 21.2
+# Offsets whose leading edge lands in the last core period of its bunch or just after its end
+AMBIGUOUS_OFFSETS = (21.2, 22.6)
 
 
 def case(seed):
@@ -199,13 +199,14 @@ def case_tp_energy(scenario):
         pulses.add(bunch, 48, 2.0, total)
         bunch += 40
 
-    # Leading edges in the last core period of a bunch, each alone in its two bunches
-    for channel, high in ((20, 7), (33, 12), (10, 3)):
-        pulses.add(bunch, channel, AMBIGUOUS_OFFSET, high, exact=False)
+    # Leading edges in the last core period of a bunch or just after it, each alone in its two bunches
+    for index, (channel, high) in enumerate(((20, 7), (33, 12), (10, 3), (21, 5), (34, 9), (11, 4), (52, 60),
+                                             (22, 6))):
+        pulses.add(bunch, channel, AMBIGUOUS_OFFSETS[index % 2], high, exact=False)
         bunch += 40
     scenario.cursor = bunch + 200
     scenario.epilogue()
-    return {"frames": 0, "tp_words": 1000, "edge_warnings": 3, "same_groups": 3}
+    return {"frames": 0, "tp_words": 1000, "edge_warnings": 8, "same_groups": 8}
 
 
 @case(seed=43)
