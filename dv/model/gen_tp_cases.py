@@ -81,7 +81,7 @@ class Pulses:
             if any(low <= bunch < high for low, high in quiet):
                 continue
             for channel in channels:
-                if self.rng.random() < rate and self.free(channel, bunch + 1) and self.free(channel, bunch):
+                if self.rng.random() < rate and self.free(channel, bunch):
                     self.add(bunch, channel, round(self.rng.uniform(*OFFSET_RANGE), 1), self.random_high())
 
 

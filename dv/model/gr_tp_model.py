@@ -319,7 +319,7 @@ class TpModel:
         return line
 
     def closures(self, settings_line, mask_line):
-        """Kept closures per cell: (time in cycles, channel, energy, tags, certain), sorted by time."""
+        """Kept closures per cell: (time in cycles, channel, energy, tags, certain mask, line), sorted by time."""
         cells = collections.defaultdict(list)
         for pulse in self.stim.tp_pulses:
             time = pulse.closure_ns()
@@ -385,9 +385,8 @@ class TpModel:
     # Sums of each bunch
 
     def bunch_options(self, cells, settings_line):
-        """Alternatives (error, four sums) of every bunch with a closure, and the uncertain pairs of bunches."""
+        """Alternatives (error, four sums) and group key of every bunch with a closure, and the loss bounds."""
         base = collections.defaultdict(lambda: [0] * CELLS)
-        error = set()
         uncertain = {}
         same_pairs = []
         lost_bounds = []
