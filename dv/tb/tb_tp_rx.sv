@@ -11,7 +11,7 @@ module tb_tp_rx (
 
   localparam logic [31:0] IDLE_WORD = 32'h8FFF_FFFF;
   localparam int DETAILED_REPORTS = 8;
-  localparam int PROGRESS_WORDS = 2000;
+  localparam int PROGRESS_WORDS = 10000;
 
   // Bunch edges after i_rst_n falls before the link must send the idle word
   localparam int RESET_GRACE = 4;
