@@ -60,6 +60,17 @@ bound_crossing [get_clocks clk_bx] \
 bound_crossing [get_clocks clk_core] \
   [get_cells {u_core.u_xdom.u_mailbox.u_ack_sync.* u_core.u_xdom.u_sreset_hs.u_core_to_bx.* u_core.u_xdom.u_levels_to_bx.*}]
 
+# Trigger-primitive bunch count and trigger masks into their core synchronizers.
+# The count is Gray coded and each mask bit acts alone.
+bound_crossing [get_clocks clk_bx] \
+  [get_cells {u_core.u_xdom.g_tp.u_ts_to_core.* u_core.u_xdom.u_levels_to_core.*}]
+
+# Trigger-primitive result array through the read multiplexer into the read
+# register, which the falling bunch edge loads. An entry is written at least
+# two bunch clocks before it is read and rewritten long after.
+bound_crossing [get_cells u_core.u_xdom.g_tp.u_tp_array.entry_r*] \
+  [get_cells u_core.u_xdom.g_tp.u_tp_array.read_r*]
+
 # Reset release from the bunch flops into the core flops of the reset synchronizer
 bound_crossing [get_cells u_core.u_xdom.u_rst_sync.bx_r*] [get_cells u_core.u_xdom.u_rst_sync.core_r*]
 
@@ -71,7 +82,7 @@ set_false_path -from [get_ports i_rst_n] -to [get_clocks clk_core]
 set bx_inputs [get_ports {i_fcmd[*] i_up_throttle i_chip_id[*]}]
 set bx_fall_inputs [get_ports i_noise_veto]
 set bx_outputs [get_ports {o_sda_oe o_col_sel_en o_col_sel[*] o_col_erase[*] o_chip_sat o_cal_pulse
-  o_pwr_analog o_pwr_adc o_pwr_link o_up_data[*] o_busy}]
+  o_pwr_analog o_pwr_adc o_pwr_link o_up_data[*] o_tp_data[*] o_busy}]
 set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]}]
 
 # Asynchronous inputs are timed against the clock of their synchronizer, which
@@ -92,6 +103,13 @@ set_output_delay -clock clk_bx -min -1000 $bx_outputs
 # Core-domain delays
 set_input_delay -clock clk_core -max 1000 $core_async_inputs
 set_input_delay -clock clk_core -min 0 $core_async_inputs
+
+# The discriminator pins also feed the core synchronizers of gr_tp, so they
+# are timed against both clocks, each only into its own synchronizers.
+set_input_delay -clock clk_core -max 1000 -add_delay [get_ports {i_disc[*]}]
+set_input_delay -clock clk_core -min 0 -add_delay [get_ports {i_disc[*]}]
+set_false_path -from [get_clocks clk_bx] -through [get_ports {i_disc[*]}] -to [get_clocks clk_core]
+set_false_path -from [get_clocks clk_core] -through [get_ports {i_disc[*]}] -to [get_clocks clk_bx]
 set_output_delay -clock clk_core -max 1000 $core_outputs
 set_output_delay -clock clk_core -min -100 $core_outputs
 
