@@ -5,7 +5,9 @@ module gr_l1m
 #(
     parameter build_e BUILD = BUILD_CONT,
     parameter int CHANNELS = CONT_CHANNELS,
-    parameter int COLUMNS = CONT_COLUMNS
+    parameter int COLUMNS = CONT_COLUMNS,
+    parameter int AQ_SLOTS = AQ_DEPTH,
+    parameter int OVF_SLOTS = OVF_DEPTH
 ) (
     input  logic            i_clk,
     input  logic            i_rst_n,
@@ -48,7 +50,7 @@ module gr_l1m
 );
 
   localparam int TAKE_W = $clog2(MAX_MATCH + 1);
-  localparam int LEVEL_W = $clog2(AQ_DEPTH + 1);
+  localparam int LEVEL_W = $clog2(AQ_SLOTS + 1);
   localparam int LATENCY_W = 8;
   localparam int WINDOW_W = 2;
   localparam int SPAN_W = LATENCY_W + 1;
@@ -284,7 +286,9 @@ module gr_l1m
   assign queue_ncol = TRAIN ? event_ncol_t'(list_count + ncol_t'(i_commit_valid)) : event_ncol_t'(take_count);
 
   gr_l1m_queue #(
-      .NCOL_BITS(NCOL_BITS)
+      .NCOL_BITS(NCOL_BITS),
+      .AQ_SLOTS (AQ_SLOTS),
+      .OVF_SLOTS(OVF_SLOTS)
   ) u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -503,7 +507,7 @@ module gr_l1m
   else $error("gr_l1m: event numbers not consecutive");
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= level_t'(AQ_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= level_t'(AQ_SLOTS))
   else $error("gr_l1m: accept queue level out of range");
 
   initial begin

@@ -3,7 +3,9 @@
 module gr_l1m_queue
   import gr_pkg::*;
 #(
-    parameter int NCOL_BITS = $clog2(MAX_MATCH + 1)
+    parameter int NCOL_BITS = $clog2(MAX_MATCH + 1),
+    parameter int AQ_SLOTS  = AQ_DEPTH,
+    parameter int OVF_SLOTS = OVF_DEPTH
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -20,7 +22,7 @@ module gr_l1m_queue
     input  logic                               i_ovf_pop,
     input  logic                               i_unknown_pop,
     output logic                               o_overflow,
-    output logic      [$clog2(AQ_DEPTH+1)-1:0] o_count,
+    output logic      [$clog2(AQ_SLOTS+1)-1:0] o_count,
     output logic                               o_head_valid,
     output logic                               o_head_is_cfg,
     output evnum_t                             o_head_evnum,
@@ -37,15 +39,15 @@ module gr_l1m_queue
     output flags_t                             o_ovf_flags
 );
 
-  localparam int PTR_W = $clog2(AQ_DEPTH);
-  localparam int COUNT_W = $clog2(AQ_DEPTH + 1);
-  localparam int OVF_PTR_W = $clog2(OVF_DEPTH);
-  localparam int OVF_COUNT_W = $clog2(OVF_DEPTH + 1);
+  localparam int PTR_W = $clog2(AQ_SLOTS);
+  localparam int COUNT_W = $clog2(AQ_SLOTS + 1);
+  localparam int OVF_PTR_W = $clog2(OVF_SLOTS);
+  localparam int OVF_COUNT_W = $clog2(OVF_SLOTS + 1);
   localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
   localparam int INFO_W = (CORE_CFG_W > EVENT_INFO_W) ? CORE_CFG_W : EVENT_INFO_W;
 
   // Events may fill the queue up to this level, leaving one slot for a CONFIG entry
-  localparam int EVENT_LIMIT = AQ_DEPTH - 1;
+  localparam int EVENT_LIMIT = AQ_SLOTS - 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -56,20 +58,20 @@ module gr_l1m_queue
 
   // Queue entries in flops. The info word holds the CONFIG snapshot of a
   // CONFIG entry, or the event number, header BCID and flags of an event.
-  logic is_cfg_r[AQ_DEPTH];
-  info_t info_r[AQ_DEPTH];
-  take_t ncol_r[AQ_DEPTH];
-  col_t cols_r[AQ_DEPTH][MAX_MATCH];
-  offset_t offsets_r[AQ_DEPTH][MAX_MATCH];
-  evnum_t ovf_r[AQ_DEPTH];
+  logic is_cfg_r[AQ_SLOTS];
+  info_t info_r[AQ_SLOTS];
+  take_t ncol_r[AQ_SLOTS];
+  col_t cols_r[AQ_SLOTS][MAX_MATCH];
+  offset_t offsets_r[AQ_SLOTS][MAX_MATCH];
+  evnum_t ovf_r[AQ_SLOTS];
   ptr_t head_r;
   ptr_t tail_r;
   count_t count_r;
 
   // Overflow FIFO and the records beyond it
-  evnum_t rec_evnum_r[OVF_DEPTH];
-  bcid_t rec_bcid_r[OVF_DEPTH];
-  flags_t rec_flags_r[OVF_DEPTH];
+  evnum_t rec_evnum_r[OVF_SLOTS];
+  bcid_t rec_bcid_r[OVF_SLOTS];
+  flags_t rec_flags_r[OVF_SLOTS];
   ovf_ptr_t rec_head_r;
   ovf_ptr_t rec_tail_r;
   ovf_count_t rec_count_r;
@@ -94,7 +96,7 @@ module gr_l1m_queue
   assign last = head_r + ptr_t'(count_r - 1'b1);
   assign tail_is_cfg = (count_r != '0) && is_cfg_r[last];
   assign replace = i_cfg_push && tail_is_cfg && !(i_pop && count_r == count_t'(1))
-      && (ovf_r[last] == '0 || count_r == count_t'(AQ_DEPTH));
+      && (ovf_r[last] == '0 || count_r == count_t'(AQ_SLOTS));
   assign cfg_new = i_cfg_push && !replace;
   assign count_with_cfg = count_r + count_t'(cfg_new);
 
@@ -110,7 +112,7 @@ module gr_l1m_queue
 
   // Store the record in the overflow FIFO only behind stored records, so
   // that the FIFO head always belongs to the next record sent
-  assign store = overflow && (rec_count_r < ovf_count_t'(OVF_DEPTH)) && (unknown_r == '0);
+  assign store = overflow && (rec_count_r < ovf_count_t'(OVF_SLOTS)) && (unknown_r == '0);
 
   // Update the queue pointers
   always_ff @(posedge i_clk) begin
@@ -190,11 +192,11 @@ module gr_l1m_queue
 `ifndef SYNTHESIS
 
   a_cfg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_new |-> count_r < count_t'(AQ_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_new |-> count_r < count_t'(AQ_SLOTS))
   else $error("gr_l1m_queue: no slot for a CONFIG entry");
 
   a_full_ends_cfg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == count_t'(AQ_DEPTH)) |-> tail_is_cfg)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == count_t'(AQ_SLOTS)) |-> tail_is_cfg)
   else $error("gr_l1m_queue: full queue without a CONFIG entry last");
 
   a_event_room :
@@ -224,7 +226,7 @@ module gr_l1m_queue
   else $error("gr_l1m_queue: overflow count wraps");
 
   initial begin
-    if ((1 << PTR_W) != AQ_DEPTH || (1 << OVF_PTR_W) != OVF_DEPTH)
+    if ((1 << PTR_W) != AQ_SLOTS || (1 << OVF_PTR_W) != OVF_SLOTS)
       $fatal(1, "gr_l1m_queue: queue depths must be powers of two");
   end
 
