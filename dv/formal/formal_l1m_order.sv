@@ -3,10 +3,15 @@
 module formal_l1m_order
   import gr_pkg::*;
 #(
-    parameter int CHANNELS = 2,
-    parameter int COLUMNS  = 4,
-    parameter int FILL     = 0,
-    parameter int DRAIN    = 0
+    parameter int CHANNELS    = 2,
+    parameter int COLUMNS     = 4,
+    parameter int AQ_SLOTS    = AQ_DEPTH,
+    parameter int OVF_SLOTS   = OVF_DEPTH,
+    parameter int LATENCY_MAX = 255,
+    parameter int WINDOW_MAX  = 3,
+    parameter int FILL        = 0,
+    parameter int DRAIN       = 0,
+    parameter bit INDUCTION   = 1'b0
 ) (
     input logic       i_clk,
     input logic       i_accept,
@@ -117,9 +122,11 @@ module formal_l1m_order
   end
 
   gr_l1m #(
-      .BUILD   (BUILD_CONT),
-      .CHANNELS(CHANNELS),
-      .COLUMNS (COLUMNS)
+      .BUILD    (BUILD_CONT),
+      .CHANNELS (CHANNELS),
+      .COLUMNS  (COLUMNS),
+      .AQ_SLOTS (AQ_SLOTS),
+      .OVF_SLOTS(OVF_SLOTS)
   ) u_l1m (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -184,7 +191,7 @@ module formal_l1m_order
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       watching_r <= 1'b0;
-      follow_r <= 1'b0;
+      follow_r   <= 1'b0;
     end else if (!watching_r && !follow_r) begin
       if (push && i_pick) begin
         watching_r    <= 1'b1;
@@ -228,6 +235,174 @@ module formal_l1m_order
   assign flag_ok = !event_write || written.flags.bcid_unknown || !(flag_due_r || sreset_done)
       || written.flags.soft_reset;
 
+  // Place the events that the unit still owes in stream order. Each queue
+  // entry gives its EVENT entry, unless the stream writer has sent it, and
+  // then its overflow records. The records are stored in the overflow FIFO in
+  // that order, and those beyond the FIFO come last.
+  localparam int SLOT_W = $clog2(AQ_SLOTS);
+  localparam int RECORD_W = $clog2(OVF_SLOTS);
+  localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
+
+  // Phases of the stream writer
+  localparam logic [1:0] PHASE_HEAD = 2'd0;
+  localparam logic [1:0] PHASE_COLUMN = 2'd1;
+  localparam logic [1:0] PHASE_OVERFLOW = 2'd2;
+
+  typedef logic [31:0] total_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [RECORD_W-1:0] record_t;
+
+  typedef enum logic [1:0] {
+    PLACE_NONE     = 2'd0,
+    PLACE_NUMBERED = 2'd1,
+    PLACE_UNKNOWN  = 2'd2
+  } place_e;
+
+  typedef struct packed {
+    place_e kind;
+    evnum_t evnum;
+  } place_t;
+
+  logic [1:0] phase;
+  slot_t head_slot;
+  logic entry_valid[AQ_SLOTS];
+  logic entry_event[AQ_SLOTS];
+  evnum_t entry_evnum[AQ_SLOTS];
+  flags_t entry_flags[AQ_SLOTS];
+  total_t entry_records[AQ_SLOTS];
+  evnum_t record_evnum[OVF_SLOTS];
+  flags_t record_flags[OVF_SLOTS];
+  total_t stored;
+  total_t owed;
+  total_t records;
+  place_t watch_place;
+  place_t next_place;
+  place_t first_place;
+  logic queue_ok;
+  logic records_ok;
+  logic stream_ok;
+  logic pending_ok;
+  logic watch_ok;
+
+  // Find the event at a place in the stream order
+  function automatic place_t place_of(total_t place);
+    total_t start;
+    total_t record;
+    place_of = '{kind: PLACE_NONE, evnum: '0};
+    start = '0;
+    record = '0;
+    for (int entry = 0; entry < AQ_SLOTS; entry++) begin
+      if (entry_event[entry]) begin
+        if (place == start) place_of = '{kind: PLACE_NUMBERED, evnum: entry_evnum[entry]};
+        start = start + 1'b1;
+      end
+      if (place >= start && place - start < entry_records[entry]) begin
+        if (record + (place - start) < stored)
+          place_of = '{
+              kind: PLACE_NUMBERED,
+              evnum: record_evnum[record_t'(record+(place-start))]
+          };
+        else place_of = '{kind: PLACE_UNKNOWN, evnum: '0};
+      end
+      start  = start + entry_records[entry];
+      record = record + entry_records[entry];
+    end
+  endfunction
+
+  // Read the queue from its head, and the overflow FIFO from its head
+  assign phase = u_l1m.u_stream.phase_r;
+  assign head_slot = u_l1m.u_queue.head_r;
+  assign stored = total_t'(u_l1m.u_queue.rec_count_r);
+
+  always_comb begin
+    slot_t   slot;
+    record_t record;
+    owed = '0;
+    records = '0;
+    for (int entry = 0; entry < AQ_SLOTS; entry++) begin
+      slot = slot_t'(head_slot + slot_t'(entry));
+      entry_valid[entry] = total_t'(entry) < total_t'(u_l1m.u_queue.count_r);
+      entry_event[entry] = entry_valid[entry] && !u_l1m.u_queue.is_cfg_r[slot]
+          && !(entry == 0 && phase != PHASE_HEAD);
+      {entry_evnum[entry], entry_flags[entry]} = {
+        u_l1m.u_queue.info_r[slot][EVENT_INFO_W-1-:EVNUM_W], u_l1m.u_queue.info_r[slot][FLAGS_W-1:0]
+      };
+      entry_records[entry] = '0;
+      if (entry_valid[entry]) begin
+        entry_records[entry] = (entry == 0 && phase == PHASE_OVERFLOW) ?
+            total_t'(u_l1m.u_stream.left_r) : total_t'(u_l1m.u_queue.ovf_r[slot]);
+      end
+      owed = owed + total_t'(entry_event[entry]) + entry_records[entry];
+      records = records + entry_records[entry];
+    end
+    for (int index = 0; index < OVF_SLOTS; index++) begin
+      record = record_t'(u_l1m.u_queue.rec_head_r + record_t'(index));
+      record_evnum[index] = u_l1m.u_queue.rec_evnum_r[record];
+      record_flags[index] = u_l1m.u_queue.rec_flags_r[record];
+    end
+  end
+
+  assign watch_place = place_of(total_t'(ahead_r));
+  assign next_place  = place_of(total_t'(ahead_r) + 1'b1);
+  assign first_place = place_of('0);
+
+  // Check the queue pointers, the CONFIG entry that ends a full queue and
+  // the flags of the queued events
+  always_comb begin
+    queue_ok = u_l1m.u_queue.count_r <= AQ_SLOTS
+        && u_l1m.u_queue.tail_r == slot_t'(head_slot + slot_t'(u_l1m.u_queue.count_r))
+        && (u_l1m.u_queue.count_r != AQ_SLOTS || u_l1m.u_queue.is_cfg_r[slot_t'(head_slot - 1'b1)]);
+    for (int entry = 0; entry < AQ_SLOTS; entry++) begin
+      if (entry_valid[entry] && !u_l1m.u_queue.is_cfg_r[slot_t'(head_slot + slot_t'(entry))]
+          && entry_flags[entry].bcid_unknown)
+        queue_ok = 1'b0;
+    end
+  end
+
+  // Check the overflow FIFO pointers, its flags, and that the records
+  // counted on the entries are the stored ones and those beyond the FIFO
+  always_comb begin
+    records_ok = u_l1m.u_queue.rec_count_r <= OVF_SLOTS
+        && u_l1m.u_queue.rec_tail_r == record_t'(u_l1m.u_queue.rec_head_r + record_t'(u_l1m.u_queue.rec_count_r))
+        && records == stored + total_t'(u_l1m.u_queue.unknown_r);
+    for (int index = 0; index < OVF_SLOTS; index++) begin
+      if (total_t'(index) < stored && record_flags[index].bcid_unknown) records_ok = 1'b0;
+    end
+  end
+
+  // Check the position of the stream writer inside the head entry, and the
+  // number and flag it carries to the next event
+  assign stream_ok = phase <= PHASE_OVERFLOW
+      && (phase == PHASE_HEAD || u_l1m.u_queue.count_r != '0)
+      && (phase != PHASE_COLUMN || (!u_l1m.u_queue.is_cfg_r[head_slot]
+          && total_t'(u_l1m.u_stream.index_r) < total_t'(u_l1m.u_queue.ncol_r[head_slot])))
+      && (phase != PHASE_OVERFLOW || (u_l1m.u_stream.left_r != '0
+          && u_l1m.u_stream.left_r <= u_l1m.u_queue.ovf_r[head_slot]))
+      && u_l1m.u_stream.last_evnum_r == last_evnum_r
+      && u_l1m.u_stream.soft_reset_r == flag_due_r;
+
+  // Count the events owed against the accepts taken
+  assign pending_ok = owed == total_t'(queued_r) && !(watching_r && follow_r);
+
+  // Find the watched accept at its place, and the next accept behind it
+  always_comb begin
+    watch_ok = 1'b1;
+    if (watching_r) begin
+      if (ahead_r >= queued_r) watch_ok = 1'b0;
+      if (watch_place.kind == PLACE_NUMBERED && watch_place.evnum != watch_evnum_r) watch_ok = 1'b0;
+      if (!next_seen_r && total_t'(queued_r) != total_t'(ahead_r) + 1'b1) watch_ok = 1'b0;
+      if (next_seen_r && (total_t'(queued_r) <= total_t'(ahead_r) + 1'b1
+          || (next_place.kind == PLACE_NUMBERED && next_place.evnum != next_evnum_r)))
+        watch_ok = 1'b0;
+    end
+    if (follow_r) begin
+      if (!next_seen_r && queued_r != '0) watch_ok = 1'b0;
+      if (next_seen_r && (queued_r == '0
+          || (first_place.kind == PLACE_NUMBERED && first_place.evnum != next_evnum_r)))
+        watch_ok = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   // Load latency and window only at a boundary
   logic [9:0] setting_r;
@@ -239,6 +414,13 @@ module formal_l1m_order
       assume (!(i_accept && i_ecr));
       if (!i_cfg_load) assume ({i_latency, i_window} == setting_r);
     end
+    assume (int'(i_latency) <= LATENCY_MAX && int'(i_window) <= WINDOW_MAX);
+  end
+
+  // Stop accepts while the count of events owed is at its limit, so that
+  // the counters of the harness never wrap
+  always_comb begin
+    if (rst_n) assume (!(push && queued_r == '1));
   end
 
   // Start with FILL accepts against a stalled stream, then let the stream
@@ -254,8 +436,9 @@ module formal_l1m_order
   always_comb begin
     if (hard_rst_n && int'(age_r) < FILL + DRAIN) begin
       assume (i_running && !i_ecr && !i_quiesce && !i_cfg_load && !i_boundary && !i_commit_valid);
-      if (int'(age_r) < FILL) assume (i_accept && !i_s_ready);
-      else assume (!i_accept && i_s_ready);
+      if (int'(age_r) < FILL)
+        assume (i_accept && !i_s_ready);
+        else assume (!i_accept && i_s_ready);
     end
   end
 
@@ -267,6 +450,20 @@ module formal_l1m_order
       p_reset_flagged : assert (flag_ok);
     end
   end
+
+  // Strengthen the induction. The bounded runs leave these out, because
+  // they slow the search several times over and add nothing to it.
+  if (INDUCTION) begin : g_induction
+    always_comb begin
+      if (rst_n) begin
+        q_queue : assert (queue_ok);
+        q_records : assert (records_ok);
+        q_stream : assert (stream_ok);
+        q_pending : assert (pending_ok);
+        q_watch : assert (watch_ok);
+      end
+    end
+  end
 `else
   // Check the same in the simulator
   a_event_accepted :
@@ -275,16 +472,44 @@ module formal_l1m_order
 
   a_order :
   assert property (@(posedge i_clk) disable iff (!rst_n) watch_write |-> order_ok)
-  else $error("formal_l1m_order: event %0d written in place of event %0d", written.evnum, watch_evnum_r);
+  else
+    $error(
+        "formal_l1m_order: event %0d written in place of event %0d", written.evnum, watch_evnum_r
+    );
 
   a_follow :
   assert property (@(posedge i_clk) disable iff (!rst_n) follow_write |-> follow_ok)
-  else $error("formal_l1m_order: event %0d follows event %0d, expected %0d", written.evnum,
-              last_evnum_r, next_evnum_r);
+  else
+    $error(
+        "formal_l1m_order: event %0d follows event %0d, expected %0d",
+        written.evnum,
+        last_evnum_r,
+        next_evnum_r
+    );
 
   a_reset_flagged :
   assert property (@(posedge i_clk) disable iff (!rst_n) event_write |-> flag_ok)
   else $error("formal_l1m_order: event %0d after a handshake without soft_reset", written.evnum);
+
+  a_queue :
+  assert property (@(posedge i_clk) disable iff (!rst_n) queue_ok)
+  else $error("formal_l1m_order: queue pointers or entries inconsistent");
+
+  a_records :
+  assert property (@(posedge i_clk) disable iff (!rst_n) records_ok)
+  else $error("formal_l1m_order: overflow records out of step with the FIFO");
+
+  a_stream :
+  assert property (@(posedge i_clk) disable iff (!rst_n) stream_ok)
+  else $error("formal_l1m_order: stream writer out of step with its entry");
+
+  a_pending :
+  assert property (@(posedge i_clk) disable iff (!rst_n) pending_ok)
+  else $error("formal_l1m_order: events owed differ from accepts taken");
+
+  a_watch :
+  assert property (@(posedge i_clk) disable iff (!rst_n) watch_ok)
+  else $error("formal_l1m_order: watched accept not at its place");
 `endif
 
 endmodule

@@ -63,6 +63,8 @@ module tb_formal_harness;
   logic order_pick = 1'b0;
   int unsigned order_stall = 0;
   int unsigned order_handshake = 0;
+  logic [7:0] small_latency;
+  logic [1:0] small_window;
 
   // Release and streaming stimulus
   logic both_hit_any = 1'b0;
@@ -87,6 +89,8 @@ module tb_formal_harness;
   int unsigned order_overflows = 0;
   int unsigned order_unknown = 0;
   int unsigned order_flagged = 0;
+  int unsigned small_checked = 0;
+  int unsigned small_unknown = 0;
   int unsigned both_sent = 0;
   int unsigned both_released = 0;
   int unsigned fifo_reads = 0;
@@ -158,6 +162,33 @@ module tb_formal_harness;
       .i_cfg_load    (order_cfg_load),
       .i_latency     (order_latency),
       .i_window      (order_window),
+      .i_commit_valid(order_commit_valid),
+      .i_commit_col  (order_commit_col),
+      .i_quiesce     (order_quiesce),
+      .i_bx_reset    (order_bx_reset),
+      .i_second_done (order_second_done),
+      .i_s_ready     (order_s_ready),
+      .i_pick        (order_pick)
+  );
+
+  // Run the accept stream at the size of its unbounded proof as well
+  assign small_latency = (order_latency > 8'd3) ? 8'd3 : order_latency;
+  assign small_window  = order_window & 2'd1;
+
+  formal_l1m_order #(
+      .AQ_SLOTS   (4),
+      .OVF_SLOTS  (2),
+      .LATENCY_MAX(3),
+      .WINDOW_MAX (1)
+  ) u_l1m_order_small (
+      .i_clk         (l1m_clk),
+      .i_accept      (order_accept),
+      .i_ecr         (order_ecr),
+      .i_running     (order_running),
+      .i_boundary    (order_boundary),
+      .i_cfg_load    (order_cfg_load),
+      .i_latency     (small_latency),
+      .i_window      (small_window),
       .i_commit_valid(order_commit_valid),
       .i_commit_col  (order_commit_col),
       .i_quiesce     (order_quiesce),
@@ -382,6 +413,10 @@ module tb_formal_harness;
       if (u_l1m_order.written.flags.bcid_unknown) order_unknown++;
       if (u_l1m_order.written.flags.soft_reset) order_flagged++;
     end
+    if (u_l1m_order_small.rst_n && u_l1m_order_small.watch_write) small_checked++;
+    if (u_l1m_order_small.rst_n && u_l1m_order_small.event_write
+        && u_l1m_order_small.written.flags.bcid_unknown)
+      small_unknown++;
     if (u_l1m_colmgr.rst_n && u_l1m_colmgr.sent_valid) both_sent++;
     if (u_l1m_colmgr.rst_n && u_l1m_colmgr.release_mask != '0) both_released++;
   end
@@ -419,9 +454,12 @@ module tb_formal_harness;
     $display(
         "tb_formal_harness: accept order checks %0d, overflow records %0d, beyond the FIFO %0d, soft_reset %0d",
         order_checked, order_overflows, order_unknown, order_flagged);
+    $display("tb_formal_harness: accept order checks at 4 queue slots %0d, beyond the FIFO %0d",
+             small_checked, small_unknown);
     $display("tb_formal_harness: columns streamed %0d, releases %0d", both_sent, both_released);
     if (fifo_reads == 0 || fifo_clears == 0 || col_selects == 0 || hs_done == 0 || order_checked == 0
-        || order_overflows == 0 || order_flagged == 0 || both_sent == 0 || both_released == 0) begin
+        || order_overflows == 0 || order_flagged == 0 || small_checked == 0 || small_unknown == 0
+        || both_sent == 0 || both_released == 0) begin
       $display("FAIL: tb_formal_harness saw too little activity");
       $fatal(1);
     end
