@@ -636,13 +636,20 @@ assertions fails on a deliberate bug.
      - ``p_event_accepted``, ``p_order``, ``p_follow``,
        ``p_reset_flagged``
      - bounded, depth 10
-     - 21 s
+     - 16 s
    * - ``formal_l1m_order_full``
      - as ``formal_l1m_order``, after 24 accepts against a stalled stream
        and 21 bunches of draining
      - as ``formal_l1m_order``
      - bounded, depth 54
-     - 39 s
+     - 26 s
+   * - ``formal_l1m_order_small``
+     - as ``formal_l1m_order``, 4-slot accept queue, 2-entry overflow FIFO,
+       latency up to 3, window up to 1
+     - as ``formal_l1m_order``, with ``q_queue``, ``q_records``,
+       ``q_stream``, ``q_pending`` and ``q_watch``
+     - unbounded (k-induction, length 1)
+     - 220 s
    * - ``formal_l1m_colmgr``
      - ``gr_colmgr`` and ``gr_l1m``, 4 columns, 16-entry accept queue
      - ``p_release_held``, ``p_sent_held``
@@ -655,7 +662,10 @@ assertions fails on a deliberate bug.
      - 5 s
 
 The run times are from one run of ``make formal`` on the eight-core machine
-while other jobs were running. The whole target takes about five minutes.
+while other jobs were running. The whole target took about five minutes
+before ``formal_l1m_order_small`` was added. The times of the three
+accept-order jobs are from later runs of ``make formal`` with ``FORMAL_JOBS``
+set to those jobs alone, on the same loaded machine.
 
 Accept order
 ~~~~~~~~~~~~
@@ -703,11 +713,12 @@ check exact across ECR, when numbers repeat.
      - The first EVENT entry written after each handshake carries
        ``soft_reset``, unless it is a record beyond the overflow FIFO.
 
-The proof is bounded at 10 cycles from reset, which holds at most eight
-accepts, so it never fills the queue. Each further free cycle makes the check
-about five times slower, because the solver has to count accepts against
-entries. PDR did not finish in 15 minutes, nor did k-induction with the
-layout of the queue and of the overflow records written as an invariant.
+At the size of the design the proof is bounded at 10 cycles from reset,
+which holds at most eight accepts, so it never fills the queue. Each further
+free cycle makes the check about five times slower, because the solver has
+to count accepts against entries. PDR did not finish in 15 minutes at this
+size, nor did k-induction with the layout of the queue and of the overflow
+records written as an invariant.
 
 ``formal_l1m_order_full`` reaches the full queue with the same harness
 (``FILL`` and ``DRAIN``). It starts with 24 accepts in 24 bunches while the
@@ -719,9 +730,62 @@ except for the accept that the harness picks. The free bunches meet the last
 stored records, the records beyond the overflow FIFO, new events behind them,
 and handshakes, bunch soft resets and ECR among them.
 
-The simulator twin runs without the fixed start: its runs stall the stream
-for up to 120 bunches and report the overflow records and the records beyond
-the overflow FIFO that they checked.
+``formal_l1m_order_small`` proves the same four properties unbounded at a
+small size. ``gr_l1m`` takes the depths of its accept queue and overflow FIFO
+as parameters (``AQ_SLOTS`` and ``OVF_SLOTS``, which default to the
+package's ``AQ_DEPTH`` and ``OVF_DEPTH``). The job sets 4 slots and 2
+entries, so three queued events fill the queue and a few accepts against a
+stalled stream reach the stored records and the records beyond the FIFO.
+Latency is at most 3 and window at most 1. The other inputs are as free as
+in the bounded jobs, with one more assumption: no accept is taken while
+65,535 events are owed, because the harness counts them in 16 bits. The
+proof therefore says nothing about a longer backlog.
+
+The induction holds because the harness, built with ``INDUCTION`` set, also
+asserts the invariants below. They lay out the events that the unit owes in
+stream order. Each queue entry gives its EVENT entry, unless the stream
+writer has already sent it, and then its overflow records. Of all the
+records counted on the entries, the stored ones come first, in the order of
+the overflow FIFO, and the records beyond the FIFO come last.
+
+.. list-table:: Accept order invariants
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Check
+   * - ``q_queue``
+     - The count of the accept queue is at most its size, its tail is its
+       head plus its count, a full queue ends with a CONFIG entry, and no
+       queued event carries ``bcid_unknown``.
+   * - ``q_records``
+     - The count of the overflow FIFO is at most its size, its tail is its
+       head plus its count, no stored record carries ``bcid_unknown``, and
+       the records counted on the queue entries are the stored records plus
+       those beyond the FIFO.
+   * - ``q_stream``
+     - The stream writer is in a column phase only on an event with a column
+       left, and in an overflow phase only with 1 to the entry's count of
+       records left. Its last event number and pending ``soft_reset`` flag
+       equal those that the harness follows.
+   * - ``q_pending``
+     - The events owed equal the accepts taken less the EVENT entries
+       written.
+   * - ``q_watch``
+     - The event at the place of the picked accept carries its number, and
+       the event behind it the number of the next accept taken, unless it is
+       a record beyond the FIFO.
+
+The bounded jobs leave these assertions out, because they make the bounded
+search several times slower. The proof runs on Bitwuzla, because Yices gave
+no answer within 8 minutes.
+
+The simulator twin runs the harness at both sizes, the small one
+(``u_l1m_order_small``) with latency clipped to 3 and window to 1, and
+without the fixed start of ``formal_l1m_order_full``. Its runs stall the
+stream for up to 120 bunches and report the overflow records and the records
+beyond the overflow FIFO that they checked. The twin checks the five
+invariants at both sizes as well, and each of them has a planted fault.
 
 In a core soft reset the events queued in ``gr_l1m`` survive. The first frame
 after the handshake then carries ``soft_reset``, and the gap left by accepts
@@ -814,7 +878,12 @@ The proofs see most of these faults too. ``queued_number`` and
 ``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, and
 ``release_taken``, ``release_sent`` and the three chain faults leave
 ``formal_l1m_colmgr`` and ``formal_dchain`` unproved. ``unknown_number`` needs
-a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
+a full overflow FIFO, so of the bounded jobs only ``formal_l1m_order_full``
+sees it, at step 49. ``unknown_number``, ``queued_number``,
+``reset_flag_lost`` and the five faults from ``queue_tail`` on leave
+``formal_l1m_order_small`` unproved, because its induction step fails. A
+bounded run of that harness at its small size, which no target runs, shows
+each of these eight as a failed property within 10 steps.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -847,6 +916,21 @@ a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
    * - ``token_under_hold``
      - a chip takes the token during a soft-reset hold
      - ``a_token_bound``
+   * - ``queue_tail``
+     - the queue tail skips the slot of a new CONFIG entry
+     - ``a_queue``
+   * - ``record_count``
+     - the count of the overflow FIFO ignores a record taken out
+     - ``a_records``
+   * - ``record_extra``
+     - the stream writer leaves the overflow phase one record late
+     - ``a_stream``
+   * - ``accept_with_cfg``
+     - an accept in the bunch of a CONFIG entry is not queued
+     - ``a_pending``
+   * - ``stored_number``
+     - a stored overflow record keeps its number plus one
+     - ``a_watch``
 
 Coverage
 --------

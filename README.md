@@ -165,8 +165,9 @@ at present.
 | RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
-| Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 8 of 8 | all | `make formal-faults` (in CI) |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 220 s | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 13 of 13 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 153,127 cells (64,536 hold buffers), 19,440 µm², 57.6 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 94,524 cells (37,615 hold buffers), 13,218 µm², 54.4 % | --- | `make pnr` |
 | Routed nets and router DRC violations, each top | every net routed (150,428 and 92,112), 0 violations | all routed, 0 | `make pnr` |
@@ -219,7 +220,8 @@ at present.
   asynchronous FIFO (order, nothing lost or duplicated, pointers), the column
   manager (each column in one state, freed once, progress), the soft-reset
   handshake (bounded completion, clear order), the accept stream (events in
-  accept order with consecutive numbers, bounded), the column manager with
+  accept order with consecutive numbers, unbounded with a 4-slot accept queue
+  and bounded at the built size), the column manager with
   the matching unit (no column both released and streamed, none streamed
   twice) and three chained readout units (one driver, end-readout within the
   hold limit). The same properties run in the simulator as concurrent
@@ -231,10 +233,6 @@ at present.
 
 ## Known issues
 
-- The proof of accept order is bounded (depth 10 from reset, depth 54 from a
-  full accept queue). The unbounded attempts (property-directed reachability,
-  and k-induction with the queue layout as an invariant) gave no answer
-  within 15 minutes.
 - After a core soft reset the `soft_reset` flag can stand on an event that
   was queued before the handshake. The accepts taken during the handshake
   are numbered and lost, so their event-number gap comes after the flagged
