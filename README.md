@@ -167,8 +167,9 @@ at present.
 | RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
-| Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 9 of 9 | all | `make formal-faults` (in CI) |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 220 s | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 14 of 14 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 94,397 cells, 14,424 µm², 42.8 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,660 cells, 10,277 µm², 42.3 % | --- | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 4,026 (4.3 % of the cells): 3,823 / 201 / 2 / 0 | --- | `make pnr` |
@@ -229,7 +230,8 @@ at present.
   asynchronous FIFO (order, nothing lost or duplicated, pointers), the column
   manager (each column in one state, freed once, progress), the soft-reset
   handshake (bounded completion, clear order), the accept stream (events in
-  accept order with consecutive numbers, bounded), the column manager with
+  accept order with consecutive numbers, unbounded with a 4-slot accept queue
+  and bounded at the built size), the column manager with
   the matching unit (no column both released and streamed, none streamed
   twice) and three chained readout units (one driver, end-readout within the
   hold limit). The same properties run in the simulator as concurrent
@@ -241,10 +243,6 @@ at present.
 
 ## Known issues
 
-- The proof of accept order is bounded (depth 10 from reset, depth 54 from a
-  full accept queue). The unbounded attempts (property-directed reachability,
-  and k-induction with the queue layout as an invariant) gave no answer
-  within 15 minutes.
 - The equivalence proof rejects a changed routed netlist far more slowly
   than it proves an unchanged one: a copy of the routed `gr_cont_top` with
   one gate changed was rejected after 947 s, against 88 s for the unchanged
