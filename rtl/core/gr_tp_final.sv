@@ -160,14 +160,11 @@ module gr_tp_final
   // ---------------------------------------------------------------------------
   // Error bits
 
+  // Shift each loss into place; a slot number past the ring drops out
   always_comb begin
     error_set = '0;
-    for (int slot = 0; slot < RING_SLOTS; slot++) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (i_loss[channel] && i_loss_slot[channel] == slot_t'(slot)) begin
-          error_set[slot] = 1'b1;
-        end
-      end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      error_set = error_set | (RING_SLOTS'(i_loss[channel]) << i_loss_slot[channel]);
     end
   end
 
