@@ -43,12 +43,11 @@ module gr_tp_cell
     return spread;
   endfunction
 
-  function automatic reqmask_t first_set(reqmask_t mask);
-    return mask & ~at_or_above(mask << 1);
-  endfunction
-
   reqmask_t request;
   reqmask_t from_pointer;
+  logic wrap;
+  reqmask_t search;
+  reqmask_t above;
   reqmask_t grant;
   reqmask_t pointer_r;
   index_t grant_index;
@@ -75,10 +74,13 @@ module gr_tp_cell
     end
   end
 
-  // Keep the pointer as a mask of the channels from the next one up, so that no encoder or
-  // adder sits in the loop
+  // Keep the pointer as a mask of the channels from the next one up. The bits above the granted
+  // channel are the next pointer, so that no encoder, adder or second prefix sits in the loop.
   assign from_pointer = request & pointer_r;
-  assign grant = (from_pointer != '0) ? first_set(from_pointer) : first_set(request);
+  assign wrap = (from_pointer == '0);
+  assign search = wrap ? request : from_pointer;
+  assign above = wrap ? at_or_above(request << 1) : at_or_above(from_pointer << 1);
+  assign grant = search & ~above;
   assign o_grant = grant;
 
   always_ff @(posedge i_clk) begin
@@ -88,7 +90,7 @@ module gr_tp_cell
     end else begin
       grant_valid_r <= (request != '0);
       if (request != '0) begin
-        pointer_r <= at_or_above(grant) << 1;
+        pointer_r <= above;
       end
     end
   end
