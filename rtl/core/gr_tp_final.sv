@@ -160,11 +160,14 @@ module gr_tp_final
   // ---------------------------------------------------------------------------
   // Error bits
 
-  // Shift each loss into place; a slot number past the ring drops out
+  // Shift each loss into place, a slot number past the ring dropping out. Shift only under the
+  // loss, because the slot of a channel that has not seen a pulse since the reset is unknown.
   always_comb begin
     error_set = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      error_set = error_set | (RING_SLOTS'(i_loss[channel]) << i_loss_slot[channel]);
+      if (i_loss[channel]) begin
+        error_set = error_set | (RING_SLOTS'(1) << i_loss_slot[channel]);
+      end
     end
   end
 
