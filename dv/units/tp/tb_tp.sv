@@ -272,6 +272,12 @@ module tb_tp;
         $error("edge %0d: write or answer in reset", edge_count);
         errors++;
       end
+      if ($isunknown({res_valid, cnt_lost, mrsp_valid})
+          || (res_valid && $isunknown({res_slot, res_data}))
+          || (mrsp_valid && $isunknown(mrsp_data))) begin
+        $error("edge %0d: unknown bits on a write, an answer or o_cnt_lost", edge_count);
+        errors++;
+      end
       if (rst_q) begin
         check_write();
         check_answer();
