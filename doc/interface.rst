@@ -1164,7 +1164,12 @@ the conversion start, so the conversion start must come at least two bunches
 after acquisition ends. A soft reset during the stream follows the rules of
 `Column ownership`_: the columns not yet sent are erased and freed. A soft
 reset completed in CONVERSION loses the train event whether or not its EVENT
-entry has been sent (see `Train phases`_).
+entry has been sent (see `Train phases`_), and no entry of that event reaches
+the core after the handshake. A train event still waiting in ``gr_l1m`` when
+the handshake starts is dropped before its EVENT entry, and a conversion start
+during a handshake or in the bunch clock in which it ends queues no event.
+Both erase and free the train's columns, and the ``soft_reset`` flag goes to
+the next train.
 
 Train map
 ~~~~~~~~~
