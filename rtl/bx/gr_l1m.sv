@@ -122,11 +122,13 @@ module gr_l1m
   logic accept_saved;
   logic flag_accept;
   logic flag_clear;
+  colmask_t cut_mask;
   colmask_t drop_mask;
   logic cnt_overflow_r;
 
   // Train event
   logic train_push;
+  logic train_lost;
   flags_t train_flags;
   col_t list_col;
   ncol_t list_count;
@@ -213,7 +215,7 @@ module gr_l1m
       .i_push       (i_commit_valid),
       .i_push_col   (i_commit_col),
       .i_pop        (list_pop),
-      .i_flush      (TRAIN && cut),
+      .i_flush      (TRAIN && (cut || train_lost)),
       .o_take_count (take_count),
       .o_take_col   (take_cols),
       .o_take_offset(take_offsets),
@@ -275,8 +277,11 @@ module gr_l1m
 
   // Queue the train event at the start of conversion, with every column
   // committed up to that bunch. Its BCID is 0 and only the saturation and
-  // soft-reset flags can be set.
-  assign train_push = TRAIN && i_conv_start;
+  // soft-reset flags can be set. A start during a handshake or in its last
+  // bunch clock queues nothing and releases the columns, because the
+  // handshake ends in CONVERSION and loses the map.
+  assign train_lost = TRAIN && i_conv_start && (i_quiesce || i_sreset_done);
+  assign train_push = TRAIN && i_conv_start && !train_lost;
 
   always_comb begin
     train_flags = '0;
@@ -377,10 +382,11 @@ module gr_l1m
       .o_unknown_pop (unknown_pop),
       .o_sent_valid  (o_sent_valid),
       .o_sent_col    (o_sent_col),
-      .o_release     (drop_mask)
+      .o_release     (cut_mask)
   );
 
   // Release expired columns, those of an overflow record and those of a cut event
+  assign drop_mask = cut_mask | (train_lost ? list_members : '0);
   assign o_release = expire_mask | (overflow ? take_mask : '0) | drop_mask;
 
   always_ff @(posedge i_clk) begin
@@ -413,6 +419,7 @@ module gr_l1m
   bit expect_valid;
   evnum_t expect_evnum;
   bit expect_gap;
+  bit head_written;
   ent_event_t written;
   logic event_write;
 
@@ -427,9 +434,20 @@ module gr_l1m
     if (!i_rst_n) begin
       expect_evnum_q.delete();
       expect_gap_q.delete();
-      lost_since = 1'b0;
-      seen_event = 1'b0;
+      lost_since   = 1'b0;
+      seen_event   = 1'b0;
+      head_written = 1'b0;
     end else begin
+
+      // A train event dropped before its EVENT entry leaves the expected list
+      if (TRAIN && cut && !head_written && expect_evnum_q.size() != 0) begin
+        void'(expect_evnum_q.pop_front());
+        void'(expect_gap_q.pop_front());
+        lost_since = 1'b1;
+      end
+      if (event_write) head_written = 1'b1;
+      if (pop) head_written = 1'b0;
+
       if (event_write && expect_evnum_q.size() != 0) begin
         void'(expect_evnum_q.pop_front());
         void'(expect_gap_q.pop_front());
@@ -443,7 +461,7 @@ module gr_l1m
         expect_evnum_q.push_back(i_evnum);
         expect_gap_q.push_back(lost_since);
         lost_since = 1'b0;
-      end else if (accept) begin
+      end else if (accept || train_lost) begin
         lost_since = 1'b1;
       end
     end
@@ -503,8 +521,12 @@ module gr_l1m
     else $error("gr_l1m: column committed after the train event was queued");
 
     a_train_release_at_cut :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_release != '0) |-> cut)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_release != '0) |-> cut || train_lost)
     else $error("gr_l1m: column released in the train build outside a cut");
+
+    a_train_lost_no_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) train_lost |-> !i_commit_valid && !train_open_r)
+    else $error("gr_l1m: conversion start lost with a column committed or a train event queued");
 
     a_train_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)

@@ -212,8 +212,11 @@ module gr_l1m_stream
 
   // Drop the rest of an event cut by a clear of the stream.
   // Its EVENT entry is lost with the crossing, so its unsent columns are
-  // released and only its overflow records are still sent.
-  assign drop = i_quiesce && i_head_valid && (phase_r == PHASE_COLUMN);
+  // released and only its overflow records are still sent. A train event is
+  // dropped before its EVENT entry as well, because the handshake ends in
+  // CONVERSION and loses the map.
+  assign drop = i_quiesce && i_head_valid &&
+      (phase_r == PHASE_COLUMN || (TRAIN && phase_r == PHASE_HEAD && !i_head_is_cfg));
 
   always_comb begin
     drop_mask = '0;

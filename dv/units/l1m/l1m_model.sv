@@ -124,6 +124,8 @@ package l1m_model_pkg;
     bit ev_taken;
     int ev_taken_cols;
     bit ev_train;
+    bit ev_train_lost;
+    bit ev_train_head_drop;
 
     function new(int columns, bit train = 0);
       this.columns = columns;
@@ -245,6 +247,8 @@ package l1m_model_pkg;
       ev_taken = 0;
       ev_taken_cols = 0;
       ev_train = 0;
+      ev_train_lost = 0;
+      ev_train_head_drop = 0;
 
       // Place the soft-reset flag. After a handshake that numbered an accept
       // it goes to the next accept kept with its flags, and every queued flag
@@ -303,9 +307,15 @@ package l1m_model_pkg;
       if (!s_valid) s_data = '0;
       write = s_valid && in.s_ready;
 
-      // Step the writer, or cut the head event while the stream is cleared
+      // Step the writer, or cut the head event while the stream is cleared.
+      // A train event goes before its EVENT entry too.
       if (in.quiesce) begin
         resend = 1;
+        if (train && queue.size() != 0 && position == AT_HEAD && !queue[0].is_cfg) begin
+          ev_train_head_drop = 1;
+          index = 0;
+          position = AT_COLUMN;
+        end
         if (queue.size() != 0 && position == AT_COLUMN) begin
           ev_drop = 1;
           for (int i = index; i < queue[0].cols.size(); i++) begin
@@ -458,8 +468,15 @@ package l1m_model_pkg;
           end
         end
       end
+      // Lose a train started in a handshake or in its last bunch, with its columns
+      if (train && in.conv_start && (in.quiesce || in.sreset_done)) begin
+        ev_train_lost = 1;
+        foreach (pending[i]) release_mask |= col_bit(pending[i].col);
+        pending.delete();
+      end
+
       // Queue the train event with every column committed so far, in capture order
-      if (train && in.conv_start) begin
+      else if (train && in.conv_start) begin
         entry_t e;
         ev_train = 1;
         e.is_cfg = 0;

@@ -264,6 +264,8 @@ module tb_l1m_env
   int n_kept_taken;
   int n_sr_skip;
   int n_flag_moved;
+  int n_train_lost;
+  int n_train_head_drop;
   int n_flag_cleared;
   int n_flag_record;
   int n_deferred;
@@ -667,6 +669,8 @@ module tb_l1m_env
   task automatic cover_train();
     if (dec.accept && running) n_ignored_accepts++;
     if (model.ev_drop) n_train_drop++;
+    if (model.ev_train_lost) n_train_lost++;
+    if (model.ev_train_head_drop) n_train_head_drop++;
     if (s_valid && s_ready && s_data.tag == ENT_EVENT) begin
       ent_event_t e = s_data.payload;
       n_train_events++;
@@ -1018,6 +1022,10 @@ module tb_l1m_env
         end
         default: ;
       endcase
+      if (test_name inside {"train_sreset", "sreset", "mix"})
+        require("train starts lost in a handshake", n_train_lost);
+      if (test_name inside {"sreset_overflow", "mix"})
+        require("train events dropped before their EVENT entry", n_train_head_drop);
     end else case (test_name)
       "lat1":  require("several columns", n_multi);
       "lat128": begin
