@@ -326,3 +326,16 @@ specification first and the RTL after it.
        column's conversion, so it holds at most one beyond the crossing, and
        asserted in ``gr_wilk`` (``a_one_column_held``).
      - ``train_top/aq_level``, ``wilk/*``
+   * - DR-36
+     - high
+     - Train build, a conversion start that falls inside a core soft-reset
+       handshake: the train event is queued in ``gr_l1m``, whose queue a core
+       soft reset keeps. The handshake ends in CONVERSION, so the map is
+       lost, but the event is still streamed and converted after it, and its
+       map waits in the uplink FIFO ahead of the next train's map.
+     - A train event still queued when a handshake starts is dropped before
+       its EVENT entry, and a conversion start during a handshake or in its
+       last bunch clock queues none. Both release the train's columns.
+     - ``l1m/train_sreset``, ``l1m/train_sreset_stream``,
+       ``l1m/train_sreset_overflow``, ``l1m/train_mix``; no top-level run
+       places the conversion start inside a handshake
