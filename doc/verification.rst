@@ -814,7 +814,8 @@ the same runs on the unchanged tree, which must pass. It takes about 10
 seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
-``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, and
+``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, ``reset_flag_kept``
+at step 5, and
 ``release_taken``, ``release_sent`` and the three chain faults leave
 ``formal_l1m_colmgr`` and ``formal_dchain`` unproved. ``unknown_number`` needs
 a full overflow FIFO, so only ``formal_l1m_order_full`` sees it, at step 49.
