@@ -268,6 +268,69 @@ and the chain protocol was model-checked (``doc/chain_protocol.rst``).
        start-readout only after ``o_chip_sat`` of every chip has fallen.
      - ``train_top/no_map``
 
+Trigger primitives
+------------------
+
+The trigger-primitive plan was reviewed before its RTL by working ordinary
+operation, limits, mode changes and the budgets through it. Each finding was
+fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-32
+     - high
+     - Words taken from an asynchronous FIFO, one per bunch, by tag: after
+       the latency drops from 60 to 40 the head stays 20 entries late, the
+       link sends only error words, and after 512 bunches stale tags alias
+       and go out as valid. Enabling after a disabled spell or refilling
+       after a bunch soft reset does the same.
+     - A 64-entry tagged result array: the core writes the entry of bunch
+       ``X`` at ``X + F``, the link reads entry ``(t - L) mod 64`` and sends
+       it only when its tag is ``t - L``. A latency change acts at once, with
+       error words for bunches already sent and no word sent twice.
+     - ``cont_top/tp_latency``, ``cont_top/tp_sreset_bunch``,
+       ``tplink/busy_3``, ``tplink/sparse_4``, ``xdom/*``
+   * - DR-33
+     - medium
+     - Latency 69 with a 32-deep FIFO drops two entries in every 34, and
+       latency 66 with a 64-bunch BCID history gives the wrong BCID after a
+       BC0.
+     - ``L`` is clamped to ``F + 3`` = 38 through 63, which the array and the
+       BCID history both hold.
+     - ``cont_top/tp_latency``, ``cfg/*`` (clamp), ``tplink/link_1``
+   * - DR-34
+     - medium
+     - A bunch soft reset that stops the finalization while the crossings
+       are stopped leaves slots uncleared, so later bunches add onto stale
+       sums and go out without the error bit.
+     - Finalization runs every bunch into the array, which nothing reads
+       during the bunch soft reset. The tag check guards the first reads
+       after it, and the array is left out of the handshake's clear.
+     - ``cont_top/tp_sreset_bunch``, ``cont_top/tp_sreset_core``,
+       ``tp/sreset``
+   * - DR-35
+     - medium
+     - Sixteen channels of one cell close together and one of them closes
+       again four cycles later into a full one-deep holding register, so a
+       closure is lost although each channel fires once in two bunches.
+     - A two-deep holding queue per channel, closures of energy 0 dropped,
+       and the loss rule stated in closures.
+     - ``tp/lost``, ``tp/lost_flood``, ``tp/offsets``, ``cont_top/tp_loss``,
+       ``cont_top/tp_energy``
+   * - DR-36
+     - low
+     - Every channel in cell 0 with 64 saturated pulses and ten short second
+       pulses in the same bunch wraps the 14-bit sum.
+     - The cell add saturates at 16,383.
+     - ``tp/sum_saturate``, ``cont_top/tp_one_cell``
+
 Review of release 1.0
 ---------------------
 
@@ -284,7 +347,7 @@ specification first and the RTL after it.
      - Failing case
      - Fix
      - Covered by
-   * - DR-32
+   * - DR-37
      - high
      - A core soft reset with events in the accept queue and an accept in
        every bunch of the handshake: ``soft_reset`` lands on a queued event
@@ -301,7 +364,7 @@ specification first and the RTL after it.
        ``uplink/mixed_a``, ``uplink/mixed_b``,
        ``formal_harness/harness_4``, ``make formal``
        (``formal_l1m_order``)
-   * - DR-33
+   * - DR-38
      - medium
      - An ECR between the last frame before a soft reset and the frame
        after it: the event number is below the expected one, the difference
@@ -310,14 +373,14 @@ specification first and the RTL after it.
        taken as a restart at 0 and adds its own number.
      - ``cont_top/ecr_sreset``, ``cont_top/sreset_ecr_accepts``,
        ``uplink/lost_jump``
-   * - DR-34
+   * - DR-39
      - low
      - A write of every bit of the statistics channel mask in the train
        build: the specification did not say what bits 63:36 read back.
      - Specified as the RTL already behaved: they read 0 and a write
        ignores them.
      - ``train_top/stats_mask``, ``ped/control_train``
-   * - DR-35
+   * - DR-40
      - low
      - ``AQ_LEVEL`` during a train conversion depends on how many stream
        entries the core holds beyond the crossing, which the specification
@@ -326,7 +389,7 @@ specification first and the RTL after it.
        column's conversion, so it holds at most one beyond the crossing, and
        asserted in ``gr_wilk`` (``a_one_column_held``).
      - ``train_top/aq_level``, ``wilk/*``
-   * - DR-36
+   * - DR-41
      - high
      - Train build, a conversion start that falls inside a core soft-reset
        handshake: the train event is queued in ``gr_l1m``, whose queue a core
@@ -339,3 +402,22 @@ specification first and the RTL after it.
      - ``l1m/train_sreset``, ``l1m/train_sreset_stream``,
        ``l1m/train_sreset_overflow``, ``l1m/train_mix``; no top-level run
        places the conversion start inside a handshake
+   * - DR-42
+     - medium
+     - Routed ``gr_cont_top`` of release 1.0: 64,536 of 153,127 cells are
+       hold buffers, because the clock uncertainty of both clocks, jitter
+       included, applied to hold checks as well as setup.
+     - Each clock has its own hold uncertainty of 10 ps for skew and
+       on-chip variation, and the setup figures are unchanged. The stock
+       buffer cap of the hold repair is kept.
+     - ``make pnr`` (hold-buffer rows of the results table)
+   * - DR-43
+     - medium
+     - The proof of events in accept order with consecutive numbers was
+       bounded at depth 10 from reset, shorter than one latency, and the
+       deeper run started from one fill pattern.
+     - ``gr_l1m`` takes its queue and overflow depths as parameters, and the
+       proof runs unbounded by k-induction at four queue slots with the
+       queue's structural invariants as helper assertions, each with its
+       simulator twin and a planted fault.
+     - ``make formal`` (``formal_l1m_order_small``), ``make formal-faults``
