@@ -5,11 +5,13 @@ calorimeter, written in SystemVerilog. It is built twice from one set of
 units. The continuous build captures discriminator hits into an analog column
 memory used as a latency buffer, matches accepts against the stored columns,
 converts the matched columns with a Wilkinson ADC, subtracts pedestals and
-suppresses empty channels, and sends framed events on a 32-bit uplink. The
-train build keeps every column of a bunch train, converts them all after the
+suppresses empty channels, and sends framed events on a 32-bit uplink. It
+also measures each discriminator pulse's time over threshold, adds the
+energies into four trigger cells and sends their sums for every bunch, at a
+fixed latency, on a second 32-bit link. The train build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
-This is release 1.0. Both tops are laid out at full size on ASAP7 with every
+This is release 1.0 with the trigger-primitive link added. Both tops are laid out at full size on ASAP7 with every
 net routed, no router DRC violation and no negative setup or hold slack at
 the slow and fast corners, and each routed netlist is proved equal to its
 RTL.
@@ -26,6 +28,9 @@ Continuous build (`gr_cont_top`):
                             gr_l1m --------- stream FIFO --> gr_wilk --> gr_ped --> gr_evb
   I2C <--> gr_cfg ------------------------- mailbox -------------------^            |
   o_up_data <-- gr_uplink <--------------- uplink FIFO <------------------------------+
+                                          |
+  i_disc ----------------------------------------------------------> gr_tp (TOT, cell sums)
+  o_tp_data <-- gr_tplink <-------------- result array <---------------+
                                           gr_xdom
 ```
 
@@ -81,6 +86,12 @@ Train build (`gr_train_top`):
   end-of-event word of the chain record.
 - Read-only status of the free columns, the accept-queue level and the train
   phase.
+- Trigger primitives in the continuous build: the time over threshold of
+  every discriminator pulse in core cycles, a per-channel offset, four cells
+  with a programmable map and thresholds, 14-bit saturating sums compressed
+  to 7 bits, and one word per bunch on `o_tp_data` at a latency of 38 to 63
+  bunches, read from a tagged result array so that the latency is the same
+  after every reset and a change acts at once.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side. The events a soft reset loses are counted from the
@@ -187,7 +198,10 @@ at present.
 
 - Unit testbenches for every unit and for the crossings and cells, each with
   its own model written from the specification (`dv/units/*`). The units with
-  train logic test it in the train build.
+  train logic test it in the train build. The trigger-primitive sums unit
+  `gr_tp` has a cycle model of its own that checks every array write and
+  every lost-closure count (`dv/units/tp`), and the link `gr_tplink` is tested
+  with random latency, enable and reset changes (`dv/units/tplink`).
 - The continuous top-level testbench (`dv/tb`, `dv/units/cont_top`) replays
   stimulus files through bus-functional models of the discriminators, the
   analog memory, the comparators (driven by the ramp range output), the fast
@@ -237,12 +251,29 @@ at present.
   hold limit). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 38 rows across every unit; each is killed by its
+- Mutants (`dv/mutants`): 38 rows across every unit but the trigger-primitive
+  units `gr_tp` and `gr_tplink`; each is killed by its
   recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
   waived with its reason. CI runs all of them.
 
 ## Known issues
 
+- The trigger-primitive units `gr_tp` and `gr_tplink` have no mutant rows
+  and no formal proof yet, and `make loss` does not yet give its hits a TOT
+  or compare the second link, so the results table has no trigger-primitive
+  figures. Their behaviour is checked by the `tp`, `tplink` and `cont_top`
+  runs listed above.
+- In silicon a leading edge that arrives within the clock-to-output time of
+  the bunch count's Gray register after a rising bunch edge can be tagged
+  with the previous bunch, while the specification allows only the next
+  bunch, and only for an edge just before the bunch edge. Simulation cannot
+  show this.
+- The top-level check of lost trigger-primitive closures accepts a range of
+  counts when many channels of one cell are busy, because the round-robin
+  order depends on the cell's state. The exact count and error bits are
+  checked only by the `tp` unit runs.
+- No top-level run places a train's conversion start inside a soft-reset
+  handshake. The `l1m` unit runs cover that case.
 - The equivalence proof rejects a changed routed netlist far more slowly
   than it proves an unchanged one: a copy of the routed `gr_cont_top` with
   one gate changed was rejected after 947 s, against 88 s for the unchanged
