@@ -55,8 +55,7 @@ module formal_l1m_order
   logic lost;
   logic event_write;
   count_t queued_r;
-  count_t written_r;
-  count_t mark_r;
+  count_t older_r;
   evnum_t last_evnum_r;
   logic watching_r;
   count_t ahead_r;
@@ -172,9 +171,9 @@ module formal_l1m_order
       .o_aq_level      ()
   );
 
-  // Count the accepts taken and the events written since the unit's reset.
-  // The mark is the number of accepts taken before the last accept lost in
-  // a handshake.
+  // Count the events owed, and those of them taken before the last accept
+  // lost in a handshake. Counting down rather than marking a total keeps
+  // the comparison right when the counters wrap.
   assign push = i_accept && !i_ecr && i_running && !i_quiesce;
   assign lost = i_accept && !i_ecr && i_running && i_quiesce;
   assign written = s_data.payload;
@@ -183,13 +182,12 @@ module formal_l1m_order
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       queued_r     <= '0;
-      written_r    <= '0;
-      mark_r       <= '0;
+      older_r      <= '0;
       last_evnum_r <= '0;
     end else begin
-      queued_r  <= queued_r + count_t'(push) - count_t'(event_write);
-      written_r <= written_r + count_t'(event_write);
-      if (lost) mark_r <= written_r + queued_r;
+      queued_r <= queued_r + count_t'(push) - count_t'(event_write);
+      if (lost) older_r <= queued_r;
+      else if (event_write && older_r != '0) older_r <= older_r - 1'b1;
       if (event_write) last_evnum_r <= written.evnum;
     end
   end
@@ -247,7 +245,7 @@ module formal_l1m_order
   end
 
   assign flag_ok = !event_write || (written.flags.bcid_unknown ? !written.flags.soft_reset :
-      written.flags.soft_reset == (flag_due && written_r >= mark_r));
+      written.flags.soft_reset == (flag_due && older_r == '0));
 
   // Place the events that the unit still owes in stream order. Each queue
   // entry gives its EVENT entry, unless the stream writer has sent it, and
@@ -297,6 +295,10 @@ module formal_l1m_order
   logic stream_ok;
   logic pending_ok;
   logic watch_ok;
+  logic later_found;
+  logic later_flag;
+  total_t flags_held;
+  logic held_ok;
 
   // Find the event at a place in the stream order
   function automatic place_t place_of(total_t place);
@@ -393,7 +395,56 @@ module formal_l1m_order
       && (phase != PHASE_OVERFLOW || (u_l1m.u_stream.left_r != '0
           && u_l1m.u_stream.left_r <= u_l1m.u_queue.ovf_r[head_slot]))
       && u_l1m.u_stream.last_evnum_r == last_evnum_r
-      && u_l1m.u_stream.soft_reset_r == flag_due_r;
+      && flag_due_r == (u_l1m.u_stream.soft_reset_r || u_l1m.u_stream.owed_r
+          || u_l1m.u_stream.queued_r);
+
+  // Find the first stored event behind the older ones, and count the
+  // soft_reset flags held in the queue and in the overflow FIFO
+  always_comb begin
+    total_t start;
+    total_t record;
+    total_t place;
+    later_found = 1'b0;
+    later_flag = 1'b0;
+    flags_held = '0;
+    start = '0;
+    record = '0;
+    for (int entry = 0; entry < AQ_SLOTS; entry++) begin
+      if (entry_event[entry]) begin
+        if (!later_found && start >= total_t'(older_r)) begin
+          later_found = 1'b1;
+          later_flag  = entry_flags[entry].soft_reset;
+        end
+        flags_held = flags_held + total_t'(entry_flags[entry].soft_reset);
+        start = start + 1'b1;
+      end
+      place = (total_t'(older_r) > start) ? total_t'(older_r) : start;
+      if (!later_found && place - start < entry_records[entry]
+          && record + (place - start) < stored) begin
+        later_found = 1'b1;
+        later_flag  = record_flags[record_t'(record+(place-start))].soft_reset;
+      end
+      start  = start + entry_records[entry];
+      record = record + entry_records[entry];
+    end
+    for (int index = 0; index < OVF_SLOTS; index++) begin
+      if (total_t'(index) < stored) flags_held = flags_held + total_t'(record_flags[index].soft_reset);
+    end
+  end
+
+  // Check where the stream writer holds the flag. While a handshake that
+  // lost an accept goes on, every event owed is older than the lost accept.
+  // Otherwise a flag owed to the next accept has only records beyond the
+  // FIFO behind the older events, and a stored flag sits on the first stored
+  // event behind them.
+  assign held_ok = !(u_l1m.u_stream.soft_reset_r && u_l1m.u_stream.owed_r)
+      && !(u_l1m.u_stream.soft_reset_r && u_l1m.u_stream.queued_r)
+      && !(u_l1m.u_stream.owed_r && u_l1m.u_stream.queued_r)
+      && flags_held == total_t'(u_l1m.u_stream.queued_r)
+      && older_r <= queued_r
+      && (u_l1m.u_stream.lost_r ? (quiesce_r && older_r == queued_r) :
+          u_l1m.u_stream.owed_r ? !later_found :
+          u_l1m.u_stream.queued_r ? (later_found && later_flag) : older_r == '0);
 
   // Count the events owed against the accepts taken
   assign pending_ok = owed == total_t'(queued_r) && !(watching_r && follow_r);
@@ -475,6 +526,7 @@ module formal_l1m_order
         q_stream : assert (stream_ok);
         q_pending : assert (pending_ok);
         q_watch : assert (watch_ok);
+        q_held : assert (held_ok);
       end
     end
   end
@@ -508,7 +560,7 @@ module formal_l1m_order
         "formal_l1m_order: event %0d with soft_reset %0d, expected %0d",
         written.evnum,
         written.flags.soft_reset,
-        flag_due && written_r >= mark_r
+        flag_due && older_r == '0
     );
 
   a_queue :
@@ -530,6 +582,10 @@ module formal_l1m_order
   a_watch :
   assert property (@(posedge i_clk) disable iff (!rst_n) watch_ok)
   else $error("formal_l1m_order: watched accept not at its place");
+
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) held_ok)
+  else $error("formal_l1m_order: soft_reset flag held out of place");
 `endif
 
 endmodule
