@@ -1032,55 +1032,54 @@ assertions fails on a deliberate bug.
        empty and no write of a full FIFO, pointers move forward, through the
        soft-reset clear
      - unbounded
-     - 41 s and 49 s
+     - 35 s and 38 s
    * - ``formal_colmgr``
      - ``gr_colmgr``, 4 columns, ``gr_l1m`` left out
      - every column in exactly one state, freed once and from one source,
        at most one open and one waiting column, a free column is selected
      - unbounded
-     - 5 s
+     - 3 s
    * - ``formal_sreset_hs``
      - ``gr_sreset_hs``
      - the handshake ends within 12 bunch clocks plus the drain, and the
        clears rise and fall in the order of ``doc/crossings.rst``
      - unbounded
-     - 3 s
+     - 2 s
    * - ``formal_l1m_order``
      - ``gr_l1m`` with its queue and stream writer, 16-entry accept queue,
        8-entry overflow FIFO, 4 columns
      - ``p_event_accepted``, ``p_order``, ``p_follow``,
        ``p_reset_flagged``
      - bounded, depth 10
-     - 16 s
+     - 38 s
    * - ``formal_l1m_order_full``
      - as ``formal_l1m_order``, after 24 accepts against a stalled stream
        and 21 bunches of draining
      - as ``formal_l1m_order``
      - bounded, depth 54
-     - 26 s
+     - 45 s
    * - ``formal_l1m_order_small``
      - as ``formal_l1m_order``, 4-slot accept queue, 2-entry overflow FIFO,
        latency up to 3, window up to 1
      - as ``formal_l1m_order``, with ``q_queue``, ``q_records``,
-       ``q_stream``, ``q_pending`` and ``q_watch``
+       ``q_stream``, ``q_pending``, ``q_watch`` and ``q_held``
      - unbounded (k-induction, length 1)
-     - 220 s
+     - 246 s
    * - ``formal_l1m_colmgr``
      - ``gr_colmgr`` and ``gr_l1m``, 4 columns, 16-entry accept queue
      - ``p_release_held``, ``p_sent_held``
      - unbounded (k-induction, length 1)
-     - 110 to 150 s
+     - 129 s
    * - ``formal_dchain``
      - three ``gr_dchain`` chained as on the board, hold limit 0 to 96
      - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
      - unbounded (k-induction, length 4)
-     - 5 s
+     - 1 s
 
-The run times are from one run of ``make formal`` on the eight-core machine
-while other jobs were running. The whole target took about five minutes
-before ``formal_l1m_order_small`` was added. The times of the three
-accept-order jobs are from later runs of ``make formal`` with ``FORMAL_JOBS``
-set to those jobs alone, on the same loaded machine.
+The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
+set to three jobs each, on the eight-core machine while other jobs were
+running. ``formal_l1m_order_small`` is the longest job. The target was not
+timed with all nine jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -1128,8 +1127,10 @@ check exact across ECR, when numbers repeat.
      - After a handshake exactly one EVENT entry carries ``soft_reset``: the
        first one written that was accepted after every accept lost in a
        handshake, unless it is a record beyond the overflow FIFO, which passes
-       the flag on. The harness counts the accepts taken and marks the count
-       at each lost accept.
+       the flag on. At each lost accept the harness notes how many events
+       are still owed, all of them accepted earlier, and counts them down as
+       they are written. A count rather than a mark on a running total keeps
+       the check right when the totals wrap.
 
 At the size of the design the proof is bounded at 10 cycles from reset,
 which holds at most eight accepts, so it never fills the queue. Each further
@@ -1184,8 +1185,10 @@ the overflow FIFO, and the records beyond the FIFO come last.
    * - ``q_stream``
      - The stream writer is in a column phase only on an event with a column
        left, and in an overflow phase only with 1 to the entry's count of
-       records left. Its last event number and pending ``soft_reset`` flag
-       equal those that the harness follows.
+       records left. Its last event number equals the one that the harness
+       follows, and it holds the ``soft_reset`` flag (for the next event
+       written, owed to the next accept, or stored with a queued event or
+       record) exactly while the harness has a soft reset pending.
    * - ``q_pending``
      - The events owed equal the accepts taken less the EVENT entries
        written.
@@ -1193,6 +1196,14 @@ the overflow FIFO, and the records beyond the FIFO come last.
      - The event at the place of the picked accept carries its number, and
        the event behind it the number of the next accept taken, unless it is
        a record beyond the FIFO.
+   * - ``q_held``
+     - The flag is held in at most one of its three places, and the queue
+       and the overflow FIFO store it exactly when the stream writer counts
+       it as stored. While a handshake that lost an accept goes on, every
+       event owed is older than that accept. Otherwise a flag owed to the
+       next accept has only records beyond the FIFO behind the older events,
+       a stored flag is on the first stored event behind them, and with the
+       flag in neither place no older event is left.
 
 The bounded jobs leave these assertions out, because they make the bounded
 search several times slower. The proof runs on Bitwuzla, because Yices gave
@@ -1202,12 +1213,17 @@ The simulator twin runs the harness at both sizes, the small one
 (``u_l1m_order_small``) with latency clipped to 3 and window to 1, and
 without the fixed start of ``formal_l1m_order_full``. Its runs stall the
 stream for up to 120 bunches and report the overflow records and the records
-beyond the overflow FIFO that they checked. The twin checks the five
-invariants at both sizes as well, and each of them has a planted fault.
+beyond the overflow FIFO that they checked. The twin checks the six
+invariants at both sizes as well, and each of them has a planted fault. Its
+runs rarely lose an accept in a handshake while a flagged event is still
+queued, so they do not reach the clear of a stored flag. A fault that skips
+that clear passed ``harness_1`` and ``harness_4``, so it is not a row of the
+table below. The small proof fails on it (``q_held``).
 
 In a core soft reset the events queued in ``gr_l1m`` survive. They are older
 than the accepts lost during the handshake, so the flag passes them and goes
-to the first accept taken after it.
+to the first accept taken after it. A flag already stored with a queued
+event is then cleared.
 
 Column release and streaming
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1297,11 +1313,15 @@ The proofs see most of these faults too. ``queued_number`` and
 ``release_taken``, ``release_sent`` and the three chain faults leave
 ``formal_l1m_colmgr`` and ``formal_dchain`` unproved. ``unknown_number`` needs
 a full overflow FIFO, so of the bounded jobs only ``formal_l1m_order_full``
-sees it, at step 49. ``unknown_number``, ``queued_number``,
-``reset_flag_lost`` and the five faults from ``queue_tail`` on leave
-``formal_l1m_order_small`` unproved, because its induction step fails. A
-bounded run of that harness at its small size, which no target runs, shows
-each of these eight as a failed property within 10 steps.
+sees it, at step 49. ``reset_flag_kept`` fails ``formal_l1m_order`` at step
+5. The ten accept-order faults (the first four rows and the six from
+``queue_tail`` on) leave ``formal_l1m_order_small`` unproved, because its
+induction step fails, and ``q_held`` is the assertion that fails for
+``reset_flag_kept`` and ``flag_owed_twice``. A bounded run of that harness
+at its small size and depth 10, which no target runs, shows
+``flag_owed_twice`` and seven of the other nine as a failed property within 7
+steps. For ``unknown_number`` and ``record_count`` it gave no answer within
+400 s.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1354,6 +1374,9 @@ each of these eight as a failed property within 10 steps.
    * - ``stored_number``
      - a stored overflow record keeps its number plus one
      - ``a_watch``
+   * - ``flag_owed_twice``
+     - the flag stays owed after an accept has stored it
+     - ``a_held``
 
 Equivalence of the routed netlists
 ----------------------------------

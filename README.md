@@ -166,10 +166,10 @@ at present.
 | RTL line coverage over every unit run in Verilator | 100 % (2,567 of 2,567, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
-| Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
-| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 220 s | proved | `make formal` |
-| Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 14 of 14 | all | `make formal-faults` (in CI) |
+| Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 15 of 15 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 94,397 cells, 14,424 µm², 42.8 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,660 cells, 10,277 µm², 42.3 % | --- | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 4,026 (4.3 % of the cells): 3,823 / 201 / 2 / 0 | --- | `make pnr` |
