@@ -1310,14 +1310,13 @@ seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
 ``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, ``reset_flag_kept``
-at step 5, and
-``release_taken``, ``release_sent`` and the three chain faults leave
-``formal_l1m_colmgr`` and ``formal_dchain`` unproved. ``unknown_number`` needs
-a full overflow FIFO, so of the bounded jobs only ``formal_l1m_order_full``
-sees it, at step 49. ``reset_flag_kept`` fails ``formal_l1m_order`` at step
-5. The ten accept-order faults (the first four rows and the six from
-``queue_tail`` on) leave ``formal_l1m_order_small`` unproved, because its
-induction step fails, and ``q_held`` is the assertion that fails for
+at step 5, and ``release_taken``, ``release_sent`` and the three chain faults
+leave ``formal_l1m_colmgr`` and ``formal_dchain`` unproved.
+``unknown_number`` needs a full overflow FIFO, so of the bounded jobs only
+``formal_l1m_order_full`` sees it, at step 49. The ten accept-order faults
+(the first four rows and the six from ``queue_tail`` on) leave
+``formal_l1m_order_small`` unproved, because its induction step fails, and
+``q_held`` is the assertion that fails for
 ``reset_flag_kept`` and ``flag_owed_twice``. A bounded run of that harness
 at its small size and depth 10, which no target runs, shows
 ``flag_owed_twice`` and seven of the other nine as a failed property within 7
