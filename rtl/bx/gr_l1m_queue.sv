@@ -135,7 +135,7 @@ module gr_l1m_queue
   // A clear of the soft-reset flags comes first, so that the event queued in
   // the same cycle keeps its own flag.
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < AQ_DEPTH; slot++) begin
+    for (int slot = 0; slot < AQ_SLOTS; slot++) begin
       if (i_flag_clear && !is_cfg_r[slot]) begin
         info_r[slot] <= info_r[slot] & ~info_t'(SOFT_RESET_FLAG);
       end
@@ -177,7 +177,7 @@ module gr_l1m_queue
   end
 
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < OVF_DEPTH; slot++) begin
+    for (int slot = 0; slot < OVF_SLOTS; slot++) begin
       if (i_flag_clear) begin
         rec_flags_r[slot].soft_reset <= 1'b0;
       end
