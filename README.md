@@ -181,15 +181,15 @@ at present.
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 15 of 15 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 94,397 cells, 14,424 µm², 42.8 % | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 59,660 cells, 10,277 µm², 42.3 % | --- | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 4,026 (4.3 % of the cells): 3,823 / 201 / 2 / 0 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,406 (4.0 % of the cells): 2,228 / 178 / 0 / 0 | --- | `make pnr` |
-| Routed nets and router DRC violations, each top | every net routed (91,698 and 57,226), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +779.5 / +48.9 ps, +2,244.4 / +49.6 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,339.2 / +15.7 ps, +2,435.3 / +8.5 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,172.8 / +44.8 ps, +2,309.6 / +45.3 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,385.1 / +12.7 ps, +2,464.0 / +14.6 ps | 0 or more | `make pnr` |
+| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 60,394 cells, 10,320 µm², 42.3 % | --- | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
+| Hold buffers of `gr_train_top`, same figures | 2,469 (4.1 % of the cells): 2,258 / 211 / 0 / 0 | --- | `make pnr` |
+| Routed nets and router DRC violations, each top | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,297.5 / +14.0 ps, +2,400.3 / +7.5 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,156.9 / +44.7 ps, +2,285.9 / +55.7 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,367.6 / +13.3 ps, +2,455.1 / +19.3 ps | 0 or more | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
