@@ -163,9 +163,9 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,288.4 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 53,320 (14,048 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis, each top | 589 bits in three copies each | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator | 100 % (2,567 of 2,567, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
+| RTL line coverage over every unit run in Verilator | 100 % (2,584 of 2,584, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (949 of 949) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 72 of 72 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded | all proved | `make formal` (about five minutes, in CI) |
 | Formal proofs: events in accept order with consecutive numbers | proved to depth 10 from reset and to depth 54 from a full accept queue (bounded) | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 9 of 9 | all | `make formal-faults` (in CI) |
