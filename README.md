@@ -167,13 +167,13 @@ at present.
 | Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +328.5 ps | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,233.5 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 82,951 (20,325 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +456.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,288.4 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 53,320 (14,048 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis, each top | 589 bits in three copies each | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +100.1 ps (a cell sum of `gr_tp`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,217.7 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 132,850 (30,411 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +233.7 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 53,712 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 610 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (2,567 of 2,567, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
