@@ -1098,6 +1098,8 @@ with the finalization age ``F`` = 35 below), so the smallest latency is
 0.95 µs. ``TP_CTRL`` is a shadow register, so a new ``L`` or ``ENABLE``
 takes effect at a phase boundary, in the first bunch in which the shadows
 hold it (see `Shadow registers and phase boundaries`_), and acts at once.
+For a RESYNC whose command is sampled at the edge that starts bunch ``k``,
+the word sent in bunch ``k + 2`` already follows the new ``TP_CTRL``.
 A change of ``L`` never sends a bunch twice:
 
 * When ``L`` grows by ``d``, the next ``d`` bunches would describe bunches
@@ -2008,7 +2010,9 @@ the whole counter; an increment in the same bunch as the clear is lost.
 
 Lost closures are passed from the core to ``CNT_TP_LOST`` one per core
 cycle, so a burst of ``n`` losses has reached the register ``n / 9 + 8``
-bunch clocks after its last loss. ``CNT_TP_MISSING`` counts in the bunch of
+bunch clocks after its last loss. The core holds up to 65,535 losses not yet
+passed on, so the register reaches its saturated value whenever more are
+lost. ``CNT_TP_MISSING`` counts in the bunch of
 the error word. A soft reset never adds to either counter by itself.
 
 ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and ``CNT_PED_STALE`` count
@@ -2159,7 +2163,8 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
 Target 3 exists only in the continuous build, and the train build answers
 it with ``ERROR``. Another index of target 3 answers ``ERROR``, and bits
 above a field are ignored on a write and read as 0. Target 3 answers
-without waiting for the column in progress.
+without waiting for the column in progress: a read at once, and a write at
+the next bunch, when it takes effect.
 
 A control write without the start bit sets K and the gain while no run is
 busy. While a run is busy only the abort bit acts. The mask takes effect at
