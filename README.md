@@ -121,7 +121,7 @@ the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
 `make ci` are those of the coverage step, which builds every testbench in
 Verilator and runs every line, so `make test` is called there with
 `TEST_VERILATOR=0`. The formal proofs run side by side. It takes about
-half an hour on eight cores. `make help` lists the other targets, and
+40 minutes on eight cores. `make help` lists the other targets, and
 `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -174,9 +174,9 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 53,712 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 610 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator | 100 % (2,567 of 2,567, after 22 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (943 of 943) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 67 of 67 reached | all | `make coverage` |
+| RTL line coverage over every unit run in Verilator | 100 % (2,902 of 2,902, after 23 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (1,085 of 1,085) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 116 of 116 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
