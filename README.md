@@ -274,6 +274,13 @@ at present.
   checked only by the `tp` unit runs.
 - No top-level run places a train's conversion start inside a soft-reset
   handshake. The `l1m` unit runs cover that case.
+- The simulator twin of the accept-order proof never reaches the clear of a
+  `soft_reset` flag already stored in the accept queue, so a fault there is
+  caught only by the unbounded proof at the small size (`make formal`).
+- The finalization age of 35 bunches leaves 7 core cycles between the latest
+  possible add (64 saturated pulses in one cell) and the finalization of its
+  bunch at the nominal 9.6 core cycles per bunch (`make test-unit UNIT=tp`).
+  A core clock slower than about 9.3 cycles per bunch would lose that margin.
 - The equivalence proof rejects a changed routed netlist far more slowly
   than it proves an unchanged one: a copy of the routed `gr_cont_top` with
   one gate changed was rejected after 947 s, against 88 s for the unchanged
