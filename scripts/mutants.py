@@ -20,7 +20,8 @@ WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
 # Share of the mutants per unit, and how many of them come from control logic:
-# the first 30, and eight more for the units that hold the train build's logic
+# the first 30, eight more for the units that hold the train build's logic,
+# and nine for the trigger-primitive units
 SHARES = {
     "gr_xdom": (3, 2),
     "gr_fcmd": (2 + 2, 1 + 1),
@@ -33,6 +34,8 @@ SHARES = {
     "gr_uplink": (2, 1),
     "gr_cfg": (3, 2),
     "gr_dchain": (1 + 2, 0 + 2),
+    "gr_tp": (6, 3),
+    "gr_tplink": (3, 2),
 }
 
 MAX_WAIVED = 2
