@@ -10,11 +10,14 @@ rtl/bx/gr_l1m_queue.sv
 rtl/bx/gr_l1m_stream.sv
 rtl/bx/gr_l1m.sv
 rtl/bx/gr_dchain.sv
+rtl/bx/gr_tplink.sv
 dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
 dv/formal/formal_l1m_order.sv
 dv/formal/formal_l1m_colmgr.sv
 dv/formal/formal_dchain.sv
+dv/formal/formal_tplink.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv
+dv/units/formal_harness/tb_formal_tplink.sv
