@@ -1075,11 +1075,18 @@ assertions fails on a deliberate bug.
      - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
      - unbounded (k-induction, length 4)
      - 1 s
+   * - ``formal_tplink``
+     - ``gr_tplink`` at the size of the design, latency 38 to 63
+     - ``p_idle``, ``p_reset_idle``, ``p_tagged``, ``p_bcid``, ``p_once``,
+       ``p_steady``
+     - unbounded (k-induction, length 1)
+     - 10 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
-running. ``formal_l1m_order_small`` is the longest job. The target was not
-timed with all nine jobs at once.
+running. ``formal_tplink`` was timed alone the same way
+(``FORMAL_JOBS=dv/formal/formal_tplink.sby``). ``formal_l1m_order_small`` is
+the longest job. The target was not timed with all ten jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -1297,6 +1304,70 @@ that the edges still to come in the record never pass the limit. The proof
 leaves out the contents of the record, which ``dv/units/dchain`` checks bit
 by bit, and hold limits above 96.
 
+Trigger-primitive link
+~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_tplink`` takes ``gr_tplink`` alone. The entry read from the result
+array, the BCID, ``TP_CTRL`` and a bunch soft reset are free in every bunch
+clock. Latency is held within its clamped range of 38 to 63 bunches, and no
+entry holds four codes of ``7F``, which no sum compresses to. The harness
+counts the bunches from the hard reset as the link does, so bunch ``t`` is the
+count when the word is on ``o_tp_data`` and the word describes bunch
+``t - L``. It watches one bunch, chosen freely and held constant, and the
+slot of the BCID history that bunch maps to.
+
+.. list-table:: Link properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_idle``, ``p_reset_idle``
+     - The link sends the idle word after an edge with ``ENABLE`` clear or
+       with the bunch domain in reset.
+   * - ``p_tagged``
+     - A data word (any word other than the idle word and an error word)
+       carries the error bit and the four codes of the entry read for it,
+       and that entry's tag is ``t - L``.
+   * - ``p_bcid``
+     - Every word whose bunch maps to the watched slot carries the BCID last
+       stored there, which is given one bunch after the bunch it belongs to
+       and cleared to 0 by a bunch soft reset.
+   * - ``p_once``
+     - The watched bunch goes out in at most one data word until it falls
+       64 bunches behind the count.
+   * - ``p_steady``
+     - Once ``ENABLE`` and ``L`` have been in force and the bunch domain out
+       of reset for ``L + 3`` edges, every word describes ``t - L``. It is
+       the entry when its tag is ``t - L``, and otherwise the error word
+       with a pulse on ``o_cnt_missing``.
+
+The bound of ``p_steady`` is tight after a start at constant latency, when
+the first word that describes a bunch follows ``L + 2`` idle words. After a
+latency change the repeated bunches end within it, because ``L`` grows by at
+most 25.
+
+The induction holds because the harness also asserts that its count, the
+watched BCID slot and the run flag equal those of the link, that the last
+bunch described lies no further behind the count than the fill and than
+``L + 1`` bunches, that a data word leaves its bunch as the last one
+described, that the fill and the last bunch described agree with the steady
+count, and that a watched bunch already sent lies 39 to 64 bunches behind the
+count and no later than the last bunch described. The proof leaves out the
+result array and the core, whose entries are free. The ``tplink`` unit runs
+check the words with the array and a core-side writer.
+
+The simulator twin (``tb_formal_tplink``) drives eight harnesses with the
+same stimulus and watched bunches spread over the count and the BCID
+history. Three entries in four carry the tag of the bunch described, and the
+others a tag 64 bunches early or late or a random one. Latency changes about
+once in 100 bunches (``tplink_1``) or 33 bunches (``tplink_2``), and soft
+resets and short disabled spells come at random. Each run reports what it
+checked and fails when fewer than a quarter of its words are data words, or
+when it saw no entry of another tag, no bunch described again after a
+latency increase, no word at a steady setting, no data word of a watched
+bunch or no soft reset.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -1305,7 +1376,7 @@ a line of text and its replacement, the harness run that must fail and the
 assertion message it must fail with. ``make formal-faults`` applies each row to
 a copy of the tree under ``build/formal_faults``, runs the named run in the
 simulator and passes only if that run fails with that message. It first runs
-the same runs on the unchanged tree, which must pass. It takes about 10
+the same runs on the unchanged tree, which must pass. It takes about 30
 seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
@@ -1321,7 +1392,8 @@ leave ``formal_l1m_colmgr`` and ``formal_dchain`` unproved.
 at its small size and depth 10, which no target runs, shows
 ``flag_owed_twice`` and seven of the other nine as a failed property within 7
 steps. For ``unknown_number`` and ``record_count`` it gave no answer within
-400 s.
+400 s. The six link faults leave ``formal_tplink`` unproved, because its
+induction step fails.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1377,6 +1449,24 @@ steps. For ``unknown_number`` and ``record_count`` it gave no answer within
    * - ``flag_owed_twice``
      - the flag stays owed after an accept has stored it
      - ``a_held``
+   * - ``stale_tag``
+     - the link compares only the six tag bits that pick the entry
+     - ``a_tagged``
+   * - ``repeat_sent``
+     - the link takes every bunch as later than the last one described
+     - ``a_once``
+   * - ``bcid_slot``
+     - the BCID history stores each BCID one slot late
+     - ``a_bcid``
+   * - ``fill_late``
+     - the first word after a start comes one bunch late
+     - ``a_steady``
+   * - ``word_disabled``
+     - the link describes bunches while ``ENABLE`` is clear
+     - ``a_idle``
+   * - ``word_in_reset``
+     - a reset edge loads the next word instead of the idle word
+     - ``a_reset_idle``
 
 Equivalence of the routed netlists
 ----------------------------------
@@ -1506,7 +1596,8 @@ soft resets at the continuous top. The corner cases are counted by
 ``tb_cover_cont`` and ``tb_cover_train``, which the file lists of
 ``cont_top`` and ``train_top`` bind into ``gr_cont_top`` and
 ``gr_train_top``. They watch ports of the top and of the units inside the
-core. In the train testbench each of the four chips counts its own cases,
+core, and ``tb_cover_cont`` also reads the pulse state of each channel of
+``gr_tp``. In the train testbench each of the four chips counts its own cases,
 and the counts are added. The receiver ``tb_uplink_rx`` counts the soft-reset
 points from the frames on ``o_up_data`` alone.
 
@@ -1576,6 +1667,18 @@ points from the frames on ``o_up_data`` alone.
      - a frame sent while a soft reset is pending is numbered below the
        expected one
      - ``ecr_sreset``, ``sreset_ecr_accepts``
+   * - ``tp_tot_saturated``
+     - continuous
+     - a channel of ``gr_tp`` closes at its 255th high sample and its
+       discriminator is still high at the next one
+     - ``tp_random``, ``tp_energy``, ``tp_latency``, ``tp_sreset_bunch``,
+       ``tp_sreset_core``
+   * - ``tp_exponent_0`` to ``tp_exponent_11``
+     - continuous
+     - a sum field other than 0 with that exponent leaves on ``o_tp_data``
+       outside a bunch reset
+     - 0 to 7 ``tp_random``, 8 and 9 ``tp_energy``, 10 and 11
+       ``tp_one_cell``
 
 The trigger-primitive receiver ``tb_tp_rx`` counts its own cover points
 from the words it checks:
@@ -1605,6 +1708,10 @@ from the words it checks:
    * - ``tp_edge_window``
      - a word depends on a leading edge inside the ambiguity window
      - ``tp_energy``
+
+The largest sum, 16,383, compresses to exponent 11, so the exponent field
+never carries 12 to 14 and holds 15 only in the idle word. ``tp_exponent_0``
+counts the sums of 1 to 7, which are sent exactly.
 
 The continuous build has no trains, so saturation mid-train is a train
 case. The train build takes no accepts and has no window, so both window

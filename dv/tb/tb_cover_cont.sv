@@ -21,16 +21,21 @@ module tb_cover_cont
     input colmask_t        i_core_cols,
     input logic            i_c_valid,
     input logic            i_c_ready,
-    input core_ent_t       i_c_data
+    input core_ent_t       i_c_data,
+    input logic            i_tp_rst_n,
+    input word_t           i_tp_data
 );
 
   localparam int AGE_MAX = 1 << 16;
+  localparam int EXPONENTS = TP_SUM_W - TP_MANT_W + 1;
 
   int veto_new_hit;
   int window_bcid_wrap;
   int window_resync;
   int resolution_in_flight;
   int cmp_never_fires;
+  int tp_tot_saturated;
+  int tp_exponent[EXPONENTS];
 
   logic veto_fall;
   bcid_t bcid_last;
@@ -42,6 +47,7 @@ module tb_cover_cont
   logic accept_taken;
   logic res_known;
   res_t res_in_force;
+  logic [CONT_CHANNELS-1:0] tot_clipped;
 
   initial begin
     veto_new_hit = 0;
@@ -49,6 +55,8 @@ module tb_cover_cont
     window_resync = 0;
     resolution_in_flight = 0;
     cmp_never_fires = 0;
+    tp_tot_saturated = 0;
+    foreach (tp_exponent[exponent]) tp_exponent[exponent] = 0;
   end
 
   // Sample the veto where the column manager does
@@ -96,12 +104,43 @@ module tb_cover_cont
       cmp_never_fires <= cmp_never_fires + 1;
   end
 
+  // Note each pulse still high after the sample that closed it at TOT 255
+  for (genvar channel = 0; channel < CONT_CHANNELS; channel++) begin : g_channel
+    logic full_r;
+
+    always @(posedge i_clk_core) begin
+      full_r <= u_core.g_tp.u_tp.g_channel[channel].u_chan.close
+          && u_core.g_tp.u_tp.g_channel[channel].u_chan.i_disc;
+    end
+
+    assign tot_clipped[channel] = full_r && u_core.g_tp.u_tp.g_channel[channel].u_chan.i_disc;
+  end
+
+  always @(posedge i_clk_core) begin
+    if (i_core_rst_n) tp_tot_saturated <= tp_tot_saturated + $countones(tot_clipped);
+  end
+
+  // Count the exponents of the sums other than 0 that leave on the link
+  always @(posedge i_clk_bx) begin
+    tp_word_t word;
+    int exponent;
+    word = tp_word_t'(i_tp_data);
+    if (i_tp_rst_n && i_tp_data != TP_IDLE_WORD) begin
+      foreach (word.code[cell_index]) begin
+        exponent = int'(word.code[cell_index] >> TP_MANT_W);
+        if (word.code[cell_index] != '0 && exponent < EXPONENTS) tp_exponent[exponent]++;
+      end
+    end
+  end
+
   final begin
     $display("  cover veto_new_hit: %0d", veto_new_hit);
     $display("  cover window_bcid_wrap: %0d", window_bcid_wrap);
     $display("  cover window_resync: %0d", window_resync);
     $display("  cover resolution_in_flight: %0d", resolution_in_flight);
     $display("  cover cmp_never_fires: %0d", cmp_never_fires);
+    $display("  cover tp_tot_saturated: %0d", tp_tot_saturated);
+    foreach (tp_exponent[exponent]) $display("  cover tp_exponent_%0d: %0d", exponent, tp_exponent[exponent]);
   end
 
 endmodule
@@ -125,5 +164,7 @@ bind gr_cont_top tb_cover_cont u_cover (
     .i_core_cols (u_core.u_colmgr.core_r),
     .i_c_valid   (u_core.u_wilk.o_c_valid),
     .i_c_ready   (u_core.u_wilk.i_c_ready),
-    .i_c_data    (u_core.u_wilk.o_c_data)
+    .i_c_data    (u_core.u_wilk.o_c_data),
+    .i_tp_rst_n  (u_core.g_tp.u_tplink.i_rst_n),
+    .i_tp_data   (o_tp_data)
 );
