@@ -38,13 +38,14 @@ def read_signoff(path):
         raise ReportError(f"{path} not found")
     routing = {}
     hold = {}
+    hold_ports = {}
     hold_total = None
     slacks = []
     section = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("==path"):
             break
-        if line in ("==routing", "==hold", "==slack", "==end"):
+        if line in ("==routing", "==hold", "==hold_ports", "==slack", "==end"):
             section = line[2:]
             continue
         fields = line.split()
@@ -62,6 +63,13 @@ def read_signoff(path):
                 hold_total = int(fields[1])
             elif len(fields) == 4 and fields[2].isdigit() and fields[3].isdigit():
                 hold[(fields[0], fields[1])] = (int(fields[2]), int(fields[3]))
+            else:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        elif section == "hold_ports":
+            if fields == ["port", "buffers", "bits"]:
+                continue
+            if len(fields) == 3 and fields[1].isdigit() and fields[2].isdigit():
+                hold_ports[fields[0]] = (int(fields[1]), int(fields[2]))
             else:
                 raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         elif section == "slack":
@@ -87,11 +95,16 @@ def read_signoff(path):
         raise ReportError(f"{path}: no hold section or no 'total' line")
     if sum(buffers for buffers, _ in hold.values()) != hold_total:
         raise ReportError(f"{path}: hold buffers of the groups do not add up to {hold_total}")
+    if not hold_ports:
+        raise ReportError(f"{path}: no hold_ports section")
+    on_outputs = sum(buffers for (kind, _), (buffers, _) in hold.items() if kind == "output")
+    if sum(buffers for buffers, _ in hold_ports.values()) != on_outputs:
+        raise ReportError(f"{path}: hold buffers of the ports do not add up to {on_outputs}")
     if not slacks:
         raise ReportError(f"{path}: no slack section")
     if section != "end":
         raise ReportError(f"{path}: slack section not closed")
-    return routing, (hold_total, hold), slacks
+    return routing, (hold_total, hold, hold_ports), slacks
 
 
 def count_drc(path):
@@ -143,7 +156,7 @@ def main():
         macros = metric(final, "finish__design__instance__count__macros", final_path)
         drc = metric(route, "detailedroute__route__drc_errors", route_path)
         drc_listed = count_drc(reports / "5_route_drc.rpt")
-        routing, (hold_total, hold), slacks = read_signoff(reports / "6_signoff.rpt")
+        routing, (hold_total, hold, hold_ports), slacks = read_signoff(reports / "6_signoff.rpt")
         times = read_times(args.work / "flow.log")
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
@@ -172,6 +185,11 @@ def main():
     print(f"  {'hold buffers':<15}{'clock':<18}{'buffers':>8}{'endpoints':>11}")
     for (kind, clock), (buffers, endpoints) in hold.items():
         print(f"  {kind:<15}{clock:<18}{buffers:>8}{endpoints:>11}")
+
+    print()
+    print(f"  {'output port':<33}{'buffers':>8}{'bits':>11}")
+    for port, (buffers, bits) in sorted(hold_ports.items()):
+        print(f"  {port:<33}{buffers:>8}{bits:>11}")
 
     print()
     print(f"  {'corner':<7}{'clock':<10}{'check':<7}{'slack (ps)':>12}  endpoint")

@@ -30,6 +30,13 @@ foreach name $unrouted {
 set hold_total 0
 set hold_buffers [dict create]
 set hold_ends [dict create]
+set port_buffers [dict create]
+set port_bits [dict create]
+foreach port [all_outputs] {
+  set bus [regsub {\[[0-9]+\]$} [get_name $port] {}]
+  dict set port_buffers $bus 0
+  dict set port_bits $bus {}
+}
 foreach kind {register input output} {
   foreach clock [all_clocks] {
     dict set hold_buffers "$kind [get_name $clock]" 0
@@ -55,6 +62,9 @@ foreach inst [get_cells -quiet hold*] {
       set key "input $start_clock"
     } elseif { [get_property [get_property $path endpoint] is_port] } {
       set key "output $end_clock"
+      set bus [regsub {\[[0-9]+\]$} $end {}]
+      dict incr port_buffers $bus
+      dict set port_bits $bus $end 1
     } elseif { $start_clock eq $end_clock } {
       set key "register $end_clock"
     } else {
@@ -70,6 +80,13 @@ dict for {key count} $hold_buffers {
   puts $handle "$key $count [dict size [dict get $hold_ends $key]]"
 }
 puts $handle "total $hold_total"
+
+# Split the hold buffers on outputs by port, each bus as one
+puts $handle "==hold_ports"
+puts $handle "port buffers bits"
+dict for {bus count} $port_buffers {
+  puts $handle "$bus $count [dict size [dict get $port_bits $bus]]"
+}
 
 # List the worst path of each check
 puts $handle "==slack"
