@@ -59,7 +59,9 @@ module gr_tp_final
     return partial[0];
   endfunction
 
-  // Compress a sum to exponent and mantissa, the exponent counting the set bits above bit 2
+  // Compress a sum to exponent and mantissa. Below 8 the code is the sum itself,
+  // and from 8 on the exponent is the leading one's position less 2 and the
+  // mantissa the three bits below the leading one.
   function automatic tp_code_t compress(tp_sum_t sum);
     logic [ TP_EXP_W-1:0] exponent;
     logic [TP_MANT_W-1:0] mantissa;
