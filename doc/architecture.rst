@@ -229,11 +229,10 @@ The rest is reset by the bunch soft reset as well.
 The core's copy of the count passes through two core flops and is turned
 back into binary without a register. The discriminators of ``gr_tp`` also
 pass through two flops, so a leading edge and the count are sampled by the
-same core edge, and the pulse is tagged with the count of the bunch in which
-it arrived. An edge less than one core period before a bunch edge can meet
-the new count. Note that an edge within the clock-to-output time of
-``gray_r`` after a bunch edge can still meet the old count and be tagged
-with the previous bunch.
+same core edge, and the pulse is tagged with the count that this edge reads.
+Because ``gray_r`` reaches the synchronizer up to one core period after the
+bunch edge, an edge inside the tagging window (see Pulses and energies in
+``doc/interface.rst``) can meet the count of either bunch at that edge.
 
 The word for bunch ``t`` is worked out during bunch ``t - 1`` and loaded at
 the edge that starts bunch ``t``. ``gr_cfg`` hands the link the ``TP_CTRL``

@@ -461,9 +461,12 @@ result array. The train build leaves them out, and ``o_core_ts`` and
 The bunch count arrives from ``gr_tplink`` as a registered Gray code and
 passes through one two-flop synchronizer per bit. It changes by one every
 bunch clock, so a sample taken while it changes reads either the old or the
-new count. The binary copy on ``o_core_ts`` is decoded from the synchronizer
-without a register, so it has the same depth as the discriminator
-synchronizers of ``gr_tp``. Only ``i_rst_n`` resets the synchronizer.
+new count. A new count reaches the synchronizer up to one core period after
+the bunch edge, which gives the tagging window of the pulses (see Pulses and
+energies in ``doc/interface.rst``). The binary copy on ``o_core_ts`` is
+decoded from the synchronizer without a register, so it has the same depth
+as the discriminator synchronizers of ``gr_tp``. Only ``i_rst_n`` resets the
+synchronizer.
 
 ``gr_tp_array`` holds 64 entries of ``tp_entry_t`` in flops. The core writes
 entry ``i_tp_w_slot`` at the rising core edge where ``i_tp_w_valid`` is high.
@@ -585,7 +588,9 @@ flops of each ``gr_cell_sync`` next to each other.
 
 The continuous build adds two such paths. The bunch count's Gray register
 (``gray_r`` in ``gr_tplink``) goes into its synchronizer (``u_ts_to_core``),
-as the level inputs do. The result array (``entry_r`` in ``gr_tp_array``)
+as the level inputs do. Constrain this path with the maximum delay even if
+you declare the clocks asynchronous, because the tagging window of the
+pulses depends on it. The result array (``entry_r`` in ``gr_tp_array``)
 goes through the read multiplexer into the read register (``read_r``), which
 the falling bunch edge loads. An entry is stable for more than one bunch
 clock before that edge, so the maximum delay of one core period leaves a wide

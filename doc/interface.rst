@@ -1118,14 +1118,25 @@ Pulses and energies
 
 Each ``i_disc`` bit also enters the core domain through a two-flop
 synchronizer. A pulse's leading edge is tagged with the bunch in which it
-arrives. An edge that arrives less than one core period before a rising
-bunch edge can be tagged with the next bunch instead. The TOT of a pulse is
-the number of core clock edges that sample it high, saturating at 255
-(664 ns). A pulse closes when it falls or at its 255th high sample,
-whichever comes first. After a saturated closure the channel waits for the
-pulse to fall before it can start another one, so one pulse gives one
-closure. A channel that is high when the core domain leaves reset also waits
-for a fall.
+arrives. An edge that arrives within one core period (2.604 ns at 384 MHz)
+before or after a rising bunch edge, the *tagging window*, can be tagged
+with either of the two bunches that meet at that edge. The core edge that
+first sees a leading edge also takes the bunch count, and it comes up to
+one core period after the edge, so an edge just before the bunch edge can
+meet the new count. The count's Gray register changes at the bunch edge,
+and its path into the core's synchronizer is bounded to one core period,
+clock-to-output included (see Timing constraints in ``doc/crossings.rst``),
+so an edge just after the bunch edge can still meet the old count. A
+synchronizer flop that samples the count while it changes settles to the
+old or the new count, because only one bit of the Gray code changes, so no
+third bunch can occur.
+
+The TOT of a pulse is the number of core clock edges that sample it high,
+saturating at 255 (664 ns). A pulse closes when it falls or at its 255th
+high sample, whichever comes first. After a saturated closure the channel
+waits for the pulse to fall before it can start another one, so one pulse
+gives one closure. A channel that is high when the core domain leaves reset
+also waits for a fall.
 
 At its closure a pulse's energy is ``max(TOT - OFFSET[ch], 0)``, with an
 8-bit offset per channel. The closure is dropped when its energy is 0, when
