@@ -172,11 +172,15 @@ every pulse, so their TOTs are exact.
 
 The model does not know the phase of the core clock, so it takes each
 leading edge anywhere within one core period after the offset plus half a
-period. The generator chooses offsets for which every possible edge lies
-at least 1 ns from a bunch edge, and every leading edge lies more than one
-core period before the next bunch edge, so its tag is known. The only
-exceptions are the pulses that test the ambiguity window (offsets 21.2 and
-22.6 ns), and ``summary.txt`` lists them as warnings.
+period. A leading edge that may fall inside the tagging window of
+``doc/interface.rst``, or within 0.3 ns of it, may take either bunch. The
+generators choose offsets from 2 to 16 ns, for which every possible edge
+lies at least 1 ns from a bunch edge and every leading edge lies outside the
+window on both sides, so its tag is known. The only exceptions are the
+pulses that test the window. Offsets 21.2 and 22.6 ns put the leading edge
+in the last core period of its bunch or just after it, and ``summary.txt``
+lists them as warnings. Offsets 0 and 0.4 ns put it in the first core
+period of its bunch.
 
 I2C transactions
 ~~~~~~~~~~~~~~~~
@@ -408,6 +412,11 @@ disabled check that it stays idle. A line reads::
 
    <link bunch> <described bunch> <count> <word 0> ... <group or ->
 
+A run of link bunches that send data words without sums, one bunch after
+another with consecutive BCIDs, is written as one line instead::
+
+   span <first link bunch> <last link bunch> <first described bunch> <first word>
+
 The word seen must equal one of the listed words. Word 0 is what the model
 predicts when nothing uncertain happens, and the other words are the only
 alternatives that the specification allows. A group ties the choices of
@@ -420,8 +429,8 @@ several lines together:
    * - Group
      - Rule
    * - ``same``
-     - every line of the group takes the same alternative (a leading edge
-       tagged with its own bunch or with the next one)
+     - every line of the group takes the same alternative (a leading edge in
+       the tagging window, tagged with either bunch at its bunch edge)
    * - ``window``
      - the lines that take an alternative form one unbroken run of at least
        the group's length (the idle words around a bunch soft reset, the
@@ -440,6 +449,24 @@ fails if a listed read never completes. The counter bytes are masked in
 While ``i_rst_n`` is low the link must send the idle word from the fifth
 bunch edge on. After ``i_rst_n`` in traffic the receiver forgets its group
 choices, because the stimulus is replayed from bunch 0.
+
+The receiver also measures the latency. For every word that describes a
+bunch, the distance from that bunch to the link bunch that sends the word
+must equal the latency in force. The receiver works out that latency from
+the ``TP_CTRL`` writes and the phase boundaries that the testbench passes
+on, without the model. A setting written is loaded at a RESYNC or a run
+start and is in force two link bunches later, and the latency returns to 40
+at ``i_rst_n``. A word with sums must describe a bunch in which the testbench
+drove a leading edge on ``i_disc``, or the neighbouring bunch for an edge in
+the tagging window. Every run logs the smallest and largest distance over
+all described words and over the words with sums, and the range of latency
+in force, for example::
+
+   tb_tp_rx: latency 38 to 38 bunches over 72175 described words, L in force 38 to 38
+   tb_tp_rx: latency 38 to 38 bunches from the leading edges of 16971 words with sums
+
+The last line of the receiver gives ``CNT_TP_LOST`` at the last read, the
+words with a lost closure and the words that matched no alternative.
 
 Counters and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -804,8 +831,9 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
    * - ``tp_energy``
      - TOT 255, 256, 300 and 700 (the channel waits for the fall), offsets
        above, at and below the TOT, the sums of the compression table up to
-       4,080, a cell threshold just missed and just met, and eight leading
-       edges inside the ambiguity window checked against either bunch
+       4,080, a cell threshold just missed and just met, and sixteen
+       leading edges inside the tagging window, eight before a bunch edge
+       and eight after one, checked against either bunch
      - ``tp_energy``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_loss``
@@ -838,6 +866,20 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
        after, a pulse in the first bunch after the handshake and a setting
        written as soon as the bus is free
      - ``tp_sreset_bunch``, ``tp_sreset_core``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``tp_min_latency``
+     - latency written as 0 (clamped to 38) in random traffic with
+       accepts, a bunch soft reset and then a core soft reset, each with a
+       pulse in the first bunch after it, and ``i_rst_n`` pulled after both,
+       then the whole case again
+     - ``tp_min_latency``, ``+reset_at``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``tp_burst``
+     - one closure from every channel in one bunch with the default map:
+       all in the same core cycle at TOT 1, 5, 30 and 255, the channels of
+       a cell a cycle or more apart, and at random offsets and TOTs, with
+       ``CNT_TP_LOST`` read back as 0
+     - ``tp_burst``
      - passes, ``make test-unit UNIT=cont_top``
 
 The train build's tests, its model and its test plan are described in

@@ -15,11 +15,14 @@ from gr_tp_model import BUNCH_NS, CORE_NS, TARGET_TP, THRESHOLD_BASE, edges_clea
 
 CASES = {}
 
-# Leading edges of ordinary pulses, in ns after the bunch edge, far from the ambiguity window
-OFFSET_RANGE = (1.0, 16.0)
+# Leading edges of ordinary pulses, in ns after the bunch edge, clear of the tagging window on both sides
+OFFSET_RANGE = (2.0, 16.0)
 
 # Offsets whose leading edge lands in the last core period of its bunch or just after its end
-AMBIGUOUS_OFFSETS = (21.2, 22.6)
+WINDOW_BEFORE_OFFSETS = (21.2, 22.6)
+
+# Offsets whose leading edge lands in the first core period of its bunch
+WINDOW_AFTER_OFFSETS = (0.0, 0.4)
 
 
 def case(seed):
@@ -202,11 +205,17 @@ def case_tp_energy(scenario):
     # Leading edges in the last core period of a bunch or just after it, each alone in its two bunches
     for index, (channel, high) in enumerate(((20, 7), (33, 12), (10, 3), (21, 5), (34, 9), (11, 4), (52, 60),
                                              (22, 6))):
-        pulses.add(bunch, channel, AMBIGUOUS_OFFSETS[index % 2], high, exact=False)
+        pulses.add(bunch, channel, WINDOW_BEFORE_OFFSETS[index % 2], high, exact=False)
+        bunch += 40
+
+    # Leading edges in the first core period of a bunch, each alone in its bunch and the one before
+    for index, (channel, high) in enumerate(((23, 7), (35, 12), (12, 3), (24, 5), (36, 10), (13, 4), (53, 60),
+                                             (25, 6))):
+        pulses.add(bunch, channel, WINDOW_AFTER_OFFSETS[index % 2], high, exact=False)
         bunch += 40
     scenario.cursor = bunch + 200
     scenario.epilogue()
-    return {"frames": 0, "tp_words": 1000, "edge_warnings": 8, "same_groups": 8}
+    return {"frames": 0, "tp_words": 1000, "edge_warnings": 8, "window_edges": (8, 8)}
 
 
 @case(seed=43)
@@ -215,8 +224,9 @@ def case_tp_loss(scenario):
     resync = link(scenario, True, 40)
     bunch = resync + 20
 
-    # One channel alone in its cell, four closures two core cycles apart
-    pulses.add(bunch, 5, 1.0, 1, 1, 4)
+    # One channel alone in its cell, four closures two core cycles apart. The offset keeps the first
+    # leading edge out of the tagging window and the last fall more than 1 ns before the bunch edge.
+    pulses.add(bunch, 5, 1.7, 1, 1, 4)
     bunch += 40
 
     # Every channel once in one bunch, and every channel twice
@@ -229,13 +239,13 @@ def case_tp_loss(scenario):
 
     # Every channel of cell 0 three times within five core cycles: the cell cannot serve them all
     for channel in range(16):
-        pulses.add(bunch, channel, 1.0, 1, 1, 3)
+        pulses.add(bunch, channel, 2.0, 1, 1, 3)
     for channel in range(16, 20):
         pulses.add(bunch, channel, 3.0, 9)
     bunch += 40
 
     # The lone channel again, back to back
-    pulses.add(bunch, 5, 1.0, 1, 1, 4)
+    pulses.add(bunch, 5, 1.7, 1, 1, 4)
     scenario.cursor = bunch + 200
     scenario.epilogue()
     return {"frames": 0, "tp_words": 200, "lost": (11, 16)}
@@ -269,7 +279,7 @@ def case_tp_one_cell(scenario):
 
     # Two closures on every channel add up beyond 16,383
     for channel in range(CHANNELS):
-        pulses.add(bunch, channel, 1.0, 2)
+        pulses.add(bunch, channel, 2.0, 2)
         pulses.free_from[channel] = bunch
         pulses.add(bunch, channel, 12.0, 255)
     bunch += 40
@@ -348,21 +358,22 @@ def case_tp_mask(scenario):
     return {"frames": 0, "tp_words": 2000, "counters": {"CNT_AUTOMASK": 1}}
 
 
+def soft_reset(scenario, bunch, bits):
+    """Write SOFT_RESET in a bunch; returns the first bunch after the handshake."""
+    span = i2c_write_stop(1) + STOP_DETECT_BUNCHES
+    scenario.writer.write(bunch, "SOFT_RESET", bits, span=span)
+    return bunch + span + HANDSHAKE_BUNCHES + 1
+
+
 def soft_reset_traffic(scenario, bits):
     latency = 10
-    scenario.resolution = 8
-    pulses = Pulses(scenario)
-    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 8)])
-    writer = scenario.writer
-    scenario.cursor = start
+    pulses = begin_case(scenario)
     resync = link(scenario, True, 42)
 
     # Accepts before and after, TP traffic throughout and through the handshake
     begin = resync + 10
     quiet = begin + 3000
-    span = i2c_write_stop(1) + STOP_DETECT_BUNCHES
-    writer.write(quiet, "SOFT_RESET", bits, span=span)
-    first = quiet + span + HANDSHAKE_BUNCHES + 1
+    first = soft_reset(scenario, quiet, bits)
 
     # Settings write as soon as the bus is free, with no closure while the core takes it
     bus_free = quiet + i2c_write_stop(1) + I2C_BUS_FREE_BUNCHES + 8
@@ -394,6 +405,61 @@ def case_tp_sreset_core(scenario):
     return soft_reset_traffic(scenario, 2)
 
 
+@case(seed=49)
+def case_tp_min_latency(scenario):
+    latency = 10
+    pulses = begin_case(scenario)
+
+    # Latency 0 is clamped to the smallest legal one
+    resync = link(scenario, True, 0)
+
+    # A bunch soft reset and then a core soft reset, each in traffic, with a pulse in the first bunch after it
+    begin = resync + 10
+    resets = []
+    bunch = begin + 2500
+    for bits in (1, 2):
+        first = soft_reset(scenario, bunch, bits)
+        pulses.add(first, 17 + bits, 2.0, 20)
+        resets.append((bunch, first))
+        bunch = first + 2500
+    end = bunch
+    pulses.traffic(begin, end, 0.02, quiet=[(first - 1, first + 1) for _bunch, first in resets])
+    events = accepts(scenario, pulses, begin + 50, resets[0][0] - 600, latency, 300)
+    events += accepts(scenario, pulses, resets[0][1] + 600, resets[1][0] - 600, latency, 300)
+    events += accepts(scenario, pulses, resets[1][1] + 600, end - 200, latency, 300)
+    scenario.cursor = end + 200
+    scenario.epilogue()
+    return {"frames": events, "tp_words": 7000}
+
+
+@case(seed=50)
+def case_tp_burst(scenario):
+    pulses = begin_case(scenario)
+    resync = link(scenario, True, 40)
+    bunch = resync + 20
+
+    # One closure from every channel in one bunch, all in the same core cycle: short, mid and saturated TOTs
+    for high in (1, 5, 30, 255):
+        for channel in range(CHANNELS):
+            pulses.add(bunch, channel, 2.0, high, exact=False)
+        bunch += 40
+
+    # One closure from every channel in one bunch, the channels of each cell closing a cycle or more apart.
+    # TOTs 7, 8, 17 and 18 are left out because their trailing edges come near a bunch edge.
+    highs = [high for high in range(1, 21) if high not in (7, 8, 17, 18)]
+    for channel in range(CHANNELS):
+        pulses.add(bunch, channel, 2.0, highs[channel % 16], exact=False)
+    bunch += 40
+
+    # The same burst from every channel at random offsets and TOTs
+    for channel in range(CHANNELS):
+        pulses.add(bunch, channel, round(scenario.rng.uniform(*OFFSET_RANGE), 1), scenario.rng.randint(1, 60))
+    bunch += 40
+    scenario.cursor = bunch + 200
+    scenario.epilogue()
+    return {"frames": 0, "tp_words": 300, "lost": (0, 0)}
+
+
 # Checks of each case against its intent
 
 
@@ -416,8 +482,12 @@ def tp_check(name, expect, ideal, estimate, comparison):
     if tp.totals["repeat_errors"] != expect.get("repeat_errors", 0):
         errors.append(f"{tp.totals['repeat_errors']} error words for bunches already described")
     same = sum(1 for group in tp.groups if group.kind == "same")
-    if same != expect.get("same_groups", 0):
-        errors.append(f"{same} ambiguous leading edges described, expected {expect.get('same_groups', 0)}")
+    before, after = expect.get("window_edges", (0, 0))
+    if same != before + after:
+        errors.append(f"{same} leading edges in the tagging window described, expected {before + after}")
+    if (tp.totals["tag_before_edge"], tp.totals["tag_after_edge"]) != (before, after):
+        errors.append(f"{tp.totals['tag_before_edge']} leading edges in the window before a bunch edge and "
+                      f"{tp.totals['tag_after_edge']} after one, expected {before} and {after}")
     return errors
 
 

@@ -18,6 +18,7 @@ START_IDLE = 2
 QUEUE_DEPTH = 2
 IDLE_WORD = 0x8FFFFFFF
 ERROR_BIT = 1 << 31
+BCID_FIELD = 7 << 28
 CTRL_RESET = 40 << 8
 
 TARGET_TP = 3
@@ -33,7 +34,10 @@ TOT_PHASE = 0.5
 # Edges of the bunch-domain samples are kept this far from a bunch edge
 EDGE_MARGIN_NS = 1.0
 
-# A leading edge this close to the window of one core period before a bunch edge is taken as ambiguous
+# A leading edge within this time of a rising bunch edge, on either side, may take either bunch
+TAG_WINDOW_NS = CORE_NS
+
+# A leading edge this close to the tagging window is taken as inside it
 TAG_MARGIN_NS = 0.3
 
 # Bunches from a boundary command to the first link bunch in which the TP_CTRL shadow is in force
@@ -58,6 +62,25 @@ SERVICE_SLACK = 16
 
 class TpError(Exception):
     pass
+
+
+def write_line(handle, t, described, words, group):
+    listed = " ".join(f"{word:08x}" for word in words)
+    handle.write(f"{t} {described} {len(words)} {listed} {'-' if group is None else group}\n")
+
+
+def follows(last, t, described, words, group):
+    """Whether a line continues a span of empty data words: next bunch, next BCID, no sums."""
+    bcid = ((last[2][0] >> 28) + 1) & 7
+    return t == last[0] + 1 and described == last[1] + 1 and words == [bcid << 28] and group is None
+
+
+def write_run(handle, run):
+    """Lines of empty data words as one span, or as a line if alone."""
+    if len(run) > 1:
+        handle.write(f"span {run[0][0]} {run[-1][0]} {run[0][1]} {run[0][2][0]:08x}\n")
+    elif run:
+        write_line(handle, *run[0])
 
 
 def compress(value):
@@ -109,12 +132,12 @@ class Pulse:
 
 
 def leading_edge_tags(low, high):
-    """Bunches a leading edge arriving between low and high (ns) can be tagged with."""
-    first = int(math.floor((low - TAG_MARGIN_NS) / BUNCH_NS))
-    last = int(math.floor((high + TAG_MARGIN_NS) / BUNCH_NS))
-    if high + CORE_NS + TAG_MARGIN_NS > (last + 1) * BUNCH_NS:
-        last += 1
-    return list(range(first, last + 1))
+    """Bunches a leading edge arriving between low and high (ns) can be tagged with, the bunch of low first."""
+    reach = TAG_WINDOW_NS + TAG_MARGIN_NS
+    first = int(math.floor((low - reach) / BUNCH_NS))
+    last = int(math.floor((high + reach) / BUNCH_NS))
+    arrival = int(math.floor(low / BUNCH_NS))
+    return [arrival] + [bunch for bunch in range(first, last + 1) if bunch != arrival]
 
 
 def pulse_edges(bunch, offset, high, low=1, count=1):
@@ -244,6 +267,7 @@ class TpModel:
         self.counters = []
         self.notes = []
         self.totals = collections.Counter()
+        self.same_pairs = []
 
     # Hooks of the bunch model
 
@@ -388,7 +412,7 @@ class TpModel:
         """Alternatives (error, four sums) and group key of every bunch with a closure, and the loss bounds."""
         base = collections.defaultdict(lambda: [0] * CELLS)
         uncertain = {}
-        same_pairs = []
+        same_pairs = self.same_pairs
         lost_bounds = []
 
         def mark(bunch, item, line):
@@ -424,7 +448,7 @@ class TpModel:
                         mark(tags[0], ("tag", cell, energy, len(same_pairs), True), line)
                         mark(tags[1], ("tag", cell, energy, len(same_pairs), False), line)
                         same_pairs.append(tags)
-                        self.totals["tag_either"] += 1
+                        self.totals["tag_before_edge" if tags[1] > tags[0] else "tag_after_edge"] += 1
                     elif not certain:
                         mark(tags[0], ("mask", cell, energy), line)
                     else:
@@ -527,7 +551,8 @@ class TpModel:
             group = None
             if key is not None:
                 if key not in group_of_pair:
-                    group_of_pair[key] = self.new_group("same", 0, f"leading edge of bunch {described} or next")
+                    arrival, other = self.same_pairs[key[1]]
+                    group_of_pair[key] = self.new_group("same", 0, f"leading edge of bunch {arrival} or {other}")
                 group = group_of_pair[key]
             for index, (low, high) in enumerate(core_resets):
                 if low <= described <= high:
@@ -589,15 +614,23 @@ class TpModel:
     def write(self, directory):
         with open(os.path.join(directory, "tp.txt"), "w") as handle:
             handle.write("# link_bunch described_bunch count words... group or - (every other bunch sends the idle word)\n")
+            handle.write("# span first_link_bunch last_link_bunch first_described_bunch first_word (no sums)\n")
             for group in self.groups:
                 handle.write(f"group {group.number} {group.kind} {group.min_run}\n")
             for start, counter, low, high, groups in self.counters:
                 listed = " ".join(str(number) for number in groups) or "-"
                 handle.write(f"counter {start} {counter:02x} {low} {high} {listed}\n")
+            run = []
             for t in sorted(self.lines):
                 described, words, group = self.lines[t]
-                listed = " ".join(f"{word:08x}" for word in words)
-                handle.write(f"{t} {described} {len(words)} {listed} {'-' if group is None else group}\n")
+                if run and not follows(run[-1], t, described, words, group):
+                    write_run(handle, run)
+                    run = []
+                if group is None and len(words) == 1 and words[0] & ~BCID_FIELD == 0:
+                    run.append((t, described, words, group))
+                    continue
+                write_line(handle, t, described, words, group)
+            write_run(handle, run)
 
     def summary(self):
         lines = [f"tp {key} {value}" for key, value in sorted(self.totals.items())]

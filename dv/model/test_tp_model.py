@@ -45,9 +45,28 @@ class CompressionTest(unittest.TestCase):
 
 class TagTest(unittest.TestCase):
     def test_leading_edges(self):
-        print("test: a leading edge in the last core period of a bunch may take either bunch")
+        print("test: a leading edge within one core period of a bunch edge, on either side, may take either bunch")
         self.assertEqual(leading_edge_tags(100 + 3.3, 100 + 5.9), [4])
+        self.assertEqual(leading_edge_tags(100 + 19.4, 100 + 21.9), [4])
         self.assertEqual(leading_edge_tags(100 + 22.5, 100 + 25.1), [4, 5])
+        self.assertEqual(leading_edge_tags(100 + 1.3, 100 + 3.9), [4, 3])
+        self.assertEqual(leading_edge_tags(100 + 2.7, 100 + 5.3), [4, 3])
+
+    def test_edge_after_bunch_edge(self):
+        print("test: a leading edge just after a bunch edge ties the words of that bunch and the one before")
+        scenario, resync = enabled_scenario(40)
+        bunch = resync + 100
+        scenario.writer.tot(bunch, 3, 0.0, 6)
+        scenario.writer.end(bunch + 300, 10)
+        model = run_scenario(scenario)
+        before = model.tp.lines[bunch - 1 + 40]
+        after = model.tp.lines[bunch + 40]
+        self.assertEqual((before[0], after[0]), (bunch - 1, bunch))
+        self.assertEqual(before[2], after[2])
+        self.assertEqual(model.tp.groups[before[2]].kind, "same")
+        self.assertEqual([word & 0x7F for word in before[1]], [0, 6])
+        self.assertEqual([word & 0x7F for word in after[1]], [6, 0])
+        self.assertEqual(model.tp.totals["tag_after_edge"], 1)
 
 
 class LinkTest(unittest.TestCase):
@@ -78,8 +97,8 @@ class LossTest(unittest.TestCase):
         scenario, resync = enabled_scenario(40)
         bunch = resync + 100
         for channel in range(16):
-            scenario.writer.tot(bunch, channel, 1.0, 1, 1, 3)
-        scenario.writer.tot(bunch + 40, 5, 1.0, 1, 1, 4)
+            scenario.writer.tot(bunch, channel, 2.0, 1, 1, 3)
+        scenario.writer.tot(bunch + 40, 5, 1.7, 1, 1, 4)
         scenario.writer.end(bunch + 300, 10)
         model = run_scenario(scenario)
         self.assertEqual((model.tp.totals["lost_low"], model.tp.totals["lost_high"]), (11, 16))

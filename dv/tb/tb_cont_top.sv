@@ -239,6 +239,7 @@ module tb_cont_top;
       .i_rst_n    (rst_n),
       .i_checks_on(checks_on),
       .i_bunch    (bunch),
+      .i_disc     (disc),
       .i_tp_data  (tp_data),
       .o_errors   (tp_errors)
   );
@@ -290,6 +291,7 @@ module tb_cont_top;
           if (data[0] && !run_level) begin
             run_bunches = 0;
             depth_active = depth_register;
+            u_tp_rx.boundary(bunch);
           end
           if (data[0]) run_level = 1'b1;
           else if (run_level) run_stop_grace = 16;
@@ -310,6 +312,7 @@ module tb_cont_top;
           if (depth_register < 4) depth_register = 4;
           if (depth_register > COLUMNS) depth_register = COLUMNS;
         end
+        8'h2E, 8'h2F: u_tp_rx.ctrl_byte(int'(address + index) - 'h2E, data);
 
         // Clear the counts kept for the counters that follow the frames
         8'h60, 8'h61: u_rx.cut_frames = 0;
@@ -430,8 +433,9 @@ module tb_cont_top;
     end
     data = u_fcmd.drive(code);
 
-    // A RESYNC while running is a phase boundary
+    // A RESYNC is a phase boundary
     if (data == CMD_RESYNC && run_level) depth_active = depth_register;
+    if (data == CMD_RESYNC) u_tp_rx.boundary(target);
     depth_limit = depth_active > depth_register ? depth_active : depth_register;
   endtask
 

@@ -1,20 +1,37 @@
 // Trigger-primitive link receiver
 
-module tb_tp_rx (
-    input  logic        i_clk_bx,
-    input  logic        i_rst_n,
-    input  logic        i_checks_on,
-    input  int          i_bunch,
-    input  logic [31:0] i_tp_data,
-    output int          o_errors
+module tb_tp_rx
+  import tb_cont_pkg::*;
+(
+    input  logic                i_clk_bx,
+    input  logic                i_rst_n,
+    input  logic                i_checks_on,
+    input  int                  i_bunch,
+    input  logic [CHANNELS-1:0] i_disc,
+    input  logic [        31:0] i_tp_data,
+    output int                  o_errors
 );
 
   localparam logic [31:0] IDLE_WORD = 32'h8FFF_FFFF;
   localparam int DETAILED_REPORTS = 8;
-  localparam int PROGRESS_WORDS = 10000;
+  localparam int PROGRESS_WORDS = 100000;
 
   // Bunch edges after i_rst_n falls before the link must send the idle word
   localparam int RESET_GRACE = 4;
+
+  // TP_CTRL after i_rst_n, the clamp of its latency, and the bunches from a RESYNC to the new setting
+  localparam logic [15:0] CTRL_RESET = 16'h2800;
+  localparam int LATENCY_MIN = 38;
+  localparam int LATENCY_MAX = 63;
+  localparam int CTRL_DELAY = 2;
+
+  // A leading edge this close to a rising bunch edge may take either bunch: one core period and a margin
+  localparam realtime TAG_WINDOW = 2.904ns;
+
+  // Leading edges older than this many bunches are forgotten
+  localparam int EDGE_HISTORY = 256;
+
+  localparam logic [7:0] ADDRESS_LOST = 8'h6E;
 
   typedef string tokens_t[$];
 
@@ -24,6 +41,13 @@ module tb_tp_rx (
   int line_count[int];
   int line_group[int];
   logic [31:0] line_words[$];
+
+  // Runs of link bunches that send empty data words with consecutive BCIDs
+  int span_first[$];
+  int span_last[$];
+  int span_described[$];
+  logic [31:0] span_word[$];
+  int span_index = 0;
 
   // Groups of lines whose alternatives are tied together
   string group_kind[int];
@@ -54,6 +78,30 @@ module tb_tp_rx (
   int last_described = -1;
   bit replay_pending = 1'b0;
 
+  // Latency in force, from the TP_CTRL writes and the phase boundaries
+  logic [15:0] ctrl_written = CTRL_RESET;
+  int latency = LATENCY_MIN + 2;
+  int change_bunch[$];
+  int change_latency[$];
+
+  // Measured latency: every described word, and the words with sums from the bunch of their leading edges
+  int described_words = 0;
+  int distance_min = 0;
+  int distance_max = 0;
+  int hit_words = 0;
+  int hit_distance_min = 0;
+  int hit_distance_max = 0;
+  int latency_min = 0;
+  int latency_max = 0;
+
+  // Leading edges seen on i_disc, by bunch
+  bit edge_bunches[int];
+  realtime bunch_edge_time = 0;
+  logic [CHANNELS-1:0] disc_last = '0;
+
+  // Last CNT_TP_LOST read, -1 before the first
+  int lost_read = -1;
+
   // Cover points
   int lost_flagged = 0;
   int sum_saturated = 0;
@@ -71,17 +119,16 @@ module tb_tp_rx (
 
   function automatic tokens_t split(string text);
     tokens_t tokens;
-    string token = "";
-    for (int index = 0; index < text.len(); index++) begin
+    int start = -1;
+    for (int index = 0; index <= text.len(); index++) begin
       // Compare with the codes of space, tab, line feed and carriage return
-      if (text[index] inside {8'd32, 8'd9, 8'd10, 8'd13}) begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(text[index])};
+      if (index == text.len() || text[index] inside {8'd32, 8'd9, 8'd10, 8'd13}) begin
+        if (start >= 0) tokens.push_back(text.substr(start, index - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = index;
       end
     end
-    if (token.len() > 0) tokens.push_back(token);
     return tokens;
   endfunction
 
@@ -113,6 +160,11 @@ module tb_tp_rx (
         counter_high.push_back(tokens[4].atoi());
         counter_groups.push_back(groups);
         counter_checked.push_back(1'b0);
+      end else if (tokens[0] == "span" && tokens.size() == 5) begin
+        span_first.push_back(tokens[1].atoi());
+        span_last.push_back(tokens[2].atoi());
+        span_described.push_back(tokens[3].atoi());
+        span_word.push_back(32'(tokens[4].atohex()));
       end else if (tokens.size() >= 5 && tokens.size() == 4 + tokens[2].atoi()) begin
         int bunch;
         int count;
@@ -139,9 +191,9 @@ module tb_tp_rx (
     end
     $fclose(file);
     forget();
-    $display("tb_tp_rx: %0d link bunches with data, %0d groups, %0d counter reads expected", line_count.size(),
-             group_kind.size(), counter_start.size());
-    return line_count.size();
+    $display("tb_tp_rx: %0d link bunches with data, %0d spans of empty words, %0d groups, %0d counter reads expected",
+             line_count.size(), span_first.size(), group_kind.size(), counter_start.size());
+    return line_count.size() + span_first.size();
   endfunction
 
   // Forget the group choices and counter checks
@@ -154,20 +206,91 @@ module tb_tp_rx (
     end
     foreach (counter_checked[index]) counter_checked[index] = 1'b0;
     last_described = -1;
+    span_index = 0;
   endfunction
 
   // Start again after an external reset, because the stimulus is replayed from bunch 0
   function automatic void restart();
     forget();
     replay_pending = 1'b1;
+    ctrl_written = CTRL_RESET;
+    latency = clamp(CTRL_RESET);
+    change_bunch.delete();
+    change_latency.delete();
+    edge_bunches.delete();
   endfunction
 
-  function automatic string expected_text(int bunch);
+  // Expected words of one link bunch, the bunch they describe and their group; the idle word if none
+  function automatic bit lookup(int bunch, output int described, output int group, output logic [31:0] words[$]);
+    logic [31:0] first;
+    words = {};
+    described = -1;
+    group = -1;
+    if (line_count.exists(bunch)) begin
+      described = line_described[bunch];
+      group = line_group[bunch];
+      for (int index = 0; index < line_count[bunch]; index++) words.push_back(line_words[line_first[bunch]+index]);
+      return 1'b1;
+    end
+    while (span_index > 0 && span_first[span_index] > bunch) span_index--;
+    while (span_index < span_first.size() && span_last[span_index] < bunch) span_index++;
+    if (span_index < span_first.size() && span_first[span_index] <= bunch) begin
+      described = span_described[span_index] + bunch - span_first[span_index];
+      first = span_word[span_index];
+      words.push_back({first[31], 3'(int'(first[30:28]) + bunch - span_first[span_index]), first[27:0]});
+      return 1'b1;
+    end
+    words.push_back(IDLE_WORD);
+    return 1'b0;
+  endfunction
+
+  function automatic string expected_text(bit listed, logic [31:0] words[$]);
     string text = "";
-    if (!line_count.exists(bunch)) return $sformatf("%08x (idle)", IDLE_WORD);
-    for (int index = 0; index < line_count[bunch]; index++)
-      text = {text, index == 0 ? "" : " or ", $sformatf("%08x", line_words[line_first[bunch]+index])};
+    if (!listed) return $sformatf("%08x (idle)", IDLE_WORD);
+    foreach (words[index]) text = {text, index == 0 ? "" : " or ", $sformatf("%08x", words[index])};
     return text;
+  endfunction
+
+  // Latency of a TP_CTRL value
+  function automatic int clamp(logic [15:0] ctrl);
+    int value = int'(ctrl[13:8]);
+    return value < LATENCY_MIN ? LATENCY_MIN : value > LATENCY_MAX ? LATENCY_MAX : value;
+  endfunction
+
+  // Take one byte of a TP_CTRL write at its STOP
+  function automatic void ctrl_byte(int index, logic [7:0] data);
+    ctrl_written[8*index+:8] = data;
+  endfunction
+
+  // Load the written TP_CTRL at a phase boundary, in force two link bunches later
+  function automatic void boundary(int bunch);
+    change_bunch.push_back(bunch + CTRL_DELAY);
+    change_latency.push_back(clamp(ctrl_written));
+  endfunction
+
+  // Check the distance from a described bunch to the link bunch that sends it against the latency in force
+  function automatic void measure(int bunch, int described, logic [31:0] word);
+    int distance = bunch - described;
+    while (change_bunch.size() > 0 && change_bunch[0] <= bunch) begin
+      void'(change_bunch.pop_front());
+      latency = change_latency.pop_front();
+    end
+    if (distance != latency)
+      error($sformatf("link word %08x describes bunch %0d, %0d bunches back, with the latency %0d in force", word,
+                      described, distance, latency));
+    if (described_words == 0 || distance < distance_min) distance_min = distance;
+    if (described_words == 0 || distance > distance_max) distance_max = distance;
+    if (described_words == 0 || latency < latency_min) latency_min = latency;
+    if (described_words == 0 || latency > latency_max) latency_max = latency;
+    described_words++;
+    if (word[31] || word[27:0] == '0) return;
+
+    // A word with sums describes a bunch in which a leading edge arrived
+    if (!edge_bunches.exists(described))
+      error($sformatf("link word %08x has sums for bunch %0d, in which no leading edge arrived", word, described));
+    if (hit_words == 0 || distance < hit_distance_min) hit_distance_min = distance;
+    if (hit_words == 0 || distance > hit_distance_max) hit_distance_max = distance;
+    hit_words++;
   endfunction
 
   // Apply one choice to its group
@@ -211,12 +334,16 @@ module tb_tp_rx (
   // Check the word of one bunch
   function automatic void check_word(logic [31:0] word);
     int bunch = i_bunch;
-    int count = line_count.exists(bunch) ? line_count[bunch] : 1;
-    bit fits[] = new[count];
+    int described;
+    int group;
+    logic [31:0] words[$];
+    bit listed;
+    bit fits[];
     bit found = 1'b0;
-    for (int index = 0; index < count; index++) begin
-      logic [31:0] want = line_count.exists(bunch) ? line_words[line_first[bunch]+index] : IDLE_WORD;
-      fits[index] = word === want;
+    listed = lookup(bunch, described, group, words);
+    fits = new[words.size()];
+    foreach (words[index]) begin
+      fits[index] = word === words[index];
       found |= fits[index];
     end
     words_checked++;
@@ -228,28 +355,26 @@ module tb_tp_rx (
       o_errors++;
       if (mismatches <= DETAILED_REPORTS) begin
         $display("ERROR %0t bunch %0d: link word differs from the model%s", $realtime, bunch,
-                 line_count.exists(bunch) ? $sformatf(", describing bunch %0d", line_described[bunch]) : "");
-        $display("  expected: %s", expected_text(bunch));
+                 listed ? $sformatf(", describing bunch %0d", described) : "");
+        $display("  expected: %s", expected_text(listed, words));
         $display("  seen:     %08x", word);
       end else begin
         $display("ERROR %0t bunch %0d: link word %08x differs", $realtime, bunch, word);
       end
       return;
     end
-    choose(bunch, line_count.exists(bunch) ? line_group[bunch] : -1, fits);
-    count_cover(bunch, word);
+    choose(bunch, group, fits);
+    if (listed && word !== IDLE_WORD) measure(bunch, described, word);
+    if (listed) count_cover(described, group, word, words[0]);
+    forget_edges(bunch);
     if (words_checked % PROGRESS_WORDS == 0 && data_words + error_words > 0)
       $display("%0t bunch %0d: %0d link words checked, %0d data, %0d error, %0d idle", $realtime, bunch,
                words_checked, data_words, error_words, idle_words);
   endfunction
 
   // Count the cover points of one checked word
-  function automatic void count_cover(int bunch, logic [31:0] word);
-    bit alternative;
-    int group;
-    if (!line_count.exists(bunch)) return;
-    group = line_group[bunch];
-    alternative = word !== line_words[line_first[bunch]];
+  function automatic void count_cover(int described, int group, logic [31:0] word, logic [31:0] first);
+    bit alternative = word !== first;
     if (word[31] && word[27:0] != '0 && word !== IDLE_WORD) lost_flagged++;
     for (int field = 0; field < 4; field++) if (word[7*field+:7] == 7'h5F) sum_saturated++;
     if (group >= 0 && group_kind[group] == "same") edge_window++;
@@ -257,8 +382,30 @@ module tb_tp_rx (
       if (word === IDLE_WORD) idle_after_reset++;
       else missing_words++;
     end
-    if (line_described[bunch] <= last_described) latency_grown++;
-    last_described = line_described[bunch];
+    if (described <= last_described) latency_grown++;
+    last_described = described;
+  endfunction
+
+  // Record the bunch of each leading edge, and the neighbour too for an edge in the tagging window
+  always @(posedge i_clk_bx) bunch_edge_time = $realtime;
+
+  always @(i_disc) begin
+    logic [CHANNELS-1:0] rising;
+    realtime phase;
+    rising = i_disc & ~disc_last;
+    disc_last = i_disc;
+    if (rising != '0 && i_rst_n) begin
+      phase = $realtime - bunch_edge_time;
+      edge_bunches[i_bunch] = 1'b1;
+      if (phase < TAG_WINDOW) edge_bunches[i_bunch-1] = 1'b1;
+      if (phase > BUNCH_PERIOD - TAG_WINDOW) edge_bunches[i_bunch+1] = 1'b1;
+    end
+  end
+
+  // Forget the leading edges that no word can describe any more
+  function automatic void forget_edges(int bunch);
+    int oldest;
+    while (edge_bunches.first(oldest) && oldest < bunch - EDGE_HISTORY) edge_bunches.delete(oldest);
   endfunction
 
   final begin
@@ -287,6 +434,7 @@ module tb_tp_rx (
       end
       counter_checked[index] = 1'b1;
       counters_checked++;
+      if (counter_address[index] == ADDRESS_LOST) lost_read = seen;
       if (seen < counter_low[index] + extra || seen > counter_high[index] + extra)
         error($sformatf("counter %02x reads %0d, expected %0d to %0d (%0d alternative words seen)",
                         counter_address[index], seen, counter_low[index] + extra, counter_high[index] + extra,
@@ -311,6 +459,16 @@ module tb_tp_rx (
                         counter_start[index]));
     $display("tb_tp_rx: %0d link words, %0d data, %0d error, %0d idle, %0d alternatives taken, %0d counters checked",
              words_checked, data_words, error_words, idle_words, alternative_words, counters_checked);
+    if (described_words > 0) begin
+      $display("tb_tp_rx: latency %0d to %0d bunches over %0d described words, L in force %0d to %0d", distance_min,
+               distance_max, described_words, latency_min, latency_max);
+      $display("tb_tp_rx: latency %0d to %0d bunches from the leading edges of %0d words with sums", hit_distance_min,
+               hit_distance_max, hit_words);
+    end else begin
+      $display("tb_tp_rx: latency not measured, no word described a bunch");
+    end
+    $display("tb_tp_rx: CNT_TP_LOST %s at the last read, %0d words with a lost closure, %0d mismatching words",
+             lost_read < 0 ? "unread" : $sformatf("%0d", lost_read), lost_flagged, mismatches);
   endfunction
 
   // Receive one word per bunch
