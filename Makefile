@@ -264,7 +264,9 @@ mutants-eqy:
 	@$(PYTHON) scripts/mutants.py prove --jobs $(JOBS)
 
 # Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
-# 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost
+# 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost.
+# Every hit has a TOT and the trigger-primitive link runs, so no closure may be
+# lost and every link word must match the model.
 LOSS_DIR := $(BUILD)/loss
 loss:
 	@mkdir -p $(LOSS_DIR)/model
@@ -274,6 +276,14 @@ loss:
 	  +stim=$(LOSS_DIR)/model/loss_long.stim +model_dir=$(LOSS_DIR)/model +loss_target=0.001 \
 	  | tee $(LOSS_DIR)/loss.log
 	@grep -q "PASS" $(LOSS_DIR)/loss.log && ! grep -q "FAIL" $(LOSS_DIR)/loss.log
+	@accepts=$$(sed -n 's/^tb_cont_top: \([0-9]*\) frames, [0-9]* words, \([0-9]*\) lost .*/\2 of \1/p' $(LOSS_DIR)/loss.log); \
+	link=$$(sed -n 's/^tb_tp_rx: CNT_TP_LOST \([0-9]*\) at the last read, [0-9]* words with a lost closure, \([0-9]*\) mismatching words$$/\1 \2/p' \
+	  $(LOSS_DIR)/loss.log); \
+	set -- $$link; \
+	if [ -z "$$accepts" ] || [ $$# -ne 2 ]; then echo "FAIL: make loss (figures missing from $(LOSS_DIR)/loss.log)"; exit 1; fi; \
+	echo "loss: accepts lost $$accepts, closures lost $$1, mismatching link words $$2"; \
+	if [ "$$1" != 0 ] || [ "$$2" != 0 ]; then echo "FAIL: make loss (closures lost or link words differ)"; exit 1; fi; \
+	echo "PASS: make loss"
 
 # Pedestal statistics over 1,024 events (K = 10) at the top, read back
 # through the indirect window and checked against NumPy (outside CI)

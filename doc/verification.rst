@@ -25,7 +25,8 @@ check each one against its intent, run from the repository root:
    python3 dv/model/gen_loss.py --out build/model/loss_long.stim --model-out build/model/loss_long
 
 The last command writes the 2-million-bunch loss case into ``build/``,
-because its stimulus is about 15 MB. It takes under two minutes.
+because its stimulus is about 15 MB. It takes about two and a half minutes
+of processor time and 1.5 GB of memory.
 
 The statistics case over 1,024 events (``stats_k10``) is also too large to
 keep in ``dv/tests/cases``. Generate it into ``build/`` and run it with
@@ -788,7 +789,9 @@ timing estimate and the ideal run disagree in an exact case.
    * - ``loss_long``
      - 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz
        Poisson accepts each matching a stored column, 2 million bunches
-       (lossy, generated into ``build/``)
+       (lossy, generated into ``build/``), every hit a pulse of random TOT
+       with the trigger-primitive link enabled at latency 40, so no closure
+       may be lost and every link word must match
      - ``gen_loss.py``
      - ``make loss`` (outside CI)
 
