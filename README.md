@@ -30,7 +30,9 @@ Continuous build (`gr_cont_top`):
   o_up_data <-- gr_uplink <--------------- uplink FIFO <------------------------------+
                                           |
   i_disc ----------------------------------------------------------> gr_tp (TOT, cell sums)
-  o_tp_data <-- gr_tplink <-------------- result array <---------------+
+                                                                       | ^
+  o_tp_data <-- gr_tplink <-------------- result array <---------------+ |
+                    +--------------- bunch count (Gray) -----------------+
                                           gr_xdom
 ```
 
@@ -164,7 +166,11 @@ at present.
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
-| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 5 minutes, outside CI) |
+| Trigger-primitive link in the same run, a TOT on every hit, latency 40 | 0 closures lost, 0 of 2,070,561 words differing from the model (200,106 of them with sums) | 0 and 0 | `make loss` |
+| Trigger-primitive latency from a hit's bunch to its word | equal to the programmed L in every `tp_*` run, across `i_rst_n` and both soft resets | equal to L | `make test-unit UNIT=cont_top` (in CI) |
+| Smallest legal trigger-primitive latency (F + 3) | 38 bunches (0.95 µs), 72,175 words at L = 38 across `i_rst_n` and both soft resets | at most 40 bunches (1 µs) | `make test-unit UNIT=cont_top RUNS=tp_min_latency` |
+| Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
 | Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +100.1 ps (a cell sum of `gr_tp`) | 0 or more | `make synth` (outside CI) |
@@ -176,11 +182,12 @@ at present.
 | Triplicated registers kept after synthesis | 610 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (2,902 of 2,902, after 23 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,085 of 1,085) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 116 of 116 reached | all | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 129 of 129 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 15 of 15 | all | `make formal-faults` (in CI) |
+| Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 21 of 21 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 60,394 cells, 10,320 µm², 42.3 % | --- | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
@@ -247,27 +254,29 @@ at present.
   accept order with consecutive numbers, unbounded with a 4-slot accept queue
   and bounded at the built size), the column manager with
   the matching unit (no column both released and streamed, none streamed
-  twice) and three chained readout units (one driver, end-readout within the
-  hold limit). The same properties run in the simulator as concurrent
+  twice), three chained readout units (one driver, end-readout within the
+  hold limit) and the trigger-primitive link at full size (one word per
+  bunch, a data word only from the entry of its tag, never twice). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 38 rows across every unit but the trigger-primitive
-  units `gr_tp` and `gr_tplink`; each is killed by its
+- Mutants (`dv/mutants`): 47 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink`. Each is killed by its
   recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
   waived with its reason. CI runs all of them.
 
 ## Known issues
 
-- The trigger-primitive units `gr_tp` and `gr_tplink` have no mutant rows
-  and no formal proof yet, and `make loss` does not yet give its hits a TOT
-  or compare the second link, so the results table has no trigger-primitive
-  figures. Their behaviour is checked by the `tp`, `tplink` and `cont_top`
-  runs listed above.
-- In silicon a leading edge that arrives within the clock-to-output time of
-  the bunch count's Gray register after a rising bunch edge can be tagged
-  with the previous bunch, while the specification allows only the next
-  bunch, and only for an edge just before the bunch edge. Simulation cannot
-  show this.
+- A leading edge in the tagging window just after a rising bunch edge is
+  always tagged with its own bunch in simulation, because the RTL has no
+  clock-to-output delay. The runs accept the previous bunch there, as the
+  specification allows (eight such edges in `tp_energy`), but only the
+  model's self-test (`dv/model/test_tp_model.py`) exercises that choice.
+- The tagging window is stated at the pins, while the constraints bound the
+  bunch count's Gray path without clock latency, so the bunch clock's
+  insertion delay can shift the window in silicon by a few hundred
+  picoseconds.
+- No formal proof covers `gr_tp` itself (no closure added into a finalized
+  slot). Its cycle model in `dv/units/tp` checks every array write.
 - The top-level check of lost trigger-primitive closures accepts a range of
   counts when many channels of one cell are busy, because the round-robin
   order depends on the cell's state. The exact count and error bits are
