@@ -44,7 +44,8 @@ output. The core clock ``i_clk_core`` drives the ADC counter, the memories and
 event building. The clocks are asynchronous, and ``gr_xdom`` holds every
 crossing between them: the stream FIFO from ``gr_l1m`` to the core, the
 return FIFO from the core to ``gr_colmgr``, the uplink FIFO from ``gr_evb``
-to ``gr_uplink``, the mailbox for indirect register access, level
+to ``gr_uplink``, the column-message FIFO from ``gr_colmgr`` to ``gr_fine``
+in the continuous build, the mailbox for indirect register access, level
 synchronizers, the count crossing, the reset synchronizer and the soft-reset
 handshake. No other
 register of one domain is read in the other.
@@ -287,6 +288,635 @@ runs ``gr_tplink`` and the result array against a model of the start,
 latency and tag rules, with a core that skips some entries, latency
 and enable changes at random bunches, and soft resets in traffic.
 
+Fine time stamps
+----------------
+
+In the continuous build ``gr_fine`` reads the interpolator of the analog
+half, turns each hit register into a time, places it in the bunch that
+``gr_trig`` gives the hit, and keeps the stamps of every column in a store
+that the conversion drain reads. It runs in the core domain, whatever the
+time source, so a change of ``TIME_SRC`` never finds a column without its
+stamps. The train build has no ``gr_fine``, and ``gr_core`` ties its
+interpolator outputs to 0 there.
+
+.. code-block:: text
+
+                      reads, markers             head hit, candidates
+   pins <--> gr_fine_read ---------> gr_fine_hist ---------------> gr_fine_place
+               |      ^                 |    ^                       |       |
+      pending, |      | marker          |    | column                | stamp | markers
+      selects  v      | requests        |    | messages              v writes|
+             gr_fine_done <-------------+    +------------------ gr_fine_store <--> gr_wilk
+               |   ^      reference pairings                         ^      (stamp reads,
+               |   +-------------------------------------------------|------ done bits)
+               |                 markers back from the write queue   |
+               +----------------- bunch complete --------------------+
+
+.. list-table:: Files of ``gr_fine`` (``rtl/core``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``gr_fine.sv``
+     - unit top: the submodules, the fan-out of the column message to the
+       history and the store, and the count pulses
+   * - ``gr_fine_read.sv``
+     - cycle counter and the Gray count outputs, ready and lock
+       synchronizers, hold-off, register choice, select and clear, tap
+       decode, count choice and extension, discarding after a reset or a
+       relock, marker slots
+   * - ``gr_fine_hist.sv``
+     - hit queue, bunch history of 32 entries, pairing of the reference
+       edges, candidate lookup for the head hit
+   * - ``gr_fine_place.sv``
+     - bunch choice with the two-sided guard, stamp arithmetic, write queue
+   * - ``gr_fine_store.sv``
+     - stamp RAM behind ``gr_ram_sp``, valid bits, owner of each column,
+       port turns between the drain and the writes, per-column completion
+   * - ``gr_fine_done.sv``
+     - completion of each bunch from the pending registers and the markers
+
+Cycle ``k`` below is the core clock period that starts at rising edge ``k``.
+A registered output loaded at edge ``k`` is valid during cycle ``k``. A
+valid/ready pair transfers in every cycle in which both are high. Every
+submodule resets on ``i_rst_n``, which is the core-domain reset including the
+core soft reset.
+
+Unit ports
+~~~~~~~~~~
+
+.. list-table:: Ports of ``gr_fine``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_clk``
+     - logic
+     - in
+     - core clock
+   * - ``i_rst_n``
+     - logic
+     - in
+     - core-domain reset, soft reset included
+   * - ``i_fine_ready``
+     - ``fine_regmask_t``
+     - in
+     - asynchronous ready lines, one per register, register 64 the
+       reference
+   * - ``i_fine_taps``
+     - ``fine_taps_t``
+     - in
+     - taps of the register selected in the previous cycle
+   * - ``i_fine_coarse_rise``
+     - ``fine_count_t``
+     - in
+     - latched rise count of that register, Gray
+   * - ``i_fine_coarse_fall``
+     - ``fine_count_t``
+     - in
+     - latched fall count of that register, Gray
+   * - ``i_fine_lock``
+     - logic
+     - in
+     - asynchronous DLL lock
+   * - ``o_fine_sel``
+     - ``fine_sel_t``
+     - out
+     - register selected in this cycle, sampled at the next rising edge
+   * - ``o_fine_clear``
+     - logic
+     - out
+     - clear the register on ``o_fine_clear_sel`` during this cycle
+   * - ``o_fine_clear_sel``
+     - ``fine_sel_t``
+     - out
+     - the register selected in the previous cycle
+   * - ``o_fine_count_rise``
+     - ``fine_count_t``
+     - out
+     - Gray code of the cycle number, loaded at every rising edge
+   * - ``o_fine_count_fall``
+     - ``fine_count_t``
+     - out
+     - ``o_fine_count_rise`` loaded at every falling edge
+   * - ``i_core_ts``
+     - ``ts_t``
+     - in
+     - core copy of the bunch count (``o_core_ts`` of ``gr_xdom``)
+   * - ``i_msg_valid``
+     - logic
+     - in
+     - column message FIFO, read side
+   * - ``o_msg_ready``
+     - logic
+     - out
+     - 1 in every cycle out of reset; the message is taken in the cycle it
+       is valid
+   * - ``i_msg``
+     - ``fine_msg_t``
+     - in
+     - bunch count, column and column-valid bit of one bunch
+   * - ``i_rd_req_valid``
+     - logic
+     - in
+     - stamp read request of the drain
+   * - ``o_rd_req_ready``
+     - logic
+     - out
+     - grant, in the cycle of the request (combinational from the request
+       and registered state)
+   * - ``i_rd_req``
+     - ``fine_rd_req_t``
+     - in
+     - column and channel to read
+   * - ``o_rd_rsp_valid``
+     - logic
+     - out
+     - answer, in cycle ``g + 2`` for a grant in cycle ``g``
+   * - ``o_rd_rsp``
+     - ``fine_rd_rsp_t``
+     - out
+     - valid bit and stamp of the entry
+   * - ``o_col_done``
+     - ``colmask_t``
+     - out
+     - registered; bit ``c`` is 1 when the bunch that owns column ``c`` is
+       complete or the column has no owner
+   * - ``o_locked``
+     - logic
+     - out
+     - registered; the synchronized lock is high and no discard pass is
+       running
+   * - ``o_cnt_bad_taps``
+     - logic
+     - out
+     - one cycle per tap pattern discarded for no valid transition
+   * - ``o_cnt_no_bunch``
+     - logic
+     - out
+     - one cycle per hit that found no bunch
+   * - ``o_cnt_lock_loss``
+     - logic
+     - out
+     - one cycle per fall of the synchronized lock
+
+Submodule ports
+~~~~~~~~~~~~~~~
+
+``gr_fine_read`` owns the interpolator pins of the table above (every pin
+except ``i_core_ts``, the message, the stamp read, ``o_col_done`` and
+``o_cnt_no_bunch``) and adds the ports below. A hit register selected in
+cycle ``k`` is sampled at edge ``k + 1``, cleared during cycle ``k + 1``,
+and appears on ``o_rd`` in cycle ``k + 3`` after the tap decode (edge
+``k + 2``) and the count choice and extension (edge ``k + 3``). A marker
+takes the slot of a select and appears three cycles later in the same way,
+so reads and markers leave in the order of their slots.
+
+.. list-table:: Ports of ``gr_fine_read`` besides the pins
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``o_now``
+     - ``fine_cycle_t``
+     - out
+     - extended number ``N`` of this cycle; ``o_fine_count_rise`` is the
+       Gray code of ``N[8:0]``
+   * - ``i_hq_room``
+     - logic
+     - in
+     - the hit queue can take the reads in flight; hit registers are
+       selected and markers inserted only while it is high; the reference
+       register is read regardless
+   * - ``o_rd_valid``
+     - logic
+     - out
+     - a decoded hit, reference or marker in this cycle; no ready
+   * - ``o_rd``
+     - ``fine_read_t``
+     - out
+     - kind, channel (hits), bunch count (markers) and time ``T``
+       (``time_ext``, hits and references)
+   * - ``o_pending``
+     - logic [63:0]
+     - out
+     - registered; hit register ``r`` may hold an edge not yet read
+       (synchronized ready high, or in hold-off)
+   * - ``o_sel_valid``
+     - logic
+     - out
+     - a hit register is selected in this cycle, discarded reads included
+   * - ``o_sel``
+     - ``ch_t``
+     - out
+     - that register
+   * - ``i_marker_req``
+     - logic
+     - in
+     - insert a marker; held until acknowledged
+   * - ``i_marker_ts``
+     - ``ts_t``
+     - in
+     - bunch count carried by the marker
+   * - ``o_marker_ack``
+     - logic
+     - out
+     - the marker takes this cycle's slot, which selects no register
+   * - ``o_locked``
+     - logic
+     - out
+     - as on ``gr_fine``
+   * - ``o_cnt_bad_taps``
+     - logic
+     - out
+     - as on ``gr_fine``
+   * - ``o_cnt_lock_loss``
+     - logic
+     - out
+     - as on ``gr_fine``
+
+Discarded reads (during a discard pass or while the lock is low) do not
+appear on ``o_rd`` and are not counted as bad patterns, but they appear on
+``o_sel_valid``.
+
+.. list-table:: Ports of ``gr_fine_hist``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_now``
+     - ``fine_cycle_t``
+     - in
+     - cycle number from ``gr_fine_read``
+   * - ``i_core_ts``
+     - ``ts_t``
+     - in
+     - core copy of the bunch count
+   * - ``i_rd_valid``, ``i_rd``
+     - logic, ``fine_read_t``
+     - in
+     - decoded reads; hits and markers enter the hit queue, references are
+       paired and written into the history
+   * - ``o_hq_room``
+     - logic
+     - out
+     - registered; at least ``FINE_HQ_SLACK`` (6) of the ``FINE_HQ_DEPTH``
+       (16) entries are free
+   * - ``i_msg_valid``, ``i_msg``
+     - logic, ``fine_msg_t``
+     - in
+     - column message, written into entry ``ts mod 32`` at the edge that
+       ends the cycle
+   * - ``o_ref_valid``
+     - logic
+     - out
+     - one cycle, the cycle after a reference read on ``i_rd``: it was
+       paired with bunch ``o_ref_ts``
+   * - ``o_ref_ts``
+     - ``ts_t``
+     - out
+     - that bunch
+   * - ``o_h_valid``
+     - logic
+     - out
+     - registered; the head of the hit queue is a marker, or a hit that
+       may be placed
+   * - ``o_h``
+     - ``fine_hit_t``
+     - out
+     - the head
+   * - ``o_cand``
+     - ``fine_cand_t``
+     - out
+     - history entries of the main bunch, the one before and the one after
+       it, valid with ``o_h_valid`` for a hit
+   * - ``i_h_ready``
+     - logic
+     - in
+     - pop the head; the next head is presented in the following cycle, so
+       one hit per cycle is sustained
+
+The main bunch of a hit with time ``T`` is the latest history entry with a
+reference edge ``t_ref <= T``. Compares are made on ages against ``i_now``,
+so the 16-bit times never wrap inside the 480-cycle read age. An entry whose
+``ts`` is not the main bunch plus or minus one is presented with its valid
+bits clear. A hit may be placed when the history holds a reference edge
+later than ``T + 32``, or when ``i_now`` has passed the hit's cycle by
+``FINE_PLACE_WAIT`` (24) cycles, whichever comes first. The candidates can
+then no longer change, because every later reference edge is later than
+``T + 32`` and every column message of their bunches has arrived.
+
+.. list-table:: Ports of ``gr_fine_place``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_h_valid``, ``i_h``, ``i_cand``
+     - logic, ``fine_hit_t``, ``fine_cand_t``
+     - in
+     - head of the hit queue with its candidates
+   * - ``o_h_ready``
+     - logic
+     - out
+     - registered; at least two entries of the write queue are free
+   * - ``o_wr_valid``
+     - logic
+     - out
+     - registered; the head of the write queue is a stamp write
+   * - ``o_wr``
+     - ``fine_wr_t``
+     - out
+     - bunch count, column, channel and stamp of the write
+   * - ``i_wr_ready``
+     - logic
+     - in
+     - the store takes the write in this cycle
+   * - ``o_marker_valid``
+     - logic
+     - out
+     - one cycle: a marker left the head of the write queue, after every
+       write queued before it
+   * - ``o_marker_ts``
+     - ``ts_t``
+     - out
+     - the marker's bunch count
+   * - ``o_cnt_no_bunch``
+     - logic
+     - out
+     - one cycle per hit popped with no candidate bunch that takes it
+
+The write queue holds ``FINE_WQ_DEPTH`` (8) entries, stamp writes and
+markers in order. A popped hit pushes one write per bunch that takes it (up
+to two) in the same cycle, and a marker pushes itself. A marker at the
+queue head leaves in one cycle without using the store port.
+
+.. list-table:: Ports of ``gr_fine_store``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_msg_valid``, ``i_msg``
+     - logic, ``fine_msg_t``
+     - in
+     - a message with ``valid`` set clears the 64 valid bits of its column,
+       makes ``ts`` its owner and clears its done bit, at the edge that
+       ends the cycle
+   * - ``i_wr_valid``, ``i_wr``
+     - logic, ``fine_wr_t``
+     - in
+     - stamp write from the write queue
+   * - ``o_wr_ready``
+     - logic
+     - out
+     - the write has the port in this cycle (combinational from the two
+       requests and the registered turn)
+   * - ``i_rd_req_valid``, ``i_rd_req``, ``o_rd_req_ready``, ``o_rd_rsp_valid``, ``o_rd_rsp``
+     - as on ``gr_fine``
+     - ---
+     - stamp read of the drain
+   * - ``i_done_valid``
+     - logic
+     - in
+     - one cycle: bunch ``i_done_ts`` is complete
+   * - ``i_done_ts``
+     - ``ts_t``
+     - in
+     - that bunch
+   * - ``o_col_done``
+     - ``colmask_t``
+     - out
+     - as on ``gr_fine``
+
+A write whose ``ts`` is not the owner of its column is dropped and still
+uses its turn. A message and a write in the same cycle apply the message
+first. When the read and the write both request, the one that lost the
+last contested cycle wins, so each gets every second cycle. The RAM is
+``gr_ram_sp`` with 2,048 words of 12 bits at address ``{col, ch}``, which
+the wrapper maps to one fakeram7_2048x39. The valid bits, owners and done
+bits are flops.
+
+.. list-table:: Ports of ``gr_fine_done``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_core_ts``
+     - ``ts_t``
+     - in
+     - core copy of the bunch count
+   * - ``i_ref_valid``, ``i_ref_ts``
+     - logic, ``ts_t``
+     - in
+     - reference pairings from ``gr_fine_hist``
+   * - ``i_pending``
+     - logic [63:0]
+     - in
+     - from ``gr_fine_read``
+   * - ``i_sel_valid``, ``i_sel``
+     - logic, ``ch_t``
+     - in
+     - hit register selected in this cycle
+   * - ``o_marker_req``
+     - logic
+     - out
+     - registered; request a marker for bunch ``o_marker_ts``
+   * - ``o_marker_ts``
+     - ``ts_t``
+     - out
+     - the bunch
+   * - ``i_marker_ack``
+     - logic
+     - in
+     - the marker was inserted
+   * - ``i_marker_valid``, ``i_marker_ts``
+     - logic, ``ts_t``
+     - in
+     - a marker left the write queue
+   * - ``o_done_valid``
+     - logic
+     - out
+     - one cycle, the cycle after ``i_marker_valid``
+   * - ``o_done_ts``
+     - ``ts_t``
+     - out
+     - ``i_marker_ts`` of that marker
+
+``gr_fine_done`` completes the bunches one after another, every bunch count
+in turn, from ``i_core_ts - 1`` as it stands in the first cycle out of reset.
+The point of bunch ``n`` is the first cycle in which a reference has been
+paired with bunch ``n + 2`` or later, or ``(i_core_ts - n) mod 512`` lies in
+``FINE_DONE_AGE`` (4) to 255, and the marker of bunch ``n - 1`` has been
+requested. From the point on it keeps a snapshot of ``i_pending``, clears a
+bit when its register is selected or when its ``i_pending`` bit is 0, and
+requests the marker of bunch ``n`` when the snapshot is empty. Markers are
+requested in bunch order and come back in that order, so several can be in
+flight.
+
+Changed units
+~~~~~~~~~~~~~
+
+.. list-table:: New ports of ``gr_colmgr`` (continuous build; tied off in the train build)
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``o_fmsg_valid``
+     - logic
+     - out
+     - combinational; high in every bunch clock out of reset while
+       ``i_quiesce`` is low
+   * - ``o_fmsg``
+     - ``fine_msg_t``
+     - out
+     - combinational; the message of the bunch that starts at the next edge:
+       ``ts = i_ts + 1``, ``col`` and ``valid`` the column and enable that
+       the edge loads into ``o_col_sel`` and ``o_col_sel_en``
+   * - ``i_fmsg_ready``
+     - logic
+     - in
+     - the FIFO has room; it is always high when ``o_fmsg_valid`` is, and
+       an assertion checks it
+
+The FIFO writes the message at the bunch edge that opens the column, so the
+message of bunch ``t`` carries ``S(t)``, the bunch count that ``gr_tplink``
+holds and the core copies during bunch ``t``. ``gr_fcmd``'s TS and that
+count step at the same edges and are reset together by ``i_rst_n``, so
+``i_ts + 1`` is ``S(t)``; ``gr_core`` asserts that they are equal.
+
+.. list-table:: New ports of ``gr_xdom``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_fmsg_w_valid``, ``o_fmsg_w_ready``, ``i_fmsg_w_data``
+     - logic, logic, ``FINE_MSG_W`` bits
+     - ---
+     - write side in the bunch domain
+   * - ``o_fmsg_r_valid``, ``i_fmsg_r_ready``, ``o_fmsg_r_data``
+     - logic, logic, ``FINE_MSG_W`` bits
+     - ---
+     - read side in the core domain, the registered output of the
+       asynchronous FIFO
+
+The FIFO is built with parameter ``FINE_MSG`` set in the continuous build,
+is ``2^FINE_MSG_DEPTH_LOG2`` (4) entries deep, and is cleared with the other
+FIFOs inside the soft-reset handshake. ``LEVELS_C2B`` grows by one for the
+lock level and ``COUNTS_C2B`` by ``FCNT_COUNT`` for the fine counts in the
+continuous build.
+
+.. list-table:: New ports of ``gr_wilk`` (inputs tied off in the train build)
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_fine_done``
+     - ``colmask_t``
+     - in
+     - ``o_col_done`` of ``gr_fine``; in interpolator mode the drain of
+       column ``c`` starts only in a cycle in which bit ``c`` is 1
+   * - ``o_stamp_req_valid``
+     - logic
+     - out
+     - stamp read request, one per enabled channel of the drain
+   * - ``o_stamp_req``
+     - ``fine_rd_req_t``
+     - out
+     - column and channel
+   * - ``i_stamp_req_ready``
+     - logic
+     - in
+     - grant in the same cycle; a request not granted is held
+   * - ``i_stamp_rsp_valid``
+     - logic
+     - in
+     - answer in cycle ``g + 2``
+   * - ``i_stamp_rsp``
+     - ``fine_rd_rsp_t``
+     - in
+     - valid bit and stamp
+   * - ``o_cnt_no_stamp``
+     - logic
+     - out
+     - one cycle per drained channel with its hit bit set and its valid bit
+       clear, in interpolator mode
+
+``gr_wilk`` takes ``time_src`` from the CONFIG entry in force for the
+column. In interpolator mode it runs the charge run only, waits for
+``i_fine_done``, and drains each enabled channel with the time code
+``stamp`` when the hit bit and the valid bit are set and ``FINE_NO_STAMP``
+otherwise. The channel's flags come from the charge run. It sets
+``COL_END_NO_STAMP`` in the column's end entry when a channel was counted on
+``o_cnt_no_stamp``, and ``gr_ped`` passes that bit on unchanged.
+
+``gr_evb`` has no new port. It writes ``time_src`` of the event's CONFIG
+entry into header 0 bit 27 (``header0_t.time_src``) and the OR of the
+``COL_END_NO_STAMP`` bits of the event's columns into header 1 bit 19
+(``flags_t.no_stamp``).
+
+.. list-table:: New ports of ``gr_cfg``
+   :header-rows: 1
+   :widths: 22 16 6 56
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_status_fine_lock``
+     - logic
+     - in
+     - ``o_locked`` of ``gr_fine`` through the level crossing, read as
+       ``STATUS.FINE_LOCK``; tied to 0 in the train build
+   * - ``i_cnt_fine``
+     - ``fault_count_t [FCNT_COUNT-1:0]``
+     - in
+     - steps of the count crossing, indexed by ``FCNT_BAD_TAPS``,
+       ``FCNT_NO_STAMP``, ``FCNT_NO_BUNCH`` and ``FCNT_LOCK_LOSS``, added to
+       the four ``CNT_FINE_*`` counters
+
+``FINE_CTRL.TIME_SRC`` is a *config* register that ``gr_cfg`` snapshots
+into ``core_cfg_t.time_src``. In the train build it reads 0 and the
+snapshot carries 0.
+
+``gr_core`` gets the interpolator ports of ``gr_cont_top`` with the same
+names and widths, in both builds. It instantiates ``gr_fine`` in the
+continuous build, with ``i_rst_n`` the core soft reset and ``i_core_ts`` the
+core copy that ``gr_tp`` uses, and ties the outputs to 0 in the train
+build, where ``gr_train_top`` ties the inputs to 0. The train build
+therefore synthesizes to the same logic as before.
+
+The unit testbench in ``dv/units/fine`` (``make test-unit UNIT=fine``) runs
+``gr_fine`` against an interpolator model and a model of the placement,
+completion and store rules, with bursts, edges close to the reference
+edges, bubbles, lock loss and resets in traffic.
+
 Train build
 -----------
 
@@ -469,6 +1099,10 @@ behavioural model.
      - ``gr_ped``
      - 128 × 64
      - fakeram7_128x64
+   * - Fine time stamps (continuous build)
+     - ``gr_fine``
+     - 2,048 × 12
+     - fakeram7_2048x39
 
 The column hit and gain bits, the pending list, the accept queue, the sample
 counts, the capture banks and the written-slot mask of the train map are

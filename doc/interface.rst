@@ -347,6 +347,61 @@ unless stated. All outputs are registered.
      - bx
      - trigger-primitive word to the second serializer, one every bunch
        clock (see `Trigger primitives`_)
+   * - ``i_fine_ready``
+     - in
+     - 65
+     - async
+     - interpolator ready lines, one per hit register (bit ``ch``) and
+       the reference register (bit 64) (see `Fine time stamps`_)
+   * - ``o_fine_sel``
+     - out
+     - 7
+     - core
+     - interpolator register selected for reading, 0 to 64
+   * - ``o_fine_clear``
+     - out
+     - 1
+     - core
+     - clear the register on ``o_fine_clear_sel``
+   * - ``o_fine_clear_sel``
+     - out
+     - 7
+     - core
+     - register to clear, the one selected in the previous cycle
+   * - ``i_fine_taps``
+     - in
+     - 32
+     - core
+     - latched taps of the selected register, valid one cycle after the
+       select
+   * - ``i_fine_coarse_rise``
+     - in
+     - 9
+     - core
+     - latched rise count of the selected register (Gray), valid one cycle
+       after the select
+   * - ``i_fine_coarse_fall``
+     - in
+     - 9
+     - core
+     - latched fall count of the selected register (Gray), valid one cycle
+       after the select
+   * - ``o_fine_count_rise``
+     - out
+     - 9
+     - core
+     - coarse count to the interpolator, Gray, changes at the rising core
+       edge
+   * - ``o_fine_count_fall``
+     - out
+     - 9
+     - core, falling edge
+     - the same count taken on the falling core edge
+   * - ``i_fine_lock``
+     - in
+     - 1
+     - async
+     - DLL lock of the interpolator
    * - ``o_busy``
      - out
      - 1
@@ -358,7 +413,8 @@ Ports of gr_train_top
 
 ``gr_train_top`` has the ports of ``gr_cont_top`` with 36-bit ``i_disc``,
 ``i_gain`` and ``i_cmp``, 4-bit ``o_col_sel`` and ``o_rd_col``, and 16-bit
-``o_col_erase``. It has no ``o_up_data``, ``i_up_throttle`` and ``o_tp_data``, and adds the
+``o_col_erase``. It has no ``o_up_data``, ``i_up_throttle``, ``o_tp_data`` and interpolator
+ports, and adds the
 DAQ handshake and the chain line. The bunch clock is 5 MHz.
 
 .. list-table::
@@ -922,7 +978,8 @@ word inside it:
      - Content
    * - header 0
      - 1
-     - ``[31:28]`` 0xA, ``[27:24]`` ``R - 8``, ``[23:0]`` event number
+     - ``[31:28]`` 0xA, ``[27]`` time source, ``[26:24]`` ``R - 8``,
+       ``[23:0]`` event number
    * - header 1
      - 1
      - ``[31:20]`` BCID, ``[19:9]`` flags, ``[8:0]`` total word count
@@ -933,7 +990,8 @@ word inside it:
    * - channel word
      - one per kept channel, after its column word
      - ``[31:26]`` channel, ``[25]`` hit, ``[24]`` gain, ``[23:12]`` charge,
-       ``[11:0]`` time
+       ``[11:0]`` time (Wilkinson code, or stamp or 0x800, see `Time
+       field`_)
    * - end of event
      - 1
      - ``[31:28]`` 0xE, ``[27:19]`` hit count, ``[18]`` truncated, ``[17]``
@@ -991,8 +1049,10 @@ capture order.
      - ``bcid_unknown``
      - overflow record beyond the overflow FIFO
    * - 19
-     - reserved
-     - 0
+     - ``no_stamp``
+     - the time source is the interpolator and a converted channel of the
+       event has its hit bit set and no stamp (any converted channel,
+       including one later suppressed or truncated)
 
 The CRC is zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value
 0xFFFFFFFF, final inversion) over the bytes of every word from header 0
@@ -1286,6 +1346,49 @@ the writes for less than ``F`` + 20 bunches, far from the 512 bunches after
 which a tag would repeat. After ``i_rst_n`` the link describes bunch
 ``t0 + 2`` first, which starts after the core domain has left reset, so
 every entry it reads has been written since.
+
+Fine time stamps
+----------------
+
+The continuous build can stamp each hit with the time of its
+discriminator's leading edge, measured against the rising edge of its bunch
+by an interpolator in the analog half. The interpolator holds a DLL locked to
+the core clock with 32 taps per period, so one stamp unit is 1/32 of a core
+period (81.4 ps). It has 65 registers: one per channel, latched by the
+leading edge of the channel's discriminator, and a reference register
+(register 64), latched by the rising edge of the bunch clock. ``gr_fine``
+reads every register, turns it into a time, places each hit in its bunch
+and keeps the stamps of every column until the column is converted. When
+``FINE_CTRL.TIME_SRC`` is 1 for an event, the time field of its channel
+words carries the stamp instead of the Wilkinson time code, and the time run
+is skipped. The train build keeps the Wilkinson time and has no interpolator
+port.
+
+Time field
+~~~~~~~~~~
+
+``TIME_SRC`` is a *config* register, so each event is converted with the
+time source in force when it was accepted, and header 0 bit 27 gives it.
+
+.. list-table:: Time field of a channel word (bits 11:0)
+   :header-rows: 1
+
+   * - ``TIME_SRC``
+     - Channel
+     - Time field
+   * - 0
+     - any
+     - Wilkinson time code at 12-bit weight
+   * - 1
+     - hit bit set and a stamp stored for the channel in the column
+     - the stamp, 12-bit two's complement, -32 to 339
+   * - 1
+     - hit bit clear, or no stamp stored
+     - 0x800
+
+No stamp takes the value 0x800 (-2,048). A hit channel with time 0x800 adds
+one to ``CNT_FINE_NO_STAMP`` and sets ``no_stamp`` (header 1 bit 19) on its
+event.
 
 Train build
 -----------
@@ -1835,6 +1938,14 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - RO
      - ---
      - bit 0 BUSY, bit 1 NOT_READY, bit 2 ERROR
+   * - 0x3C
+     - FINE_CTRL
+     - 0
+     - 0
+     - RW
+     - config
+     - bit 0 TIME_SRC: 0 Wilkinson time run, 1 interpolator stamp; reads 0
+       in the train build
    * - 0x40
      - BCID
      - 11:0
@@ -1858,12 +1969,13 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - orbit counter
    * - 0x47
      - STATUS
-     - 4:0
+     - 5:0
      - 0
      - RO
      - ---
      - bit 0 RUNNING, bit 1 BUSY, bit 2 SRESET, bit 3 CORE_RESET, bit 4
-       TRAIN_PHASE
+       TRAIN_PHASE, bit 5 FINE_LOCK (interpolator locked and in use; 0 in
+       the train build)
    * - 0x48
      - FREE_COLUMNS
      - 5:0
@@ -2004,6 +2116,36 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - now
      - trigger-primitive error words sent for a missing array entry; 0 in
        the train build
+   * - 0x72
+     - CNT_FINE_BAD_TAPS
+     - 15:0
+     - 0
+     - WC
+     - now
+     - interpolator reads discarded for a tap pattern with no valid
+       transition; 0 in the train build
+   * - 0x74
+     - CNT_FINE_NO_STAMP
+     - 15:0
+     - 0
+     - WC
+     - now
+     - converted hit channels sent with time 0x800 in interpolator mode; 0
+       in the train build
+   * - 0x76
+     - CNT_FINE_NO_BUNCH
+     - 15:0
+     - 0
+     - WC
+     - now
+     - interpolator hits that found no bunch; 0 in the train build
+   * - 0x78
+     - CNT_FINE_LOCK_LOSS
+     - 15:0
+     - 0
+     - WC
+     - now
+     - falls of the interpolator lock; 0 in the train build
 
 Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.

@@ -33,6 +33,7 @@
 #define GR_REG_IND_DATA         0x32u
 #define GR_REG_IND_CMD          0x3Au
 #define GR_REG_IND_STATUS       0x3Bu
+#define GR_REG_FINE_CTRL        0x3Cu
 #define GR_REG_BCID             0x40u
 #define GR_REG_EVENT_COUNT      0x42u
 #define GR_REG_ORBIT            0x45u
@@ -56,6 +57,10 @@
 #define GR_REG_CNT_DROPPED_HITS 0x6Cu
 #define GR_REG_CNT_TP_LOST      0x6Eu
 #define GR_REG_CNT_TP_MISSING   0x70u
+#define GR_REG_CNT_FINE_BAD_TAPS  0x72u
+#define GR_REG_CNT_FINE_NO_STAMP  0x74u
+#define GR_REG_CNT_FINE_NO_BUNCH  0x76u
+#define GR_REG_CNT_FINE_LOCK_LOSS 0x78u
 
 /* Field bit positions */
 #define GR_BIT_PED_W                16u
@@ -81,8 +86,10 @@
 #define GR_BIT_STATUS_SRESET        2u
 #define GR_BIT_STATUS_CORE_RESET    3u
 #define GR_BIT_STATUS_TRAIN_PHASE   4u
+#define GR_BIT_STATUS_FINE_LOCK     5u
 #define GR_BIT_TP_CTRL_ENABLE       0u
 #define GR_BIT_TP_CTRL_LATENCY      8u
+#define GR_BIT_FINE_CTRL_TIME_SRC   0u
 
 /* Trigger-primitive latency in bunches, bits 13:8 of TP_CTRL, clamped to 38 to 63 */
 #define GR_TP_CTRL_LATENCY_MASK 0x3F00u
@@ -113,5 +120,17 @@
 #define GR_TP_WORD_BCID_SHIFT   28u
 #define GR_TP_WORD_BCID_MASK    0x70000000u
 #define GR_TP_WORD_SUM_W        7u
+
+/* Fine time stamps, continuous build only: FINE_CTRL.TIME_SRC 0 Wilkinson, 1 interpolator */
+#define GR_TIME_SRC_WILK        0u
+#define GR_TIME_SRC_FINE        1u
+#define GR_FINE_STAMP_MIN       (-32)
+#define GR_FINE_STAMP_MAX       339
+#define GR_FINE_NO_STAMP        0x800u
+
+/* Frame fields of the fine time stamps */
+#define GR_BIT_HEADER0_TIME_SRC 27u
+#define GR_HEADER0_RES_MASK     0x07000000u
+#define GR_BIT_FLAG_NO_STAMP    19u
 
 #endif

@@ -386,7 +386,7 @@ module gr_evb_writer
   // Frame words
 
   assign flags_out = '{
-          reserved: 1'b0,
+          no_stamp: 1'b0,
           bcid_unknown: flags_r.bcid_unknown,
           ped_stale: flags_r.ped_stale,
           config_change: flags_r.config_change,
@@ -417,7 +417,7 @@ module gr_evb_writer
           kept: kept_r
       };
 
-  assign header0 = '{marker: HEADER_MARKER, res_code: 4'(res_r), evnum: evnum_r};
+  assign header0 = '{marker: HEADER_MARKER, time_src: TIME_SRC_WILK, res_code: res_r, evnum: evnum_r};
 
   assign header1 = '{bcid: bcid_r, flags: flags_out, wcount: wcount_r};
 

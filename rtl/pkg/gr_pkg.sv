@@ -92,7 +92,7 @@ package gr_pkg;
 
   // Event flags, as carried in the second header word
   typedef struct packed {
-    logic reserved;
+    logic no_stamp;
     logic bcid_unknown;
     logic ped_stale;
     logic config_change;
@@ -107,6 +107,12 @@ package gr_pkg;
 
   localparam int FLAGS_W = $bits(flags_t);
 
+  // Source of the time field of a channel word
+  typedef enum logic {
+    TIME_SRC_WILK = 1'b0,
+    TIME_SRC_FINE = 1'b1
+  } time_src_e;
+
   // Core settings carried by a CONFIG entry; index 0 of the per-gain enables is the low gain
   typedef struct packed {
     chmask_t ch_mask;
@@ -117,6 +123,7 @@ package gr_pkg;
     logic [GAINS-1:0] ped_sup_en;
     wcnt_t trunc_limit;
     wcnt_t derand_high_water;
+    time_src_e time_src;
   } core_cfg_t;
 
   localparam int CORE_CFG_W = $bits(core_cfg_t);
@@ -129,7 +136,8 @@ package gr_pkg;
       ped_sub_en: '0,
       ped_sup_en: '0,
       trunc_limit: wcnt_t'(511),
-      derand_high_water: wcnt_t'(384)
+      derand_high_water: wcnt_t'(384),
+      time_src: TIME_SRC_WILK
   };
 
   // Tagged stream entries, bunch domain to core
@@ -204,7 +212,8 @@ package gr_pkg;
 
   typedef struct packed {
     logic [3:0] marker;
-    logic [3:0] res_code;
+    time_src_e time_src;
+    res_t res_code;
     evnum_t evnum;
   } header0_t;
 
@@ -272,6 +281,7 @@ package gr_pkg;
   localparam int COL_END_TIMEOUT = COL_W;
   localparam int COL_END_STUCK = COL_W + 1;
   localparam int COL_END_STALE = COL_W + 2;
+  localparam int COL_END_NO_STAMP = COL_W + 3;
 
   localparam int UPF_LEVEL_W = $clog2(UPLINK_FIFO_DEPTH) + 1;
 
@@ -370,6 +380,7 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_IND_DATA = 8'h32;
   localparam logic [7:0] GR_REG_IND_CMD = 8'h3A;
   localparam logic [7:0] GR_REG_IND_STATUS = 8'h3B;
+  localparam logic [7:0] GR_REG_FINE_CTRL = 8'h3C;
   localparam logic [7:0] GR_REG_BCID = 8'h40;
   localparam logic [7:0] GR_REG_EVENT_COUNT = 8'h42;
   localparam logic [7:0] GR_REG_ORBIT = 8'h45;
@@ -393,6 +404,10 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_CNT_DROPPED_HITS = 8'h6C;
   localparam logic [7:0] GR_REG_CNT_TP_LOST = 8'h6E;
   localparam logic [7:0] GR_REG_CNT_TP_MISSING = 8'h70;
+  localparam logic [7:0] GR_REG_CNT_FINE_BAD_TAPS = 8'h72;
+  localparam logic [7:0] GR_REG_CNT_FINE_NO_STAMP = 8'h74;
+  localparam logic [7:0] GR_REG_CNT_FINE_NO_BUNCH = 8'h76;
+  localparam logic [7:0] GR_REG_CNT_FINE_LOCK_LOSS = 8'h78;
 
   // Register fields
   localparam int CTRL_RUN = 0;
@@ -417,6 +432,8 @@ package gr_pkg;
   localparam int STATUS_SRESET = 2;
   localparam int STATUS_CORE_RESET = 3;
   localparam int STATUS_TRAIN_PHASE = 4;
+  localparam int STATUS_FINE_LOCK = 5;
+  localparam int FINE_CTRL_TIME_SRC = 0;
   localparam int TP_CTRL_ENABLE = 0;
   localparam int TP_CTRL_LATENCY_LSB = 8;
 
@@ -568,5 +585,116 @@ package gr_pkg;
   } tp_ctrl_t;
 
   localparam tp_ctrl_t TP_CTRL_RESET = '{enable: 1'b0, latency: tp_lat_t'(TP_LAT_RESET)};
+
+  // Fine time stamps
+  localparam int FINE_REGS = 65;
+  localparam int FINE_REF = 64;
+  localparam int FINE_SEL_W = 7;
+  localparam int FINE_TAPS = 32;
+  localparam int FINE_PHASE_W = 5;
+  localparam int FINE_COUNT_W = 9;
+  localparam int FINE_CYCLE_W = 11;
+  localparam int FINE_TIME_W = FINE_CYCLE_W + FINE_PHASE_W;
+  localparam int FINE_STAMP_W = 12;
+  localparam int FINE_GUARD = 32;
+  localparam int FINE_STAMP_MIN = -FINE_GUARD;
+  localparam int FINE_STAMP_MAX = 339;
+  localparam int FINE_AGE_MAX = 480;
+  localparam int FINE_HOLDOFF = 5;
+  localparam int FINE_RUN_MIN = 12;
+  localparam int FINE_RUN_MAX = 20;
+  localparam int FINE_HIST = 32;
+  localparam int FINE_HIST_W = 5;
+  localparam int FINE_HQ_DEPTH = 16;
+  localparam int FINE_HQ_SLACK = 6;
+  localparam int FINE_PLACE_WAIT = 24;
+  localparam int FINE_WQ_DEPTH = 8;
+  localparam int FINE_MSG_DEPTH_LOG2 = 2;
+  localparam int FINE_DONE_AGE = 4;
+  localparam int FINE_RSP_LATENCY = 2;
+
+  typedef logic [FINE_SEL_W-1:0] fine_sel_t;
+  typedef logic [FINE_TAPS-1:0] fine_taps_t;
+  typedef logic [FINE_PHASE_W-1:0] fine_phase_t;
+  typedef logic [FINE_COUNT_W-1:0] fine_count_t;
+  typedef logic [FINE_CYCLE_W-1:0] fine_cycle_t;
+  typedef logic [FINE_TIME_W-1:0] fine_time_t;
+  typedef logic [FINE_STAMP_W-1:0] fine_stamp_t;
+  typedef logic [FINE_REGS-1:0] fine_regmask_t;
+
+  localparam fine_stamp_t FINE_NO_STAMP = 12'h800;
+
+  // Column message, gr_colmgr to gr_fine, one per bunch
+  typedef struct packed {
+    ts_t  ts;
+    col_t col;
+    logic valid;
+  } fine_msg_t;
+
+  localparam int FINE_MSG_W = $bits(fine_msg_t);
+
+  // Decoded register read, gr_fine_read to gr_fine_hist
+  typedef enum logic [1:0] {
+    FINE_RD_HIT    = 2'd0,
+    FINE_RD_REF    = 2'd1,
+    FINE_RD_MARKER = 2'd2
+  } fine_rd_kind_e;
+
+  typedef struct packed {
+    fine_rd_kind_e kind;
+    ch_t ch;
+    ts_t ts;
+    fine_time_t time_ext;
+  } fine_read_t;
+
+  // History entry of one bunch
+  typedef struct packed {
+    ts_t ts;
+    logic ref_valid;
+    fine_time_t t_ref;
+    logic msg_valid;
+    logic col_valid;
+    col_t col;
+  } fine_bunch_t;
+
+  // Head of the hit queue with the bunches it can belong to
+  typedef struct packed {
+    logic marker;
+    ts_t ts;
+    ch_t ch;
+    fine_time_t time_ext;
+  } fine_hit_t;
+
+  typedef struct packed {
+    fine_bunch_t prev;
+    fine_bunch_t main;
+    fine_bunch_t next;
+  } fine_cand_t;
+
+  // Stamp write, placement to the store
+  typedef struct packed {
+    ts_t ts;
+    col_t col;
+    ch_t ch;
+    fine_stamp_t stamp;
+  } fine_wr_t;
+
+  // Stamp read by the conversion drain
+  typedef struct packed {
+    col_t col;
+    ch_t  ch;
+  } fine_rd_req_t;
+
+  typedef struct packed {
+    logic valid;
+    fine_stamp_t stamp;
+  } fine_rd_rsp_t;
+
+  // Fine counts, each a pulse of at most one per core cycle
+  localparam int FCNT_BAD_TAPS = 0;
+  localparam int FCNT_NO_STAMP = 1;
+  localparam int FCNT_NO_BUNCH = 2;
+  localparam int FCNT_LOCK_LOSS = 3;
+  localparam int FCNT_COUNT = 4;
 
 endpackage

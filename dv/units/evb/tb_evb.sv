@@ -337,8 +337,8 @@ module tb_evb #(
 
     // Headers and end of event around the payload
     flags.truncated |= truncated;
-    flags.reserved = 1'b0;
-    header0 = '{marker: HEADER_MARKER, res_code: 4'(model_res), evnum: event_entry.evnum};
+    flags.no_stamp = 1'b0;
+    header0 = '{marker: HEADER_MARKER, time_src: TIME_SRC_WILK, res_code: res_t'(model_res), evnum: event_entry.evnum};
     header1 = '{bcid: event_entry.bcid, flags: flags, wcount: wcnt_t'(payload + 4)};
     eoe = '{
         marker: EOE_MARKER,
