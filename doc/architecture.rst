@@ -610,11 +610,10 @@ The main bunch of a hit with time ``T`` is the latest history entry with a
 reference edge ``t_ref <= T``. Compares are made on ages against ``i_now``,
 so the 16-bit times never wrap inside the 480-cycle read age. An entry whose
 ``ts`` is not the main bunch plus or minus one is presented with its valid
-bits clear. A hit may be placed when the history holds a reference edge
-later than ``T + 32``, or when ``i_now`` has passed the hit's cycle by
-``FINE_PLACE_WAIT`` (24) cycles, whichever comes first. The candidates can
-then no longer change, because every later reference edge is later than
-``T + 32`` and every column message of their bunches has arrived.
+bits clear. ``o_h_valid`` rises for a hit when it may be placed under the
+rule in the interface specification (section Bunches), with
+``FINE_PLACE_WAIT`` counted against ``i_now``. The candidates can then no
+longer change.
 
 .. list-table:: Ports of ``gr_fine_place``
    :header-rows: 1
@@ -703,13 +702,15 @@ queue head leaves in one cycle without using the store port.
      - out
      - as on ``gr_fine``
 
-A write whose ``ts`` is not the owner of its column is dropped and still
-uses its turn. A message and a write in the same cycle apply the message
+A write whose ``ts`` is not the owner of its column, or whose channel's
+valid bit is already set, is dropped and still uses its turn. A message and a write in the same cycle apply the message
 first. When the read and the write both request, the one that lost the
 last contested cycle wins, so each gets every second cycle. The RAM is
 ``gr_ram_sp`` with 2,048 words of 12 bits at address ``{col, ch}``, which
 the wrapper maps to one fakeram7_2048x39. The valid bits, owners and done
-bits are flops.
+bits are flops. After reset every column has no owner and its done bit set.
+The store asserts that every message is for a bunch later than the last
+one completed.
 
 .. list-table:: Ports of ``gr_fine_done``
    :header-rows: 1
@@ -1133,6 +1134,15 @@ Budgets
      - at most 139,000 core cycles
      - 131,072 counts, 32 runs of at most 120 cycles of reset and settle, 16
        drains of 36 cycles, settling and handshakes
+   * - Fine time stamps, burst of every channel in one bunch
+     - read within about 75 core cycles
+     - 64 hit reads, about seven reference reads, synchronizers
+   * - Fine time stamps, edge to write
+     - below about 320 core cycles
+     - 128 guard writes sharing the port with back-to-back drains
+   * - Fine time stamps, bunch history
+     - 32 bunches (307 core cycles)
+     - the oldest hit that can still be held
 
 These are design estimates. Measured figures are in the README, each with the
 make target that measured it.

@@ -5,8 +5,8 @@ The bunch clock ``i_clk_bx`` and the core clock ``i_clk_core`` are
 asynchronous. Every signal that passes between them goes through
 ``gr_xdom``, which holds the reset synchronizer, three asynchronous FIFOs, a
 mailbox, two banks of level synchronizers, the count crossing and the
-soft-reset handshake, and in the continuous build the bunch count and the
-trigger-primitive result array. No
+soft-reset handshake, and in the continuous build the bunch count, the
+trigger-primitive result array and the column-message FIFO. No
 other register of one domain is read in the other. The synchronizer flops,
 the pulse catch cells, the RAMs and the triplicated registers sit behind the
 wrappers in ``rtl/cells``, so that a chip flow can map each one to a library
@@ -69,6 +69,12 @@ cell or a macro.
      - 64
      - ``gr_tp``
      - ``gr_tplink``
+   * - column messages (``fmsg``)
+     - bunch to core
+     - ``FINE_MSG_W`` (15)
+     - 4
+     - ``gr_colmgr``
+     - ``gr_fine``
 
 Resets
 ------
@@ -375,7 +381,8 @@ gr_xdom ports
 ``B2C_DEPTH_LOG2`` (3), ``RET_W``, ``RET_DEPTH_LOG2`` (3), ``UPW_W`` (34),
 ``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B``, ``LEVELS_B2C``,
 ``COUNTS_C2B``, ``COUNT_W`` (4), ``TP_ARRAY`` (0), ``TS_W`` (9),
-``TP_SLOT_W`` (6) and ``TP_ENTRY_W`` (38). Ports with ``_w_`` belong to the writing domain and ports
+``TP_SLOT_W`` (6), ``TP_ENTRY_W`` (38), ``FINE_MSG`` (0), ``FINE_MSG_W``
+(15) and ``FINE_MSG_DEPTH_LOG2`` (2). Ports with ``_w_`` belong to the writing domain and ports
 with ``_r_`` to the reading domain of their FIFO.
 
 .. list-table::
@@ -446,6 +453,9 @@ with ``_r_`` to the reading domain of their FIFO.
    * - bunch count, result array
      - see `Trigger primitives`_
      - both
+   * - column messages
+     - see `Fine time stamps`_
+     - both
 
 The bunch side of each FIFO is stopped by ``o_bx_quiesce`` inside
 ``gr_xdom``, so a bunch unit never sees a transfer offered during a
@@ -506,6 +516,72 @@ every entry it takes.
      - out
      - bunch, falling edge
      - entry read
+
+Fine time stamps
+----------------
+
+The continuous build sets ``FINE_MSG``, which adds the column-message FIFO
+from ``gr_colmgr`` to ``gr_fine``. It is a ``gr_afifo`` of
+``2^FINE_MSG_DEPTH_LOG2`` (4) entries of ``fine_msg_t`` (``FINE_MSG_W``,
+15 bits), stopped and cleared with the other FIFOs in the soft-reset
+handshake. In the train build it is not built and its outputs read 0.
+
+The FIFO is never full. ``gr_colmgr`` writes at most one message per bunch
+clock, and ``gr_fine`` takes every message in the cycle it appears, except
+while the core is in reset, when the bunch side is stopped as well. A
+message written at a bunch edge is read three to four core cycles later,
+before the next bunch edge at any ratio of 384 MHz to 40 MHz, and its space
+returns to the writer two to three bunch edges after that read. At a write
+the writer therefore sees at most three earlier messages, and the fourth
+entry is free. ``gr_colmgr`` asserts that the FIFO has room whenever it
+writes.
+
+.. list-table:: Column-message ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Function
+   * - ``i_fmsg_w_valid``, ``o_fmsg_w_ready``, ``i_fmsg_w_data``
+     - in, out, in
+     - bunch
+     - write side
+   * - ``o_fmsg_r_valid``, ``i_fmsg_r_ready``, ``o_fmsg_r_data``
+     - out, in, out
+     - core
+     - read side, from the head register
+
+A message is written at the bunch edge that opens its column and reaches
+``gr_fine`` three to four core cycles later, before the reference edge of
+the next bunch has been read. The message of a bunch is therefore in the
+history before any hit of that bunch can be placed.
+
+The lock level of ``gr_fine`` crosses to ``gr_cfg`` as one more bit of the
+core-to-bunch level bank, and the four fine counts as four more counts of
+the count crossing. Each is at most one per core cycle, which gives at most
+10 per bunch period at 384 MHz against 40 MHz.
+
+Interpolator inputs
+~~~~~~~~~~~~~~~~~~~
+
+The 65 ready lines and the lock line are asynchronous to both clocks. Each
+passes through its own ``gr_cell_sync`` of two stages on the core clock,
+reset to 0, inside ``gr_fine_read``. Each ready line is a level that holds
+until its register is cleared, so a line that rises while it is sampled is
+seen one cycle later at most. ``gr_fine`` trusts no ready line for five
+cycles after it selects the register, which covers the clear, the
+clear-to-ready time and both stages. The taps and the latched counts are not
+synchronized. They are stable from the rise of the ready line until the
+clear, and the select reaches them through the interpolator's multiplexer,
+so they are ordinary inputs of the core clock, constrained by the
+select-to-data time.
+
+``o_fine_count_fall`` is the one register of the core domain that the
+falling edge loads. It takes ``o_fine_count_rise``, a path of half a core
+period (1.3 ns) with no logic. Both count registers drive the pins without
+logic behind them, so that every copy the interpolator latches changes one
+bit at a time.
 
 Discriminator capture
 ---------------------
@@ -569,6 +645,8 @@ Any other size above 4,096 bits stops elaboration with an error.
    * - at most 1,024 words of at most 34 bits (512 × 34, 576 × 26)
      - one ``fakeram7_256x34`` per 256 words, selected by the upper address
        bits
+   * - 1,025 to 2,048 words of at most 39 bits (2,048 × 12)
+     - one ``fakeram7_2048x39``
 
 Timing constraints
 ------------------
@@ -591,6 +669,13 @@ the falling bunch edge loads. An entry is stable for more than one bunch
 clock before that edge, so the maximum delay of one core period leaves a wide
 margin. The mask levels use the bank ``u_levels_to_core``, whose inputs come
 from one bunch register in ``gr_core``.
+
+The column-message FIFO adds the same paths as the other FIFOs. The
+interpolator's taps and latched counts are core-clock inputs whose input
+delay is the select-to-data time of 1.8 ns after the edge that changes
+``o_fine_sel``. The ready and lock lines go straight into their
+synchronizers and need no constraint beyond a false path. The path from
+``o_fine_count_rise`` to the falling-edge register has half a period.
 
 Verification
 ------------
@@ -617,6 +702,10 @@ entry of every bunch three bunches later, the bunch side reads the entry of
 eight bunches back on every falling edge, and the read data must equal the
 last entry written. Where the core clock is more than three times faster
 than the bunch clock, the tag read must also be the bunch eight back.
+
+``tb_xdom`` also drives the column-message FIFO with one message per bunch
+clock and a reader that is always ready, and checks that ``o_fmsg_w_ready``
+never falls outside a handshake.
 
 ``tb_cells`` checks the RAM wrapper against a model, with and without the
 macro mapping, and the capture path with pulses of 1 ns and more at random

@@ -421,3 +421,116 @@ specification first and the RTL after it.
        queue's structural invariants as helper assertions, each with its
        simulator twin and a planted fault.
      - ``make formal`` (``formal_l1m_order_small``), ``make formal-faults``
+
+Fine time stamps
+----------------
+
+The plan for fine time stamps was reviewed before its RTL by working it
+through the units it touches and recomputing its budgets. Each finding was
+fixed in the plan. The runs named below are planned: they run on
+``gr_cont_top`` with the interpolator selected, each against the model, and
+the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-44
+     - high
+     - R = 8, latency 1 and a calibration pulse on all 64 channels with
+       small charges: the charge run ends near count 30, and the column
+       drains while about eight hit registers are still unread, so those
+       channels go out as 0x800.
+     - A column is drained only when ``gr_fine`` reports its bunch
+       complete, and the results wait in the capture banks meanwhile.
+     - ``cont_top/fine_latency1``, ``cont_top/fine_burst``, ``fine/*``
+       (planned)
+   * - DR-45
+     - high
+     - The reference register latches the bunch edge 1 ns before the
+       discriminator flops sample it, and a hit 0.5 ns after the reference
+       edge goes to bunch ``n`` in ``gr_trig`` but only to bunch ``n + 1``
+       in a one-sided guard, so column ``n`` has a hit and no stamp.
+     - A two-sided guard of 32 units: a hit within the guard on either side
+       of a reference edge is written for both bunches, and stamps span -32
+       to 339.
+     - ``cont_top/fine_edge``, ``cont_top/fine_random``, ``fine/*``
+       (planned)
+   * - DR-46
+     - high
+     - A register is cleared and a new edge latches 1 ns later, so its
+       ready line is never seen low, and a rule that waits for a low line
+       never selects the register again.
+     - A hold-off of five cycles after each select, after which a high
+       ready line is a new edge, and the clear and latch timing specified.
+     - ``cont_top/fine_clear_edge``, ``cont_top/fine_full_reg``,
+       ``fine/*`` (planned)
+   * - DR-47
+     - high
+     - One read per cycle with the clear tied to the current select: the
+       clear hits the register being sampled, whose edge is lost, and the
+       register sampled before it is never cleared.
+     - ``o_fine_clear_sel`` trails ``o_fine_sel`` by one cycle, so a
+       register is always sampled before it is cleared and reads and
+       clears pipeline at one per cycle.
+     - ``cont_top/fine_random``, ``cont_top/fine_burst``,
+       ``cont_top/fine_clear_edge``, ``fine/*`` (planned)
+   * - DR-48
+     - medium
+     - A burst of 64 channels inside the guard makes 128 writes. With
+       drains holding the port and back-to-back short conversions, reads
+       start after about 190 cycles, when their bunches have left a
+       16-entry history and an 8-bit count is near its wrap (a read at age
+       256 extends to age 0).
+     - An eight-entry write queue so that reads go on during drains, port
+       turns between the drain and the writes, 9-bit counts with the read
+       age asserted at most 480, a 32-bunch history, and the budgets
+       restated (burst read within about 75 cycles, edge to write below
+       about 320).
+     - ``cont_top/fine_burst``, ``cont_top/fine_latency1``, ``fine/*``
+       (planned)
+
+The review found the 12-bit field wide enough for the two-sided range.
+
+.. list-table:: Planned runs of the fine time stamps
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - What it covers
+   * - ``cont_top/fine_random``
+     - random hits and accepts, every stamp compared within one unit
+   * - ``cont_top/fine_edge``
+     - hits within one core period of a bunch edge on both sides
+   * - ``cont_top/fine_burst``
+     - an edge on every channel in one bunch, inside the guard
+   * - ``cont_top/fine_clear_edge``
+     - an edge just after the clear of its register
+   * - ``cont_top/fine_full_reg``
+     - a second edge while its register is full
+   * - ``cont_top/fine_lock``
+     - lock loss and relock in the middle of a run
+   * - ``cont_top/fine_time_src``
+     - ``TIME_SRC`` changed both ways with events in flight
+   * - ``cont_top/fine_latency1``
+     - latency 1 with short charge runs while drains run back to back
+   * - ``cont_top/fine_sreset_bunch``
+     - a bunch soft reset alone in traffic, with an access in the first
+       cycle after it
+   * - ``cont_top/fine_sreset_core``
+     - a core soft reset alone in traffic, with an access in the first
+       cycle after it
+   * - ``cont_top/fine_reset``
+     - ``i_rst_n`` in traffic
+   * - ``cont_top/fine_random_state``
+     - a random start state
+   * - ``cont_top/fine_tp``
+     - the trigger-primitive link enabled as well
+   * - ``fine/*``
+     - ``gr_fine`` alone against an interpolator model (``make test-unit
+       UNIT=fine``)

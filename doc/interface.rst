@@ -73,18 +73,22 @@ Each domain can also be reset alone through the self-clearing bits of
      - ``o_col_erase`` for every column not free; events accepted before and
        during the handshake are lost and numbered, so the next frame's event
        number skips them (see `Events lost to a soft reset`_); ``o_tp_data``
-       sends the idle word until the link has started again
+       sends the idle word until the link has started again; hits of the
+       bunches without a column message count in ``CNT_FINE_NO_BUNCH``
    * - Core soft reset
      - ``gr_wilk`` (conversion aborted), ``gr_ped`` datapath and any
        statistics run (aborted, flagged), ``gr_evb`` (derandomizer emptied),
-       ``gr_tp`` (TOT counters, holding queues, sums)
+       ``gr_tp`` (TOT counters, holding queues, sums), ``gr_fine``
+       (history, queues, stamps and column owners)
      - Pedestal tables and accumulators, core counters, trigger-primitive
        settings
      - a frame in progress is padded and closed as under `Cut frames`_;
        every column held by the core is freed and erased by ``gr_colmgr``;
        the events in the core and the accepts taken during the handshake
        are lost (see `Events lost to a soft reset`_); ``o_tp_data`` sends
-       error words for the bunches ``gr_tp`` did not finalize
+       error words for the bunches ``gr_tp`` did not finalize; columns of
+       bunches before the reset send time 0x800 in interpolator mode (see
+       `Fine time stamps`_)
    * - ``i_rst_n``
      - everything
      - nothing
@@ -1364,6 +1368,226 @@ words carries the stamp instead of the Wilkinson time code, and the time run
 is skipped. The train build keeps the Wilkinson time and has no interpolator
 port.
 
+Interpolator pins and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycle ``N`` is the core clock period that starts at rising core edge ``N``.
+``gr_fine`` counts the cycles and drives the count to the interpolator in
+two copies, both 9-bit Gray codes of ``N mod 512``. ``o_fine_count_rise``
+takes the code of cycle ``N`` at rising edge ``N``. ``o_fine_count_fall``
+takes the same code at the falling edge in the middle of cycle ``N``, so it
+lags the rise count by half a period. A register latches both copies as they
+stand at its edge. Because each copy changes one bit at a time, a latch that
+meets a change takes the old or the new code.
+
+``gr_fine`` reads one register per cycle. It drives ``o_fine_sel`` with the
+register during cycle ``k`` and samples ``i_fine_taps``,
+``i_fine_coarse_rise`` and ``i_fine_coarse_fall`` at edge ``k + 1``. During
+cycle ``k + 1`` it drives ``o_fine_clear`` high with ``o_fine_clear_sel``
+set to that register, while ``o_fine_sel`` already selects the next one.
+A register that is selected is therefore always sampled before it is
+cleared, and reads and clears follow each other at one per cycle.
+``o_fine_clear`` is low in a cycle that follows a cycle with no select.
+
+.. list-table:: Interpolator timing that the block relies on
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Parameter
+     - Value
+     - Reference
+   * - select to data: taps and both counts of the selected register valid
+     - at most 1.8 ns
+     - after the rising edge that starts the select cycle
+   * - data hold after the select changes
+     - at least 0.15 ns
+     - after the next rising edge
+   * - latch to ready high
+     - 0.2 ns to 1.0 ns
+     - after the register's edge
+   * - latched data stable
+     - from ready high until the clear
+     - ---
+   * - clear to ready low
+     - at most 1.0 ns
+     - after the rising edge that starts the clear cycle
+   * - edges ignored while a register is cleared
+     - the whole clear cycle
+     - from the rising edge that starts it to the next
+   * - clear to next latch: an edge is latched if it arrives
+     - at least 0.3 ns after the clear cycle ends
+     - the rising edge that ends the clear cycle
+   * - edges ignored while a register is full
+     - from its latch until its clear
+     - ---
+   * - skew of tap 0 against the count registers
+     - within ±8 units (a quarter period)
+     - ---
+   * - skew of the reference register against the bunch clock at the
+       discriminator flops
+     - within ±24 units
+     - ---
+   * - DLL taps
+     - 32 per core period, equal within 1 unit
+     - ---
+
+An edge that arrives while its register is full, or during its clear, or
+less than 0.3 ns after the clear, is not latched and gets no stamp.
+
+Tap pattern
+~~~~~~~~~~~
+
+Tap ``k`` (``i_fine_taps[k]``) is the core clock delayed by ``k/32`` of a
+period. A register latched ``p`` units after a rising core edge, as the DLL
+sees it (``p`` from 0 to 31), holds tap ``k`` = 1 when ``(p - k) mod 32`` is
+below 16, with a clock of 50 % duty cycle. The taps ``p - 15`` to ``p`` are
+therefore 1 and the taps ``p + 1`` to ``p + 16`` are 0, indices modulo 32.
+
+.. list-table:: Examples of clean patterns
+   :header-rows: 1
+
+   * - Phase ``p``
+     - ``i_fine_taps`` (bit 31 on the left)
+   * - 0
+     - ``1111_1111_1111_1110_0000_0000_0000_0001``
+   * - 1
+     - ``1111_1111_1111_1100_0000_0000_0000_0011``
+   * - 15
+     - ``0000_0000_0000_0000_1111_1111_1111_1111``
+   * - 16
+     - ``0000_0000_0000_0001_1111_1111_1111_1110``
+   * - 31
+     - ``1111_1111_1111_1111_0000_0000_0000_0000``
+
+A bubble is a single tap that differs from both its neighbours. ``gr_fine``
+decodes the phase as follows, with every index modulo 32:
+
+#. Filter each tap with its two neighbours: ``f[k]`` is the majority of
+   taps ``k - 1``, ``k`` and ``k + 1``.
+#. The pattern is valid when ``f`` has exactly one ``k`` with ``f[k]`` = 1
+   and ``f[k + 1]`` = 0, and between 12 and 20 of the 32 ``f[k]`` are 1.
+#. The phase is that ``k``.
+
+A clean pattern gives its own ``p``. A pattern with at most one bubble next
+to each of its two transitions gives a phase within one unit of the ideal
+one. Any other pattern has no valid transition: the read is discarded, the
+register is cleared as usual and ``CNT_FINE_BAD_TAPS`` counts it. The hit
+then gets no stamp, and a discarded reference leaves its bunch without a
+reference edge.
+
+Hit times
+~~~~~~~~~
+
+The phase chooses the copy of the count that was not changing when the
+register latched, which tolerates a skew of a quarter period between the
+DLL and the count registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Count ``c`` (binary, modulo 512)
+   * - 8 to 23
+     - the rise count
+   * - 24 to 31
+     - the fall count
+   * - 0 to 7
+     - the fall count plus 1
+
+``gr_fine`` extends ``c`` against its own cycle number. The read age, the
+number of cycles from the latch to the extension, is at most 480, well below
+the 512 at which a 9-bit count would alias, because every register is read
+within about 75 cycles of its edge in the worst burst. An assertion checks
+the age. The time of the register is then ``T = 32 N + p``, where ``N`` is
+the extended cycle number and ``p`` the phase, on an 11-bit cycle scale.
+Only differences of times are used, so the scale's origin never shows.
+
+Reading order
+~~~~~~~~~~~~~
+
+Each ready line passes through a two-flop synchronizer. In every cycle
+``gr_fine`` selects the reference register when its synchronized ready line
+is high and it is out of hold-off. Otherwise it selects the first hit
+register at or after a round-robin pointer whose synchronized ready line is
+high and which is out of hold-off, and moves the pointer past it. A register
+selected in cycle ``k`` is in hold-off, and is not selected again, before
+cycle ``k + 5``. The hold-off covers the clear, the clear-to-ready time and
+the synchronizer. From then on a high ready line means a new edge. The line is never required to be seen low,
+because a new edge can follow a clear by less than a core period.
+
+Hit registers are read only while the hit queue inside ``gr_fine`` has room.
+The queue fills only while stamps wait for the store port (see `Stamp
+store`_) or hits wait for their bunches, so a burst of one edge on every
+channel in one bunch, outside the guard, is read within about 75 cycles: 64
+hit reads, about seven reference reads and the synchronizers.
+
+Bunches
+~~~~~~~
+
+``gr_fine`` keeps a copy of the 9-bit bunch count, which steps two to three
+cycles after each rising bunch edge. A reference edge with time ``T_ref`` is
+paired with bunch ``s`` when the copy first showed ``s`` in a cycle ``N_s``
+with ``0 <= 32 N_s - T_ref < 288``. A reference with no such bunch is
+dropped, and a bunch with no paired reference takes no stamp. ``gr_colmgr``
+sends each bunch's count and column (or none, when the bunch was blind or no
+column was opened) through a small FIFO, and ``gr_fine`` keeps the last 32
+bunches as ``{count, T_ref, column}``. A bunch is *known* when both its
+reference edge and its column message have arrived.
+
+A hit with time ``T`` belongs to bunch ``n`` when
+``T_ref(n) <= T < T_ref(n + 1)``. The reference register and the
+discriminator flops of ``gr_trig`` see the bunch edge at slightly different
+times, so ``gr_trig`` can give a hit close to an edge to either bunch. A hit
+with ``T_ref(n + 1) - 32 <= T < T_ref(n + 1) + 32`` is therefore written for
+both bunch ``n`` and bunch ``n + 1``. The guard of 32 units (one core
+period) covers the skew of the reference register and the setup window of
+the flops. The stamp for a bunch ``b`` is ``T - T_ref(b)``. It lies between
+-32 and 339 units at 40 MHz (a bunch is 307.2 units) and is held as 12-bit
+two's complement.
+
+A hit is placed once a reference edge later than ``T + 32`` has been read,
+or once 24 cycles have passed since its latch, whichever comes first, so
+every bunch it can belong to is known if it ever will be. Each bunch that
+the rule gives the hit takes a stamp when it is known, its message carries a
+column and the stamp lies between -32 and 339. A hit for which none of those
+bunches is known is counted in ``CNT_FINE_NO_BUNCH``. A hit whose bunch is
+known but had no column is dropped without a count.
+
+Stamp store
+~~~~~~~~~~~
+
+The stamps are kept per column and channel (2,048 entries), each with a
+valid bit, and each column has an owner, the bunch whose column message
+assigned it. The column message clears the 64 valid bits of its column and
+makes its bunch the owner before any stamp of that bunch is written. A stamp
+is written only into a column that its bunch still owns, and only into a
+channel whose valid bit is clear, so the first stamp of a channel in a
+bunch stays. A late stamp for an erased or released column that has been
+opened again is dropped.
+
+Placed stamps wait in an eight-entry write queue. The store has one port,
+shared by the writes and by the conversion drain, which reads one entry per
+channel. When both want the port in one cycle they take turns, and the
+drain stalls for the cycles it loses. Hit reads pause only while the queues
+are full. In the worst case, an edge on every channel inside the guard (128
+writes) while drains run back to back, the last stamp is written below
+about 320 cycles after its edge.
+
+Completion
+~~~~~~~~~~
+
+In interpolator mode a column is drained only after its bunch is complete,
+so that every stamp of the bunch has been written or counted as lost. Bunch
+``n`` is complete once the reference edge of bunch ``n + 2`` has been read
+(or the copy of the bunch count has reached ``n + 4``, when that reference
+is missing), every hit register whose synchronized ready line was high at
+that point, or which was in hold-off, has been read, and every stamp placed
+from those reads has left the write queue. A column whose owner is unknown
+(after a core soft reset) is complete at once. In quiet conditions a bunch
+is complete about one and a half bunch clocks after it ends. A conversion
+with latency 1 and a short charge run can reach its drain earlier, and then
+waits with its results in the capture banks.
+
 Time field
 ~~~~~~~~~~
 
@@ -1389,6 +1613,90 @@ time source in force when it was accepted, and header 0 bit 27 gives it.
 No stamp takes the value 0x800 (-2,048). A hit channel with time 0x800 adds
 one to ``CNT_FINE_NO_STAMP`` and sets ``no_stamp`` (header 1 bit 19) on its
 event.
+
+Conversion in interpolator mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a column whose CONFIG entry selects the interpolator, ``gr_wilk`` runs
+the charge run only. ``o_rd_time`` is 0 during it, ``o_rd_col_en`` falls and
+``o_rd_time`` rises at the edge where the charge run ends, and the time
+fields come from the store as in `Time field`_. A comparator fault of the
+charge run sets its flags as before. A column then takes at most
+``RAMP_RESET + RAMP_SETTLE + 2^R + 2 + 2C + 3`` core cycles plus the wait
+for completion, where the second ``C`` is the most the port turns can add
+to the drain of ``C`` channels.
+
+.. list-table:: Interpolator mode, default ramp counts, 64 channels, every comparator at full scale
+   :header-rows: 1
+
+   * - R
+     - Cycles per column (at most, without the completion wait)
+     - Time per column
+   * - 8
+     - 469
+     - 1.22 µs
+   * - 9
+     - 725
+     - 1.89 µs
+   * - 10
+     - 1,237
+     - 3.22 µs
+   * - 11
+     - 2,261
+     - 5.89 µs
+   * - 12
+     - 4,309
+     - 11.22 µs
+
+Lock
+~~~~
+
+``i_fine_lock`` passes through a two-flop synchronizer. While the
+synchronized lock is low, ``gr_fine`` reads and discards every register,
+references included, and writes no stamp. The hit channels of the columns
+of those bunches are therefore sent with time 0x800, counted in
+``CNT_FINE_NO_STAMP``, and their events carry ``no_stamp``. Each fall of
+the synchronized lock adds one to ``CNT_FINE_LOCK_LOSS``. The lock being low
+after ``i_rst_n`` is not counted. When the lock rises again, ``gr_fine``
+reads and discards every register that is ready or in hold-off once more,
+because its taps may predate the lock, and then resumes.
+``STATUS.FINE_LOCK`` is high while the lock is high and no such pass is
+running, as seen in the bunch domain through a level synchronizer (within
+four bunch clocks). A lock pulse shorter than two core periods may be
+missed.
+
+Resets
+~~~~~~
+
+A core soft reset clears ``gr_fine``: the history, the queues, the valid
+bits and the owners, so every column is complete and holds no stamp. On
+leaving the reset ``gr_fine`` reads and discards every ready register once
+before it places hits, because their latched counts may be too old to
+extend. Columns of bunches before the reset that are converted after it
+(their accepts were queued in the bunch domain) therefore send 0x800 for
+their hit channels, counted and flagged. The cycle count restarts from 0.
+
+A bunch soft reset stops the column messages from the request to the end of
+the handshake, and the FIFO is cleared inside it. Hits in those bunches
+find no bunch and are counted in ``CNT_FINE_NO_BUNCH``. Their columns are
+freed by the handshake anyway. ``gr_fine`` keeps running.
+
+``i_rst_n`` resets both, and ``o_fine_sel``, ``o_fine_clear_sel``,
+``o_fine_clear`` and both counts are 0 while the core is in reset. The
+registers that were ready then are read and discarded as after a core soft
+reset.
+
+Counters
+~~~~~~~~
+
+The four ``CNT_FINE_*`` counters count in the core and reach ``gr_cfg``
+through the count crossing, each at most one count per core cycle, like the
+column fault counts. A count reaches the register within eight bunch
+clocks, counts close together are never merged, a soft reset never adds or
+drops a count, and ``i_rst_n`` clears them. ``CNT_FINE_NO_STAMP`` is counted
+by the conversion drain, one per hit channel of a converted column (not
+masked in ``CH_MASK``), a channel later suppressed or truncated included.
+The other three are counted by ``gr_fine`` whatever ``TIME_SRC`` is.
 
 Train build
 -----------
@@ -2370,6 +2678,25 @@ Errors
      - error word, ``CNT_TP_MISSING``
    * - trigger-primitive sum above 16,383
      - saturated at 16,383
+   * - interpolator tap pattern with no valid transition
+     - read discarded, register cleared, ``CNT_FINE_BAD_TAPS``; the hit has
+       no stamp, or the bunch has no reference edge
+   * - interpolator hit whose bunches are not known (no reference edge or no
+       column message)
+     - no stamp, ``CNT_FINE_NO_BUNCH``
+   * - bunch without a reference edge
+     - the bunch takes no stamp
+   * - hit channel without a stamp, interpolator mode
+     - time 0x800, ``no_stamp``, ``CNT_FINE_NO_STAMP``
+   * - interpolator edge while its register is full or being cleared
+     - not latched; the channel keeps the stamp of the earlier edge or has
+       none
+   * - interpolator lock low
+     - every register read and discarded, no stamp, ``CNT_FINE_LOCK_LOSS``
+       per fall, ``STATUS.FINE_LOCK`` low, a discard pass after the lock
+       returns
+   * - stamp for a column that its bunch no longer owns
+     - dropped
 
 Requests that meet
 ------------------
@@ -2424,6 +2751,27 @@ Requests that meet
    * - ECR while a soft reset is pending
      - a frame numbered below the expected one adds its own number to
        ``CNT_SRESET_LOST``
+   * - reference and hit registers ready in the same cycle
+     - the reference is read first; the hits follow round robin
+   * - interpolator edge within 32 units of a reference edge
+     - stamped for both bunches, each relative to its own reference edge
+   * - two stamps for one channel of one bunch
+     - the first one written stays
+   * - column message and stamp write for one column in one cycle
+     - the message applies first, so a stamp of the column's previous bunch
+       is dropped
+   * - conversion drain and stamp write on the store port in one cycle
+     - they take turns; the drain stalls for the cycles it loses
+   * - drain of a column whose bunch is not complete, interpolator mode
+     - the drain waits with its results held
+   * - ``TIME_SRC`` changed at a boundary with events in flight
+     - each event follows the value in its CONFIG entry; stamps are kept
+       for every bunch in both modes
+   * - clear of a register and a new edge on it
+     - an edge during the clear cycle or less than 0.3 ns after it is lost;
+       a later one is read after the hold-off
+   * - lock falls while registers are being read
+     - reads from the cycle the synchronized lock is low are discarded
 
 Column ownership
 ----------------
