@@ -95,7 +95,10 @@ module formal_colmgr
       .o_cnt_dropped   (),
       .o_cnt_veto      (),
       .o_event_end     (),
-      .o_free_count    (free_count)
+      .o_free_count    (free_count),
+      .o_fmsg_valid    (),
+      .o_fmsg          (),
+      .i_fmsg_ready    (1'b1)
   );
 
   assign free       = u_colmgr.free_r;

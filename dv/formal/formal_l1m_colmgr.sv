@@ -113,7 +113,10 @@ module formal_l1m_colmgr
       .o_cnt_dropped   (),
       .o_cnt_veto      (),
       .o_event_end     (),
-      .o_free_count    ()
+      .o_free_count    (),
+      .o_fmsg_valid    (),
+      .o_fmsg          (),
+      .i_fmsg_ready    (1'b1)
   );
 
   gr_l1m #(

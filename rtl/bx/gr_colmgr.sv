@@ -42,7 +42,12 @@ module gr_colmgr
     output logic     o_cnt_dropped,
     output logic     o_cnt_veto,
     output logic     o_event_end,
-    output ncol_t    o_free_count
+    output ncol_t    o_free_count,
+
+    // Column message of the next bunch, to the fine time stamps
+    output logic      o_fmsg_valid,
+    output fine_msg_t o_fmsg,
+    input  logic      i_fmsg_ready
 );
 
   localparam int MIN_DEPTH = 4;
@@ -303,6 +308,17 @@ module gr_colmgr
   assign o_event_end = event_end_r;
   assign o_free_count = free_in_depth;
 
+  // Send the bunch count and column that the next edge opens, in the continuous build only
+  if (BUILD == BUILD_CONT) begin : g_fmsg
+    assign o_fmsg_valid = i_rst_n && !i_quiesce;
+    assign o_fmsg = '{ts: i_ts + 1'b1, col: open_en ? open_col : '0, valid: open_en};
+  end else begin : g_no_fmsg
+    logic unused_fmsg;
+    assign o_fmsg_valid = 1'b0;
+    assign o_fmsg = '0;
+    assign unused_fmsg = i_fmsg_ready;
+  end
+
   // Ignore the TS and the channels above this build
   logic unused_inputs;
   assign unused_inputs = ^{i_ts, i_hit, i_gain};
@@ -385,6 +401,22 @@ module gr_colmgr
     a_no_dropped :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cnt_dropped)
     else $error("gr_colmgr: hits dropped in the continuous build");
+  end
+
+  if (BUILD == BUILD_CONT) begin : g_fmsg_checks
+    fine_msg_t fmsg_last_r;
+
+    always_ff @(posedge i_clk) fmsg_last_r <= o_fmsg;
+
+    a_fmsg_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fmsg_valid |-> i_fmsg_ready)
+    else $error("gr_colmgr: column message FIFO full");
+
+    a_fmsg_matches_pins :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_fmsg_valid |=> o_col_sel_en == fmsg_last_r.valid && o_col_sel == fmsg_last_r.col
+        && i_ts == fmsg_last_r.ts)
+    else $error("gr_colmgr: column message apart from the column opened");
   end
 
   a_rd_col_in_build :

@@ -70,6 +70,8 @@ module tb_colmgr_env
   logic cnt_veto;
   logic event_end;
   ncol_t free_count;
+  logic fmsg_valid;
+  fine_msg_t fmsg;
 
   gr_colmgr #(
       .BUILD   (BUILD),
@@ -111,7 +113,10 @@ module tb_colmgr_env
       .o_cnt_dropped   (cnt_dropped),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
-      .o_free_count    (free_count)
+      .o_free_count    (free_count),
+      .o_fmsg_valid    (fmsg_valid),
+      .o_fmsg          (fmsg),
+      .i_fmsg_ready    (1'b1)
   );
 
   colmgr_model model;

@@ -162,7 +162,10 @@ module tb_l1m_env
       .o_cnt_dropped   (cnt_dropped),
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
-      .o_free_count    (free_count)
+      .o_free_count    (free_count),
+      .o_fmsg_valid    (),
+      .o_fmsg          (),
+      .i_fmsg_ready    (1'b1)
   );
 
   gr_l1m #(
