@@ -16,7 +16,10 @@ module gr_xdom #(
     parameter bit TP_ARRAY = 1'b0,
     parameter int TS_W = 9,
     parameter int TP_SLOT_W = 6,
-    parameter int TP_ENTRY_W = 38
+    parameter int TP_ENTRY_W = 38,
+    parameter bit FINE_MSG = 1'b0,
+    parameter int FINE_MSG_W = 15,
+    parameter int FINE_MSG_DEPTH_LOG2 = 2
 ) (
     // Clocks and external reset
     input logic i_clk_bx,
@@ -106,7 +109,15 @@ module gr_xdom #(
     input  logic [ TP_SLOT_W-1:0] i_tp_w_slot,
     input  logic [TP_ENTRY_W-1:0] i_tp_w_data,
     input  logic [ TP_SLOT_W-1:0] i_tp_r_slot,
-    output logic [TP_ENTRY_W-1:0] o_tp_r_data
+    output logic [TP_ENTRY_W-1:0] o_tp_r_data,
+
+    // Column messages, bunch to core
+    input  logic                  i_fmsg_w_valid,
+    output logic                  o_fmsg_w_ready,
+    input  logic [FINE_MSG_W-1:0] i_fmsg_w_data,
+    output logic                  o_fmsg_r_valid,
+    input  logic                  i_fmsg_r_ready,
+    output logic [FINE_MSG_W-1:0] o_fmsg_r_data
 );
 
   logic bx_rst_n;
@@ -370,6 +381,43 @@ module gr_xdom #(
     assign unused_tp   = ^{i_ts_gray, i_tp_w_valid, i_tp_w_slot, i_tp_w_data, i_tp_r_slot};
   end
 
+  // ---------------------------------------------------------------------------
+  // Column messages. The FIFO is stopped and cleared with the others.
+
+  if (FINE_MSG) begin : g_fmsg
+    logic [FINE_MSG_DEPTH_LOG2:0] unused_w_level;
+    logic [FINE_MSG_DEPTH_LOG2:0] unused_r_level;
+
+    gr_afifo #(
+        .WIDTH     (FINE_MSG_W),
+        .DEPTH_LOG2(FINE_MSG_DEPTH_LOG2)
+    ) u_fmsg_fifo (
+        .i_wclk   (i_clk_bx),
+        .i_wrst_n (bx_rst_n),
+        .i_wclr   (bx_xclr),
+        .i_wstop  (bx_quiesce),
+        .i_w_valid(i_fmsg_w_valid),
+        .o_w_ready(o_fmsg_w_ready),
+        .i_w_data (i_fmsg_w_data),
+        .o_w_level(unused_w_level),
+        .i_rclk   (i_clk_core),
+        .i_rrst_n (core_rst_n),
+        .i_rclr   (core_xclr),
+        .i_rstop  (1'b0),
+        .o_r_valid(o_fmsg_r_valid),
+        .i_r_ready(i_fmsg_r_ready),
+        .o_r_data (o_fmsg_r_data),
+        .o_r_level(unused_r_level)
+    );
+  end else begin : g_no_fmsg
+    logic unused_fmsg;
+
+    assign o_fmsg_w_ready = 1'b0;
+    assign o_fmsg_r_valid = 1'b0;
+    assign o_fmsg_r_data  = '0;
+    assign unused_fmsg    = ^{i_fmsg_w_valid, i_fmsg_w_data, i_fmsg_r_ready};
+  end
+
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
@@ -394,6 +442,14 @@ module gr_xdom #(
   assert property (@(posedge i_clk_core) disable iff (!core_rst_n)
       (core_xclr_past && !core_xclr) |-> bx_xclr)
   else $error("gr_xdom: core side released after the bunch side");
+
+  if (FINE_MSG) begin : g_fmsg_checks
+    // Every message offered outside a handshake finds room
+    a_fmsg_never_full :
+    assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n)
+        (i_fmsg_w_valid && !bx_quiesce && !bx_xclr) |-> o_fmsg_w_ready)
+    else $error("gr_xdom: column message FIFO full");
+  end
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module tb_xdom;
   localparam int TS_W = 9;
   localparam int TP_SLOT_W = 6;
   localparam int TP_ENTRY_W = 38;
+  localparam int FINE_MSG_W = 15;
   localparam int TP_WRITE_AGE = 3;
   localparam int TP_READ_AGE = 8;
 
@@ -158,6 +159,9 @@ module tb_xdom;
   logic [TP_ENTRY_W-1:0] tp_w_data;
   logic [TP_SLOT_W-1:0] tp_r_slot;
   logic [TP_ENTRY_W-1:0] tp_r_data;
+  logic fmsg_w_ready;
+  logic fmsg_r_valid;
+  logic [FINE_MSG_W-1:0] fmsg_r_data;
 
   gr_xdom #(
       .STREAM_W      (STREAM_W),
@@ -175,7 +179,9 @@ module tb_xdom;
       .TP_ARRAY      (1'b1),
       .TS_W          (TS_W),
       .TP_SLOT_W     (TP_SLOT_W),
-      .TP_ENTRY_W    (TP_ENTRY_W)
+      .TP_ENTRY_W    (TP_ENTRY_W),
+      .FINE_MSG      (1'b1),
+      .FINE_MSG_W    (FINE_MSG_W)
   ) dut (
       .i_clk_bx           (clk_bx),
       .i_clk_core         (clk_core),
@@ -242,7 +248,13 @@ module tb_xdom;
       .i_tp_w_slot        (tp_w_slot),
       .i_tp_w_data        (tp_w_data),
       .i_tp_r_slot        (tp_r_slot),
-      .o_tp_r_data        (tp_r_data)
+      .o_tp_r_data        (tp_r_data),
+      .i_fmsg_w_valid     (1'b0),
+      .o_fmsg_w_ready     (fmsg_w_ready),
+      .i_fmsg_w_data      ('0),
+      .o_fmsg_r_valid     (fmsg_r_valid),
+      .i_fmsg_r_ready     (1'b1),
+      .o_fmsg_r_data      (fmsg_r_data)
   );
 
   // Core clear, read by the scoreboards
