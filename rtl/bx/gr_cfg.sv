@@ -51,6 +51,8 @@ module gr_cfg
     input  logic                          i_cnt_dropped_hits,
     input  fault_count_t                  i_cnt_tp_lost,
     input  logic                          i_cnt_tp_missing,
+    input  logic                          i_status_fine_lock,
+    input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine,
     output logic                          o_req_valid,
     input  logic                          i_req_ready,
     output ind_req_t                      o_req_data,
@@ -61,7 +63,7 @@ module gr_cfg
 
   localparam logic [6:0] BUILD_VERSION = 7'd1;
   localparam int FIELD_W = 64;
-  localparam int STATUS_W = 5;
+  localparam int STATUS_W = 6;
   localparam int SRESET_W = 2;
   localparam int IND_CMD_W = 2;
   localparam int IND_STATUS_W = 3;
@@ -229,7 +231,8 @@ module gr_cfg
       .i_cnt_ped_stale   (i_cnt_ped_stale),
       .i_cnt_dropped_hits(i_cnt_dropped_hits),
       .i_cnt_tp_lost     (i_cnt_tp_lost),
-      .i_cnt_tp_missing  (i_cnt_tp_missing)
+      .i_cnt_tp_missing  (i_cnt_tp_missing),
+      .i_cnt_fine        (i_cnt_fine)
   );
 
   // ---------------------------------------------------------------------------
@@ -269,7 +272,12 @@ module gr_cfg
 
   assign ind_status = {ind_error_r, ind_not_ready_r, ind_busy_r};
   assign status = {
-    i_status_train, i_core_in_reset, i_status_sreset, i_status_busy, i_status_running
+    (BUILD == BUILD_CONT) && i_status_fine_lock,
+    i_status_train,
+    i_core_in_reset,
+    i_status_sreset,
+    i_status_busy,
+    i_status_running
   };
 
   // Single-byte registers

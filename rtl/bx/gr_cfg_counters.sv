@@ -6,43 +6,48 @@ module gr_cfg_counters
     parameter  build_e BUILD   = BUILD_CONT,
     localparam int     COUNT_W = 32
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_wr_valid,
-    input  logic         [        7:0] i_wr_addr,
-    input  logic         [        7:0] i_rd_addr,
-    output logic                       o_rd_hit,
-    output logic         [        1:0] o_rd_offset,
-    output logic         [COUNT_W-1:0] o_rd_value,
-    input  logic                       i_cnt_sec,
-    input  logic                       i_cnt_ded,
-    input  logic                       i_cnt_blind,
-    input  logic                       i_cnt_overflow,
-    input  logic                       i_cnt_veto,
-    input  logic         [     CH_W:0] i_cnt_automask_n,
-    input  fault_count_t               i_cnt_timeout,
-    input  fault_count_t               i_cnt_stuck,
-    input  logic                       i_cnt_truncated,
-    input  logic                       i_cnt_wrong_phase,
-    input  logic                       i_cnt_lost_valid,
-    input  logic         [       15:0] i_cnt_lost_count,
-    input  logic                       i_cnt_frame,
-    input  fault_count_t               i_cnt_ped_stale,
-    input  logic                       i_cnt_dropped_hits,
-    input  fault_count_t               i_cnt_tp_lost,
-    input  logic                       i_cnt_tp_missing
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_wr_valid,
+    input  logic         [           7:0] i_wr_addr,
+    input  logic         [           7:0] i_rd_addr,
+    output logic                          o_rd_hit,
+    output logic         [           1:0] o_rd_offset,
+    output logic         [   COUNT_W-1:0] o_rd_value,
+    input  logic                          i_cnt_sec,
+    input  logic                          i_cnt_ded,
+    input  logic                          i_cnt_blind,
+    input  logic                          i_cnt_overflow,
+    input  logic                          i_cnt_veto,
+    input  logic         [        CH_W:0] i_cnt_automask_n,
+    input  fault_count_t                  i_cnt_timeout,
+    input  fault_count_t                  i_cnt_stuck,
+    input  logic                          i_cnt_truncated,
+    input  logic                          i_cnt_wrong_phase,
+    input  logic                          i_cnt_lost_valid,
+    input  logic         [          15:0] i_cnt_lost_count,
+    input  logic                          i_cnt_frame,
+    input  fault_count_t                  i_cnt_ped_stale,
+    input  logic                          i_cnt_dropped_hits,
+    input  fault_count_t                  i_cnt_tp_lost,
+    input  logic                          i_cnt_tp_missing,
+    input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine
 );
 
   localparam int STEP_W = 16;
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 20;
 
   // The first counters exist in the continuous build only
-  localparam int CONT_ONLY = 2;
+  localparam int CONT_ONLY = 6;
   localparam int FIRST_BUILT = (BUILD == BUILD_TRAIN) ? CONT_ONLY : 0;
 
   localparam logic [7:0] COUNTER_ADDR[COUNTERS] = '{
       GR_REG_CNT_TP_LOST,
       GR_REG_CNT_TP_MISSING,
+      GR_REG_CNT_FINE_BAD_TAPS,
+      GR_REG_CNT_FINE_NO_STAMP,
+      GR_REG_CNT_FINE_NO_BUNCH,
+      GR_REG_CNT_FINE_LOCK_LOSS,
       GR_REG_CNT_FCMD_SEC,
       GR_REG_CNT_FCMD_DED,
       GR_REG_CNT_BLIND,
@@ -73,6 +78,10 @@ module gr_cfg_counters
       16,
       16,
       16,
+      16,
+      16,
+      16,
+      16,
       32,
       16,
       16
@@ -89,6 +98,10 @@ module gr_cfg_counters
   assign step = '{
           step_t'(i_cnt_tp_lost),
           step_t'(i_cnt_tp_missing),
+          step_t'(i_cnt_fine[FCNT_BAD_TAPS]),
+          step_t'(i_cnt_fine[FCNT_NO_STAMP]),
+          step_t'(i_cnt_fine[FCNT_NO_BUNCH]),
+          step_t'(i_cnt_fine[FCNT_LOCK_LOSS]),
           step_t'(i_cnt_sec),
           step_t'(i_cnt_ded),
           step_t'(i_cnt_blind),

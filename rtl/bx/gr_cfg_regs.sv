@@ -166,6 +166,8 @@ module gr_cfg_regs
   logic cfg_load_r;
   logic [3:0] resolution;
   logic [7:0] tp_rd_data;
+  time_src_e time_src;
+  logic [7:0] fine_rd_data;
 
   // Register file, one triplicated register per field
   for (genvar field = 0; field < FIELDS; field++) begin : g_field
@@ -215,7 +217,7 @@ module gr_cfg_regs
 
   // Read one byte; bits above a field's width read 0
   always_comb begin
-    o_rd_data = tp_rd_data;
+    o_rd_data = tp_rd_data | fine_rd_data;
     for (int field = 0; field < FIELDS; field++) begin
       for (int index = 0; index < MAX_BYTES; index++) begin
         if (index < (FIELD_WIDTH[field] + 7) / 8 && i_rd_addr == 8'(FIELD_ADDR[field] + index)) begin
@@ -268,6 +270,7 @@ module gr_cfg_regs
     core_next.trunc_limit = wcnt_t'(field_q[F_TRUNC_LIMIT]);
     if (core_next.trunc_limit < wcnt_t'(TRUNC_MIN)) core_next.trunc_limit = wcnt_t'(TRUNC_MIN);
     core_next.derand_high_water = wcnt_t'(field_q[F_DERAND_HW]);
+    core_next.time_src = time_src;
   end
 
   // Hold a boundary that falls inside a transaction until its STOP
@@ -405,6 +408,31 @@ module gr_cfg_regs
   end else begin : g_no_tp_ctrl
     assign o_tp_ctrl  = TP_CTRL_RESET;
     assign tp_rd_data = '0;
+  end
+
+  // Time source of the channel words, in the continuous build only
+  if (BUILD == BUILD_CONT) begin : g_fine_ctrl
+    logic field;
+    logic written;
+
+    assign written = i_wr_valid && i_wr_addr == GR_REG_FINE_CTRL;
+
+    gr_cfg_tmr #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'(TIME_SRC_WILK))
+    ) u_fine_field (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_load (written),
+        .i_d    (i_wr_data[FINE_CTRL_TIME_SRC]),
+        .o_q    (field)
+    );
+
+    assign time_src = time_src_e'(field);
+    assign fine_rd_data = (i_rd_addr == GR_REG_FINE_CTRL) ? 8'(field) << FINE_CTRL_TIME_SRC : '0;
+  end else begin : g_no_fine_ctrl
+    assign time_src = TIME_SRC_WILK;
+    assign fine_rd_data = '0;
   end
 
   assign o_bx_cfg   = bx_shadow;

@@ -175,6 +175,8 @@ module tb_cfg_env
       .i_cnt_dropped_hits(cnt_dropped_hits),
       .i_cnt_tp_lost     (cnt_tp_lost),
       .i_cnt_tp_missing  (cnt_tp_missing),
+      .i_status_fine_lock(1'b0),
+      .i_cnt_fine        ('0),
       .o_req_valid       (req_valid),
       .i_req_ready       (req_ready),
       .o_req_data        (req_data),
