@@ -80,6 +80,7 @@ module gr_evb_writer
   logic end_timeout;
   logic end_stuck;
   logic end_stale;
+  logic end_no_stamp;
   /* verilator lint_off UNUSEDSIGNAL */
   core_channel_t channel;
   ent_event_t event_entry;
@@ -94,6 +95,8 @@ module gr_evb_writer
   wcnt_t high_water_nxt;
   res_t res_r;
   res_t res_nxt;
+  time_src_e time_src_r;
+  time_src_e time_src_nxt;
 
   // Event in progress
   state_e state_r;
@@ -187,6 +190,7 @@ module gr_evb_writer
   assign end_timeout = head.payload[COL_END_TIMEOUT];
   assign end_stuck = head.payload[COL_END_STUCK];
   assign end_stale = head.payload[COL_END_STALE];
+  assign end_no_stamp = head.payload[COL_END_NO_STAMP];
 
   // ---------------------------------------------------------------------------
   // Entry processing
@@ -202,6 +206,7 @@ module gr_evb_writer
     payload_limit_nxt = payload_limit_r;
     high_water_nxt = high_water_r;
     res_nxt = res_r;
+    time_src_nxt = time_src_r;
     open_nxt = open_r;
     base_nxt = base_r;
     evnum_nxt = evnum_r;
@@ -240,6 +245,7 @@ module gr_evb_writer
                   config_entry.trunc_limit - wcnt_t'(FRAME_OVERHEAD) : '0;
               high_water_nxt = config_entry.derand_high_water;
               res_nxt = (config_entry.res_code > RES_TOP) ? RES_TOP : config_entry.res_code;
+              time_src_nxt = config_entry.time_src;
             end
 
             // Open an event and reserve its header slots
@@ -253,6 +259,7 @@ module gr_evb_writer
                 evnum_nxt = event_entry.evnum;
                 bcid_nxt = event_entry.bcid;
                 flags_nxt = event_entry.flags;
+                flags_nxt.no_stamp = 1'b0;
                 cols_left_nxt = event_entry.ncol;
                 left_nxt = payload_limit_r;
                 wcount_nxt = wcnt_t'(FRAME_OVERHEAD);
@@ -321,6 +328,7 @@ module gr_evb_writer
                 flags_nxt.conv_timeout = flags_r.conv_timeout || end_timeout;
                 flags_nxt.conv_stuck = flags_r.conv_stuck || end_stuck;
                 flags_nxt.ped_stale = flags_r.ped_stale || end_stale;
+                flags_nxt.no_stamp = flags_r.no_stamp || end_no_stamp;
                 ret_valid_nxt = 1'b1;
                 ret_data_nxt = '{kind: RET_COLUMN, col: end_col};
                 if (open_r) begin
@@ -386,7 +394,7 @@ module gr_evb_writer
   // Frame words
 
   assign flags_out = '{
-          no_stamp: 1'b0,
+          no_stamp: flags_r.no_stamp,
           bcid_unknown: flags_r.bcid_unknown,
           ped_stale: flags_r.ped_stale,
           config_change: flags_r.config_change,
@@ -417,7 +425,12 @@ module gr_evb_writer
           kept: kept_r
       };
 
-  assign header0 = '{marker: HEADER_MARKER, time_src: TIME_SRC_WILK, res_code: res_r, evnum: evnum_r};
+  assign header0 = '{
+          marker: HEADER_MARKER,
+          time_src: time_src_r,
+          res_code: res_r,
+          evnum: evnum_r
+      };
 
   assign header1 = '{bcid: bcid_r, flags: flags_out, wcount: wcount_r};
 
@@ -439,10 +452,12 @@ module gr_evb_writer
       payload_limit_r <= CORE_CFG_RESET.trunc_limit - wcnt_t'(FRAME_OVERHEAD);
       high_water_r <= CORE_CFG_RESET.derand_high_water;
       res_r <= CORE_CFG_RESET.res_code;
+      time_src_r <= CORE_CFG_RESET.time_src;
     end else if (!i_abort) begin
       payload_limit_r <= payload_limit_nxt;
       high_water_r <= high_water_nxt;
       res_r <= res_nxt;
+      time_src_r <= time_src_nxt;
     end
   end
 
@@ -558,6 +573,11 @@ module gr_evb_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       (pop && head_tag == CORE_COL_END) |-> (col_open_r && end_col == col_r))
   else $error("gr_evb_writer: COL_END entry without its column");
+
+  a_no_stamp_fine_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (pop && head_tag == CORE_COL_END && end_no_stamp) |-> time_src_r == TIME_SRC_FINE)
+  else $error("gr_evb_writer: column without stamps under the Wilkinson time source");
 
   a_known_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

@@ -175,6 +175,7 @@ module tb_evb #(
     else cfg.trunc_limit = wcnt_t'(511);
     cfg.derand_high_water = fill_mode ? wcnt_t'($urandom_range(500, 100)) : wcnt_t'($urandom);
     cfg.res_code = res_t'(chance(90) ? $urandom_range(4) : $urandom_range(7, 5));
+    cfg.time_src = TIME_SRC_WILK;
     model_limit = cfg.trunc_limit;
     model_high_water = cfg.derand_high_water;
     model_res = cfg.res_code;
