@@ -3,10 +3,7 @@
 module gr_wilk
   import gr_pkg::*;
 #(
-    // Taken by every unit, though the conversion is the same in both builds
-    /* verilator lint_off UNUSEDPARAM */
     parameter build_e BUILD = BUILD_CONT,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int CHANNELS = 64,
     parameter int COLUMNS = 32
 ) (
@@ -39,10 +36,20 @@ module gr_wilk
 
     // Column fault counts
     output logic o_cnt_timeout,
-    output logic o_cnt_stuck
+    output logic o_cnt_stuck,
+
+    // Fine time stamps
+    input  colmask_t     i_fine_done,
+    output logic         o_stamp_req_valid,
+    output fine_rd_req_t o_stamp_req,
+    input  logic         i_stamp_req_ready,
+    input  logic         i_stamp_rsp_valid,
+    input  fine_rd_rsp_t i_stamp_rsp,
+    output logic         o_cnt_no_stamp
 );
 
   localparam int TICK_W = CODE_W + 1;
+  localparam int STAMP_DEPTH = 4;
   localparam chmask_t VALID_CH = chmask_t'((65'd1 << CHANNELS) - 65'd1);
 
   typedef enum logic [2:0] {
@@ -148,6 +155,8 @@ module gr_wilk
   ch_t d0_ch_nxt;
   logic col_timeout;
   logic col_stuck;
+  chmask_t hold_timeout_used;
+  chmask_t hold_stuck_used;
   logic time_end_r;
 
   logic out_valid_r;
@@ -163,6 +172,14 @@ module gr_wilk
   ent_config_t in_config;
   ent_column_t in_column;
   core_ent_t drain_entry;
+  chmask_t cfg_enable;
+
+  // Interpolator mode of the column and its stamps
+  logic col_fine;
+  logic drain_go;
+  logic stamp_pop;
+  fine_rd_rsp_t d0_stamp;
+  logic col_no_stamp;
 
   // ---------------------------------------------------------------------------
   // Comparator synchronizers
@@ -207,6 +224,8 @@ module gr_wilk
 
   assign in_config = ent_config_t'(i_s_data.payload);
   assign in_column = ent_column_t'(i_s_data.payload);
+
+  assign cfg_enable = ~cfg_mask_r & VALID_CH;
 
   // Fields used further on, by the pedestal unit and the event builder
   logic unused_fields;
@@ -281,7 +300,7 @@ module gr_wilk
       ST_RAMP: begin
         if (run_end) begin
           ramp_start_nxt = 1'b0;
-          if (!run_time_r) begin
+          if (!run_time_r && !col_fine) begin
             state_nxt = ST_RESET;
             run_time_nxt = 1'b1;
             rd_time_nxt = 1'b1;
@@ -290,6 +309,7 @@ module gr_wilk
           end else begin
             state_nxt = ST_DRAIN;
             rd_col_en_nxt = 1'b0;
+            if (col_fine) rd_time_nxt = 1'b1;
           end
         end
       end
@@ -373,7 +393,7 @@ module gr_wilk
         col_r <= in_column.col;
         hit_r <= in_column.hit & VALID_CH;
         gain_r <= in_column.gain & VALID_CH;
-        enable_r <= ~cfg_mask_r & VALID_CH;
+        enable_r <= cfg_enable;
         max_code_r <= code_t'((13'd1 << (RES_MIN + int'(res_clamped))) - 13'd1);
         shift_r <= 3'(RES_MAX - RES_MIN) - 3'(res_clamped);
       end
@@ -452,16 +472,22 @@ module gr_wilk
   // Drain
 
   assign pick = lowest_bit(remaining_r);
-  assign issue = (state_r == ST_DRAIN) && d0_free && (i_drain_ready || remaining_r == '0);
-  assign col_timeout = |((cap_timeout_r | hold_timeout_r) & enable_r);
-  assign col_stuck = |((cap_stuck_r | hold_stuck_r) & enable_r);
+  assign issue = (state_r == ST_DRAIN) && d0_free && (i_drain_ready || remaining_r == '0) && drain_go;
+  assign stamp_pop = issue && col_fine && remaining_r != '0;
 
-  // Count the column's faults one cycle after its time run, once the last captures have landed
+  // Take the flags of the charge run alone in interpolator mode, since the
+  // hold bank still has the previous column's
+  assign hold_timeout_used = col_fine ? '0 : hold_timeout_r;
+  assign hold_stuck_used = col_fine ? '0 : hold_stuck_r;
+  assign col_timeout = |((cap_timeout_r | hold_timeout_used) & enable_r);
+  assign col_stuck = |((cap_stuck_r | hold_stuck_used) & enable_r);
+
+  // Count the column's faults one cycle after its last run, once the last captures have landed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       time_end_r <= 1'b0;
     end else begin
-      time_end_r <= run_end && run_time_r;
+      time_end_r <= run_end && (run_time_r || col_fine);
     end
   end
 
@@ -504,30 +530,36 @@ module gr_wilk
     code_t charge_bin;
     code_t time_bin;
     logic [PAYLOAD_W-1:0] end_payload;
-    code_t charge_gray;
-    code_t time_gray;
-    charge_gray = '0;
-    time_gray   = '0;
+    code_t hold_gray;
+    code_t cap_gray;
+    hold_gray = '0;
+    cap_gray  = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (int'(d0_ch_r) == channel) begin
-        charge_gray = hold_code_r[channel];
-        time_gray   = cap_code_r[channel];
+        hold_gray = hold_code_r[channel];
+        cap_gray  = cap_code_r[channel];
       end
     end
-    charge_bin = gray_to_bin(charge_gray);
-    time_bin = gray_to_bin(time_gray);
+
+    // Take the charge from the capture bank and the time from the store in interpolator mode
+    charge_bin = gray_to_bin(col_fine ? cap_gray : hold_gray);
+    time_bin = gray_to_bin(cap_gray);
     channel_word.ch = d0_ch_r;
     channel_word.hit = hit_r[d0_ch_r];
     channel_word.gain = gain_r[d0_ch_r];
     channel_word.charge = charge_bin << shift_r;
     channel_word.time_code = time_bin << shift_r;
-    channel_word.timeout = hold_timeout_r[d0_ch_r] || cap_timeout_r[d0_ch_r];
-    channel_word.stuck = hold_stuck_r[d0_ch_r] || cap_stuck_r[d0_ch_r];
+    if (col_fine) begin
+      channel_word.time_code = (hit_r[d0_ch_r] && d0_stamp.valid) ? d0_stamp.stamp : FINE_NO_STAMP;
+    end
+    channel_word.timeout = hold_timeout_used[d0_ch_r] || cap_timeout_r[d0_ch_r];
+    channel_word.stuck = hold_stuck_used[d0_ch_r] || cap_stuck_r[d0_ch_r];
     channel_word.ped_stale = 1'b0;
     end_payload = '0;
     end_payload[COL_W-1:0] = col_r;
     end_payload[COL_END_TIMEOUT] = col_timeout;
     end_payload[COL_END_STUCK] = col_stuck;
+    end_payload[COL_END_NO_STAMP] = col_no_stamp;
     if (d0_end_r) begin
       drain_entry.tag = CORE_COL_END;
       drain_entry.payload = end_payload;
@@ -545,6 +577,158 @@ module gr_wilk
       ENT_COLUMN: input_entry.tag = CORE_COLUMN;
       default: input_entry.tag = CORE_EVENT;
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stamp reads of the interpolator mode
+
+  if (BUILD == BUILD_CONT) begin : g_fine
+    localparam int STAMP_PTR_W = $clog2(STAMP_DEPTH);
+
+    typedef logic [STAMP_PTR_W-1:0] stamp_ptr_t;
+    typedef logic [STAMP_PTR_W:0] stamp_level_t;
+
+    time_src_e cfg_time_src_r;
+    logic fine_r;
+    logic done_seen_r;
+    logic drain_open;
+    chmask_t fetch_left_r;
+    chmask_t fetch_pick;
+    logic fetch;
+    logic [FINE_RSP_LATENCY-1:0] inflight_r;
+    stamp_level_t inflight_count;
+    logic room;
+    logic push;
+    fine_rd_rsp_t stamp_r[STAMP_DEPTH];
+    stamp_ptr_t write_ptr_r;
+    stamp_ptr_t read_ptr_r;
+    stamp_level_t level_r;
+    fine_rd_rsp_t stamp_head;
+    fine_rd_rsp_t d0_stamp_r;
+    logic d0_no_stamp_r;
+    logic col_no_stamp_r;
+    logic no_stamp;
+
+    // Take the time source of the CONFIG entry in force for each column
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cfg_time_src_r <= CORE_CFG_RESET.time_src;
+        fine_r <= 1'b0;
+      end else if (take) begin
+        if (i_s_data.tag == ENT_CONFIG) begin
+          cfg_time_src_r <= in_config.cfg.time_src;
+        end
+        if (i_s_data.tag == ENT_COLUMN) begin
+          fine_r <= cfg_time_src_r == TIME_SRC_FINE;
+        end
+      end
+    end
+
+    // Open the column's stamps once its bunch is complete
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort || start_column) begin
+        done_seen_r <= 1'b0;
+      end else if (i_fine_done[col_r]) begin
+        done_seen_r <= 1'b1;
+      end
+    end
+
+    assign drain_open = done_seen_r || i_fine_done[col_r];
+
+    // Read the stamps ahead of the drain in channel order. A read is asked
+    // only while its answer has a free entry, because answers cannot wait.
+    always_comb begin
+      inflight_count = '0;
+      for (int stage = 0; stage < FINE_RSP_LATENCY; stage++) begin
+        inflight_count = inflight_count + stamp_level_t'(inflight_r[stage]);
+      end
+    end
+
+    assign room = level_r + inflight_count < stamp_level_t'(STAMP_DEPTH);
+    assign fetch_pick = lowest_bit(fetch_left_r);
+    assign o_stamp_req_valid = fine_r && drain_open && (fetch_left_r != '0) && room;
+    assign o_stamp_req = '{col: col_r, ch: onehot_index(fetch_pick)};
+    assign fetch = o_stamp_req_valid && i_stamp_req_ready;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        fetch_left_r <= '0;
+        inflight_r   <= '0;
+      end else begin
+        if (start_column) begin
+          fetch_left_r <= (cfg_time_src_r == TIME_SRC_FINE) ? cfg_enable : '0;
+        end else if (fetch) begin
+          fetch_left_r <= fetch_left_r & ~fetch_pick;
+        end
+        inflight_r <= {inflight_r[FINE_RSP_LATENCY-2:0], fetch};
+      end
+    end
+
+    // Queue the answers for the drain
+    assign push = inflight_r[FINE_RSP_LATENCY-1] && i_stamp_rsp_valid;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        write_ptr_r <= '0;
+        read_ptr_r  <= '0;
+        level_r     <= '0;
+      end else begin
+        write_ptr_r <= write_ptr_r + stamp_ptr_t'(push);
+        read_ptr_r  <= read_ptr_r + stamp_ptr_t'(stamp_pop);
+        level_r     <= level_r + stamp_level_t'(push) - stamp_level_t'(stamp_pop);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        stamp_r[write_ptr_r] <= i_stamp_rsp;
+      end
+    end
+
+    assign stamp_head = stamp_r[read_ptr_r];
+    assign drain_go   = !fine_r || (drain_open && (remaining_r == '0 || level_r != '0));
+
+    // Carry the stamp with the drained channel and note a hit without one
+    assign no_stamp   = stamp_pop && |(pick & hit_r) && !stamp_head.valid;
+
+    always_ff @(posedge i_clk) begin
+      if (issue) begin
+        d0_stamp_r <= stamp_head;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        d0_no_stamp_r  <= 1'b0;
+        col_no_stamp_r <= 1'b0;
+      end else begin
+        if (issue) begin
+          d0_no_stamp_r <= no_stamp;
+        end
+        if (start_column) begin
+          col_no_stamp_r <= 1'b0;
+        end else if (no_stamp) begin
+          col_no_stamp_r <= 1'b1;
+        end
+      end
+    end
+
+    assign col_fine = fine_r;
+    assign d0_stamp = d0_stamp_r;
+    assign col_no_stamp = col_no_stamp_r;
+    assign o_cnt_no_stamp = d0_move && d0_no_stamp_r && !i_abort;
+  end else begin : g_no_fine
+    logic unused_fine;
+
+    assign col_fine = 1'b0;
+    assign drain_go = 1'b1;
+    assign d0_stamp = '0;
+    assign col_no_stamp = 1'b0;
+    assign o_stamp_req_valid = 1'b0;
+    assign o_stamp_req = '0;
+    assign o_cnt_no_stamp = 1'b0;
+    assign unused_fine = ^{in_config.cfg.time_src, i_fine_done, i_stamp_req_ready,
+                           i_stamp_rsp_valid, i_stamp_rsp, stamp_pop};
   end
 
   // ---------------------------------------------------------------------------
@@ -625,7 +809,9 @@ module gr_wilk
   else $error("gr_wilk: ramp reset and start together");
 
   a_rd_time_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_rd_time) |-> o_ramp_reset)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_rd_time
+  ) |-> o_ramp_reset || (col_fine && !o_rd_col_en))
   else $error("gr_wilk: read-time select changed outside ramp reset");
 
   a_ramp_range_held :
@@ -690,6 +876,75 @@ module gr_wilk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_s_valid && o_s_ready && !i_abort) |-> (i_s_data.tag != ent_tag_e'(2'd3)))
   else $error("gr_wilk: unknown stream tag");
+
+  // Interpolator mode
+  a_charge_run_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_fine |-> !run_time_r)
+  else $error("gr_wilk: time run of a column in interpolator mode");
+
+  if (BUILD == BUILD_CONT) begin : g_fine_checks
+    logic [FINE_RSP_LATENCY-1:0] granted_r;
+    ch_t [FINE_RSP_LATENCY-1:0] granted_ch_r;
+    ch_t queued_ch_r[STAMP_DEPTH];
+
+    // Follow every grant to its answer, through aborts as well
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        granted_r <= '0;
+      end else begin
+        granted_r <= {granted_r[FINE_RSP_LATENCY-2:0], o_stamp_req_valid && i_stamp_req_ready};
+      end
+      granted_ch_r <= {granted_ch_r[FINE_RSP_LATENCY-2:0], o_stamp_req.ch};
+      if (g_fine.push) queued_ch_r[g_fine.write_ptr_r] <= granted_ch_r[FINE_RSP_LATENCY-1];
+    end
+
+    a_drain_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        (issue && col_fine) |-> (g_fine.done_seen_r || i_fine_done[col_r]))
+    else $error("gr_wilk: drain of column %0d before its bunch is complete", col_r);
+
+    a_stamp_read_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        o_stamp_req_valid |-> col_fine && (g_fine.done_seen_r || i_fine_done[o_stamp_req.col]))
+    else $error("gr_wilk: stamp read of column %0d before its bunch is complete", o_stamp_req.col);
+
+    a_stamp_read_of_column :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        o_stamp_req_valid |-> o_stamp_req.col == col_r && state_r != ST_IDLE)
+    else $error("gr_wilk: stamp read outside the column in conversion");
+
+    a_stamp_read_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        (o_stamp_req_valid && !i_stamp_req_ready) |=> o_stamp_req_valid && $stable(
+        o_stamp_req
+    ))
+    else $error("gr_wilk: stamp read withdrawn before its grant");
+
+    a_stamp_answer_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_stamp_rsp_valid == granted_r[FINE_RSP_LATENCY-1])
+    else $error("gr_wilk: stamp answer apart from its grant");
+
+    a_stamp_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        g_fine.push |-> int'(g_fine.level_r) < STAMP_DEPTH)
+    else $error("gr_wilk: stamp queue overflow");
+
+    a_stamp_of_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        stamp_pop |-> queued_ch_r[g_fine.read_ptr_r] == d0_ch_nxt)
+    else $error("gr_wilk: stamp drained with another channel");
+
+    a_stamps_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+        (state_r == ST_IDLE) |-> g_fine.fetch_left_r == '0 && g_fine.level_r == '0
+        && g_fine.inflight_r == '0)
+    else $error("gr_wilk: stamps left after the column");
+  end else begin : g_train_checks
+    a_no_stamp_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_stamp_req_valid && !col_fine)
+    else $error("gr_wilk: stamp read in the train build");
+  end
 `endif
 
 endmodule

@@ -145,7 +145,14 @@ module tb_wilk #(
       .i_c_ready    (c_ready),
       .o_c_data     (c_data),
       .o_cnt_timeout(cnt_timeout),
-      .o_cnt_stuck  (cnt_stuck)
+      .o_cnt_stuck  (cnt_stuck),
+      .i_fine_done      ('1),
+      .o_stamp_req_valid(),
+      .o_stamp_req      (),
+      .i_stamp_req_ready(1'b1),
+      .i_stamp_rsp_valid(1'b0),
+      .i_stamp_rsp      ('0),
+      .o_cnt_no_stamp   ()
   );
 
   // ---------------------------------------------------------------------------
