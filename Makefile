@@ -53,9 +53,10 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-MACROS := fakeram7_256x34 fakeram7_128x64
+MACROS := fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39
 MACRO_LIBS := $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
-MACRO_MODELS := $(PLATFORM_DIR)/verilog/fakeram7_256x34.v $(PLATFORM_DIR)/verilog/fakeram7_128x64.sv
+MACRO_MODELS := $(PLATFORM_DIR)/verilog/fakeram7_256x34.v $(PLATFORM_DIR)/verilog/fakeram7_128x64.sv \
+  $(PLATFORM_DIR)/verilog/fakeram7_2048x39.v
 CLOCK_GATE_MODULES ?=
 
 # Leave out the cells that the stock flow leaves out on this platform

@@ -43,5 +43,11 @@ rtl/core/gr_tp_cell.sv
 rtl/core/gr_tp_final.sv
 rtl/core/gr_tp_cfg.sv
 rtl/core/gr_tp.sv
+rtl/core/gr_fine_read.sv
+rtl/core/gr_fine_hist.sv
+rtl/core/gr_fine_place.sv
+rtl/core/gr_fine_store.sv
+rtl/core/gr_fine_done.sv
+rtl/core/gr_fine.sv
 rtl/top/gr_core.sv
 rtl/top/gr_cont_top.sv

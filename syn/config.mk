@@ -12,9 +12,11 @@ export SDC_FILE = $(PROJECT_ROOT)/syn/$(DESIGN_NAME).sdc
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

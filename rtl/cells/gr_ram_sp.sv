@@ -25,9 +25,11 @@ module gr_ram_sp #(
   localparam bit FITS_FLOPS = BITS <= FLOP_LIMIT;
   localparam bit FITS_128X64 = !FITS_FLOPS && DEPTH <= 128 && WIDTH <= 64;
   localparam bit FITS_256X34 = !FITS_FLOPS && !FITS_128X64 && DEPTH <= 1024 && WIDTH <= 34;
+  localparam bit FITS_2048X39 = !FITS_FLOPS && !FITS_128X64 && !FITS_256X34 && DEPTH <= 2048
+      && WIDTH <= 39;
   localparam int BANKS = (DEPTH + 255) / 256;
 
-  if (!FITS_FLOPS && !FITS_128X64 && !FITS_256X34) begin : g_unsupported
+  if (!FITS_FLOPS && !FITS_128X64 && !FITS_256X34 && !FITS_2048X39) begin : g_unsupported
     $fatal(1, "gr_ram_sp: no macro mapping for %0d x %0d", DEPTH, WIDTH);
   end
 
@@ -54,9 +56,9 @@ module gr_ram_sp #(
 
   end else begin : g_macros
 
-    localparam int MACRO_W = FITS_128X64 ? 64 : 34;
-    localparam int MACRO_ADDR_W = FITS_128X64 ? 7 : 8;
-    localparam int MACROS = FITS_128X64 ? 1 : BANKS;
+    localparam int MACRO_W = FITS_128X64 ? 64 : FITS_2048X39 ? 39 : 34;
+    localparam int MACRO_ADDR_W = FITS_128X64 ? 7 : FITS_2048X39 ? 11 : 8;
+    localparam int MACROS = (FITS_128X64 || FITS_2048X39) ? 1 : BANKS;
     localparam int BANK_W = (MACROS > 1) ? $clog2(MACROS) : 1;
     localparam int SLOTS = 1 << BANK_W;
 
@@ -88,6 +90,15 @@ module gr_ram_sp #(
       assign enable = i_en && (bank == BANK_W'(index));
       if (FITS_128X64) begin : g_128x64
         fakeram7_128x64 u_ram (
+            .rd_out (macro_rdata[index]),
+            .addr_in(macro_addr),
+            .we_in  (i_we),
+            .wd_in  (macro_wdata),
+            .clk    (i_clk),
+            .ce_in  (enable)
+        );
+      end else if (FITS_2048X39) begin : g_2048x39
+        fakeram7_2048x39 u_ram (
             .rd_out (macro_rdata[index]),
             .addr_in(macro_addr),
             .we_in  (i_we),
