@@ -157,6 +157,16 @@ module tb_cont_top;
       .o_up_data    (up_data),
       .i_up_throttle(up_throttle),
       .o_tp_data    (tp_data),
+      .i_fine_ready      ('0),
+      .o_fine_sel        (),
+      .o_fine_clear      (),
+      .o_fine_clear_sel  (),
+      .i_fine_taps       ('0),
+      .i_fine_coarse_rise('0),
+      .i_fine_coarse_fall('0),
+      .o_fine_count_rise (),
+      .o_fine_count_fall (),
+      .i_fine_lock       (1'b0),
       .o_busy       (busy)
   );
 

@@ -72,7 +72,19 @@ module gr_core
     input logic [15:0] i_cnt_lost_count,
 
     // Trigger-primitive link
-    output word_t o_tp_data
+    output word_t o_tp_data,
+
+    // Interpolator
+    input  fine_regmask_t i_fine_ready,
+    output fine_sel_t     o_fine_sel,
+    output logic          o_fine_clear,
+    output fine_sel_t     o_fine_clear_sel,
+    input  fine_taps_t    i_fine_taps,
+    input  fine_count_t   i_fine_coarse_rise,
+    input  fine_count_t   i_fine_coarse_fall,
+    output fine_count_t   o_fine_count_rise,
+    output fine_count_t   o_fine_count_fall,
+    input  logic          i_fine_lock
 );
 
   // Resets
@@ -225,9 +237,19 @@ module gr_core
   localparam int FAULT_STALE = 2;
   localparam int FAULTS = 3;
 
-  // Core counts: the column faults, then the lost closures of the continuous build
+  // Core counts: the column faults, then the lost closures and the fine
+  // counts of the continuous build
   localparam int COUNT_TP_LOST = FAULTS;
-  localparam int COUNTS = (BUILD == BUILD_CONT) ? FAULTS + 1 : FAULTS;
+  localparam int COUNT_FINE = FAULTS + 1;
+  localparam int COUNTS = (BUILD == BUILD_CONT) ? COUNT_FINE + FCNT_COUNT : FAULTS;
+
+  // Core levels: the derandomizer high water, then the fine lock of the continuous build
+  localparam int LEVEL_DERAND_HW = 0;
+  localparam int LEVEL_FINE_LOCK = 1;
+  localparam int LEVELS_C2B = (BUILD == BUILD_CONT) ? LEVEL_FINE_LOCK + 1 : LEVEL_DERAND_HW + 1;
+
+  logic [LEVELS_C2B-1:0] levels_c2b;
+  logic [LEVELS_C2B-1:0] levels_c2b_bx;
 
   logic [COUNTS-1:0] fault_pulse;
   fault_count_t [COUNTS-1:0] fault_step;
@@ -248,6 +270,23 @@ module gr_core
   logic [LEVELS_B2C-1:0] levels_b2c;
   logic [LEVELS_B2C-1:0] levels_b2c_core;
 
+  // Fine time stamps
+  logic fmsg_w_valid;
+  logic fmsg_w_ready;
+  fine_msg_t fmsg_w_data;
+  logic fmsg_r_valid;
+  logic fmsg_r_ready;
+  fine_msg_t fmsg_r_data;
+  colmask_t fine_done;
+  logic stamp_req_valid;
+  logic stamp_req_ready;
+  fine_rd_req_t stamp_req;
+  logic stamp_rsp_valid;
+  fine_rd_rsp_t stamp_rsp;
+  logic cnt_no_stamp;
+  logic status_fine_lock;
+  fault_count_t [FCNT_COUNT-1:0] fine_step;
+
   // Widen channel vectors
   assign disc_wide = chmask_t'(i_disc);
   assign gain_wide = chmask_t'(i_gain);
@@ -255,19 +294,22 @@ module gr_core
 
   // Crossings, resets and the soft-reset handshake
   gr_xdom #(
-      .STREAM_W  (STREAM_W),
-      .RET_W     (RET_W),
-      .UPW_W     (UPW_W),
-      .REQ_W     (IND_REQ_W),
-      .RSP_W     (IND_RSP_W),
-      .LEVELS_C2B(1),
-      .LEVELS_B2C(LEVELS_B2C),
-      .COUNTS_C2B(COUNTS),
-      .COUNT_W   (FAULT_COUNT_W),
-      .TP_ARRAY  (BUILD == BUILD_CONT),
-      .TS_W      (TS_W),
-      .TP_SLOT_W (TP_SLOT_W),
-      .TP_ENTRY_W(TP_ENTRY_W)
+      .STREAM_W           (STREAM_W),
+      .RET_W              (RET_W),
+      .UPW_W              (UPW_W),
+      .REQ_W              (IND_REQ_W),
+      .RSP_W              (IND_RSP_W),
+      .LEVELS_C2B         (LEVELS_C2B),
+      .LEVELS_B2C         (LEVELS_B2C),
+      .COUNTS_C2B         (COUNTS),
+      .COUNT_W            (FAULT_COUNT_W),
+      .TP_ARRAY           (BUILD == BUILD_CONT),
+      .TS_W               (TS_W),
+      .TP_SLOT_W          (TP_SLOT_W),
+      .TP_ENTRY_W         (TP_ENTRY_W),
+      .FINE_MSG           (BUILD == BUILD_CONT),
+      .FINE_MSG_W         (FINE_MSG_W),
+      .FINE_MSG_DEPTH_LOG2(FINE_MSG_DEPTH_LOG2)
   ) u_xdom (
       .i_clk_bx           (i_clk_bx),
       .i_clk_core         (i_clk_core),
@@ -322,8 +364,8 @@ module gr_core
       .o_mb_creq_data     (mb_creq_data),
       .i_mb_crsp_valid    (mb_crsp_valid),
       .i_mb_crsp_data     (mb_crsp_data),
-      .i_levels_c2b       (derand_hw),
-      .o_levels_c2b       (derand_hw_bx),
+      .i_levels_c2b       (levels_c2b),
+      .o_levels_c2b       (levels_c2b_bx),
       .i_levels_b2c       (levels_b2c),
       .o_levels_b2c       (levels_b2c_core),
       .i_counts_c2b       (fault_pulse),
@@ -334,15 +376,25 @@ module gr_core
       .i_tp_w_slot        (tp_w_slot),
       .i_tp_w_data        (tp_w_data),
       .i_tp_r_slot        (tp_r_slot),
-      .o_tp_r_data        (tp_r_data)
+      .o_tp_r_data        (tp_r_data),
+      .i_fmsg_w_valid     (fmsg_w_valid),
+      .o_fmsg_w_ready     (fmsg_w_ready),
+      .i_fmsg_w_data      (fmsg_w_data),
+      .o_fmsg_r_valid     (fmsg_r_valid),
+      .i_fmsg_r_ready     (fmsg_r_ready),
+      .o_fmsg_r_data      (fmsg_r_data)
   );
 
+  // Core levels
+  assign levels_c2b[LEVEL_DERAND_HW] = derand_hw;
+  assign derand_hw_bx                = levels_c2b_bx[LEVEL_DERAND_HW];
+
   // Readout resets and handshake
-  assign o_bx_rst_n    = bx_rst_n;
-  assign o_bx_srst_n   = bx_srst_n;
-  assign o_up_hold     = up_hold;
-  assign o_up_cut      = bx_xclr;
-  assign o_sreset_done = sreset_done;
+  assign o_bx_rst_n                  = bx_rst_n;
+  assign o_bx_srst_n                 = bx_srst_n;
+  assign o_up_hold                   = up_hold;
+  assign o_up_cut                    = bx_xclr;
+  assign o_sreset_done               = sreset_done;
 
   // Configuration
   gr_cfg #(
@@ -394,6 +446,8 @@ module gr_core
       .i_cnt_dropped_hits(cnt_dropped),
       .i_cnt_tp_lost     (tp_lost_step),
       .i_cnt_tp_missing  (tp_missing),
+      .i_status_fine_lock(status_fine_lock),
+      .i_cnt_fine        (fine_step),
       .o_req_valid       (mb_req_valid),
       .i_req_ready       (mb_req_ready),
       .o_req_data        (mb_req_data),
@@ -546,7 +600,10 @@ module gr_core
       .o_cnt_veto      (cnt_veto),
       .o_event_end     (event_end),
       .o_free_count    (free_count),
-      .o_cnt_dropped   (cnt_dropped)
+      .o_cnt_dropped   (cnt_dropped),
+      .o_fmsg_valid    (fmsg_w_valid),
+      .o_fmsg          (fmsg_w_data),
+      .i_fmsg_ready    (fmsg_w_ready)
   );
 
   assign o_col_sel   = col_sel[$clog2(COLUMNS)-1:0];
@@ -626,26 +683,33 @@ module gr_core
       .CHANNELS(CHANNELS),
       .COLUMNS (COLUMNS)
   ) u_wilk (
-      .i_clk        (i_clk_core),
-      .i_rst_n      (core_srst_n),
-      .i_s_valid    (b2c_r_valid),
-      .o_s_ready    (b2c_r_ready),
-      .i_s_data     (b2c_r_data),
-      .i_cmp        (cmp_wide),
-      .i_abort      (core_abort),
-      .i_evb_room   (evb_room),
-      .i_drain_ready(ped_drain_ready),
-      .o_rd_col_en  (o_rd_col_en),
-      .o_rd_col     (rd_col),
-      .o_rd_time    (o_rd_time),
-      .o_ramp_reset (o_ramp_reset),
-      .o_ramp_start (o_ramp_start),
-      .o_ramp_range (o_ramp_range),
-      .o_c_valid    (wilk_c_valid),
-      .i_c_ready    (wilk_c_ready),
-      .o_c_data     (wilk_c_data),
-      .o_cnt_timeout(fault_pulse[FAULT_TIMEOUT]),
-      .o_cnt_stuck  (fault_pulse[FAULT_STUCK])
+      .i_clk            (i_clk_core),
+      .i_rst_n          (core_srst_n),
+      .i_s_valid        (b2c_r_valid),
+      .o_s_ready        (b2c_r_ready),
+      .i_s_data         (b2c_r_data),
+      .i_cmp            (cmp_wide),
+      .i_abort          (core_abort),
+      .i_evb_room       (evb_room),
+      .i_drain_ready    (ped_drain_ready),
+      .o_rd_col_en      (o_rd_col_en),
+      .o_rd_col         (rd_col),
+      .o_rd_time        (o_rd_time),
+      .o_ramp_reset     (o_ramp_reset),
+      .o_ramp_start     (o_ramp_start),
+      .o_ramp_range     (o_ramp_range),
+      .o_c_valid        (wilk_c_valid),
+      .i_c_ready        (wilk_c_ready),
+      .o_c_data         (wilk_c_data),
+      .o_cnt_timeout    (fault_pulse[FAULT_TIMEOUT]),
+      .o_cnt_stuck      (fault_pulse[FAULT_STUCK]),
+      .i_fine_done      (fine_done),
+      .o_stamp_req_valid(stamp_req_valid),
+      .o_stamp_req      (stamp_req),
+      .i_stamp_req_ready(stamp_req_ready),
+      .i_stamp_rsp_valid(stamp_rsp_valid),
+      .i_stamp_rsp      (stamp_rsp),
+      .o_cnt_no_stamp   (cnt_no_stamp)
   );
 
   assign o_rd_col = rd_col[$clog2(COLUMNS)-1:0];
@@ -797,6 +861,63 @@ module gr_core
     assign unused_tp = ^{levels_b2c_core, tp_core_ts, tp_r_data, tp_ctrl};
   end
 
+  // Fine time stamps
+  if (BUILD == BUILD_CONT) begin : g_fine
+    logic fine_locked;
+
+    gr_fine u_fine (
+        .i_clk             (i_clk_core),
+        .i_rst_n           (core_srst_n),
+        .i_fine_ready      (i_fine_ready),
+        .i_fine_taps       (i_fine_taps),
+        .i_fine_coarse_rise(i_fine_coarse_rise),
+        .i_fine_coarse_fall(i_fine_coarse_fall),
+        .i_fine_lock       (i_fine_lock),
+        .o_fine_sel        (o_fine_sel),
+        .o_fine_clear      (o_fine_clear),
+        .o_fine_clear_sel  (o_fine_clear_sel),
+        .o_fine_count_rise (o_fine_count_rise),
+        .o_fine_count_fall (o_fine_count_fall),
+        .i_core_ts         (tp_core_ts),
+        .i_msg_valid       (fmsg_r_valid),
+        .o_msg_ready       (fmsg_r_ready),
+        .i_msg             (fmsg_r_data),
+        .i_rd_req_valid    (stamp_req_valid),
+        .o_rd_req_ready    (stamp_req_ready),
+        .i_rd_req          (stamp_req),
+        .o_rd_rsp_valid    (stamp_rsp_valid),
+        .o_rd_rsp          (stamp_rsp),
+        .o_col_done        (fine_done),
+        .o_locked          (fine_locked),
+        .o_cnt_bad_taps    (fault_pulse[COUNT_FINE+FCNT_BAD_TAPS]),
+        .o_cnt_no_bunch    (fault_pulse[COUNT_FINE+FCNT_NO_BUNCH]),
+        .o_cnt_lock_loss   (fault_pulse[COUNT_FINE+FCNT_LOCK_LOSS])
+    );
+
+    assign fault_pulse[COUNT_FINE+FCNT_NO_STAMP] = cnt_no_stamp;
+    assign levels_c2b[LEVEL_FINE_LOCK] = fine_locked;
+    assign status_fine_lock = levels_c2b_bx[LEVEL_FINE_LOCK];
+    assign fine_step = fault_step[COUNT_FINE+:FCNT_COUNT];
+  end else begin : g_no_fine
+    logic unused_fine;
+
+    assign o_fine_sel = '0;
+    assign o_fine_clear = 1'b0;
+    assign o_fine_clear_sel = '0;
+    assign o_fine_count_rise = '0;
+    assign o_fine_count_fall = '0;
+    assign fmsg_r_ready = 1'b0;
+    assign fine_done = '1;
+    assign stamp_req_ready = 1'b0;
+    assign stamp_rsp_valid = 1'b0;
+    assign stamp_rsp = '0;
+    assign status_fine_lock = 1'b0;
+    assign fine_step = '0;
+    assign unused_fine = ^{i_fine_ready, i_fine_taps, i_fine_coarse_rise, i_fine_coarse_fall,
+                           i_fine_lock, fmsg_w_valid, fmsg_w_data, fmsg_r_valid, fmsg_r_data,
+                           stamp_req_valid, stamp_req, cnt_no_stamp};
+  end
+
 `ifndef SYNTHESIS
   // Core invariants
   property p_col_sel_in_range;
@@ -809,6 +930,11 @@ module gr_core
     a_one_answer :
     assert property (@(posedge i_clk_core) disable iff (!core_rst_n)
         !(ped_mrsp_valid && g_tp.tp_mrsp_valid));
+
+    // The column messages carry gr_fcmd's count, which the core copy follows
+    a_ts_matches_link :
+    assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n) tp_ts_gray == (ts ^ (ts >> 1)))
+    else $error("gr_core: bunch count apart from the count of the trigger-primitive link");
   end
 `endif
 
