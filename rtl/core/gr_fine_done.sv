@@ -30,9 +30,174 @@ module gr_fine_done
     output ts_t  o_done_ts
 );
 
-  assign o_marker_req = 1'b0;
-  assign o_marker_ts = '0;
-  assign o_done_valid = 1'b0;
-  assign o_done_ts = '0;
+  localparam int HITS = CONT_CHANNELS;
+  localparam int REF_AHEAD = 2;
+  localparam int WRAP_BIT = TS_W - 1;
+
+  logic started_r;
+  ts_t bunch_r;
+  logic tracking_r;
+  logic [HITS-1:0] snapshot_r;
+  logic [HITS-1:0] sel_mask;
+
+  logic last_ref_valid_r;
+  ts_t last_ref_ts_r;
+  ts_t ref_lead;
+  ts_t ref_age;
+  ts_t bunch_age;
+  logic point;
+  logic drained;
+  logic request_free;
+  logic request;
+
+  logic req_r;
+  ts_t req_ts_r;
+  logic done_valid_r;
+  ts_t done_ts_r;
+
+  // ---------------------------------------------------------------------------
+  // Latest reference pairing
+
+  // Forget a pairing that the bunch count has left far behind, so it never wraps ahead
+  assign ref_age = i_core_ts - last_ref_ts_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_ref_valid_r <= 1'b0;
+    end else if (i_ref_valid) begin
+      last_ref_valid_r <= 1'b1;
+    end else if (ref_age[WRAP_BIT]) begin
+      last_ref_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ref_valid) begin
+      last_ref_ts_r <= i_ref_ts;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Point of the tracked bunch
+
+  assign ref_lead = last_ref_ts_r - bunch_r;
+  assign bunch_age = i_core_ts - bunch_r;
+  assign point = started_r && !tracking_r && ((last_ref_valid_r && !ref_lead[WRAP_BIT]
+      && (ref_lead >= ts_t'(REF_AHEAD))) || (!bunch_age[WRAP_BIT]
+      && (bunch_age >= ts_t'(FINE_DONE_AGE))));
+
+  // Drop a register from the snapshot once it is selected or holds nothing
+  always_comb begin
+    sel_mask = '0;
+    if (i_sel_valid) begin
+      sel_mask[i_sel] = 1'b1;
+    end
+  end
+
+  assign drained = tracking_r && (snapshot_r == '0);
+  assign request_free = !req_r || i_marker_ack;
+  assign request = drained && request_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r  <= 1'b0;
+      tracking_r <= 1'b0;
+      snapshot_r <= '0;
+    end else begin
+      started_r <= 1'b1;
+      if (point) begin
+        tracking_r <= 1'b1;
+        snapshot_r <= i_pending & ~sel_mask;
+      end else if (request) begin
+        tracking_r <= 1'b0;
+      end else begin
+        snapshot_r <= snapshot_r & i_pending & ~sel_mask;
+      end
+    end
+  end
+
+  // Start one bunch before the count as it stands out of reset
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      bunch_r <= i_core_ts - ts_t'(1);
+    end else if (request) begin
+      bunch_r <= bunch_r + ts_t'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Marker requests
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= 1'b0;
+    end else if (request) begin
+      req_r <= 1'b1;
+    end else if (i_marker_ack) begin
+      req_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (request) begin
+      req_ts_r <= bunch_r;
+    end
+  end
+
+  assign o_marker_req = req_r;
+  assign o_marker_ts  = req_ts_r;
+
+  // ---------------------------------------------------------------------------
+  // Completed bunches
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= i_marker_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_marker_valid) begin
+      done_ts_r <= i_marker_ts;
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done_ts = done_ts_r;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  logic returned_r;
+  ts_t  returned_ts_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      returned_r <= 1'b0;
+    end else if (i_marker_valid) begin
+      returned_r <= 1'b1;
+      returned_ts_r <= i_marker_ts;
+    end
+  end
+
+  a_ack_with_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_ack |-> o_marker_req)
+  else $error("gr_fine_done: marker acknowledged without a request");
+
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_marker_req && !i_marker_ack) |=> (
+      o_marker_req && $stable(
+      o_marker_ts
+  )))
+  else $error("gr_fine_done: marker request dropped before its acknowledge");
+
+  a_markers_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_marker_valid && returned_r) |-> (
+      i_marker_ts == returned_ts_r + ts_t'(1)))
+  else $error("gr_fine_done: marker of bunch %0d out of order", i_marker_ts);
+`endif
 
 endmodule

@@ -690,6 +690,23 @@ package gr_pkg;
     fine_stamp_t stamp;
   } fine_rd_rsp_t;
 
+  // Lowest set bit of a vector of one bit per channel, as a balanced tree
+  function automatic logic [CH_W:0] fine_lowest_set(logic [CH_MAX-1:0] request);
+    logic [CH_MAX-1:0] found;
+    ch_t index[CH_MAX];
+    for (int leaf = 0; leaf < CH_MAX; leaf++) begin
+      found[leaf] = request[leaf];
+      index[leaf] = ch_t'(leaf);
+    end
+    for (int width = CH_MAX / 2; width >= 1; width = width / 2) begin
+      for (int node = 0; node < width; node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
   // Fine counts, each a pulse of at most one per core cycle
   localparam int FCNT_BAD_TAPS = 0;
   localparam int FCNT_NO_STAMP = 1;
