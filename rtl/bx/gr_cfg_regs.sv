@@ -481,6 +481,11 @@ module gr_cfg_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tp_ctrl.latency >= tp_lat_t'(TP_LAT_MIN));
 
+  if (BUILD == BUILD_TRAIN) begin : g_train_checks
+    a_train_wilkinson :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_core_cfg.time_src == TIME_SRC_WILK);
+  end
+
 `endif
 
 endmodule
