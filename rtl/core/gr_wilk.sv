@@ -49,7 +49,6 @@ module gr_wilk
 );
 
   localparam int TICK_W = CODE_W + 1;
-  localparam int STAMP_DEPTH = 4;
   localparam chmask_t VALID_CH = chmask_t'((65'd1 << CHANNELS) - 65'd1);
 
   typedef enum logic [2:0] {
@@ -177,7 +176,6 @@ module gr_wilk
   // Interpolator mode of the column and its stamps
   logic col_fine;
   logic drain_go;
-  logic stamp_pop;
   fine_rd_rsp_t d0_stamp;
   logic col_no_stamp;
 
@@ -473,7 +471,6 @@ module gr_wilk
 
   assign pick = lowest_bit(remaining_r);
   assign issue = (state_r == ST_DRAIN) && d0_free && (i_drain_ready || remaining_r == '0) && drain_go;
-  assign stamp_pop = issue && col_fine && remaining_r != '0;
 
   // Take the flags of the charge run alone in interpolator mode, since the
   // hold bank still has the previous column's
@@ -583,140 +580,34 @@ module gr_wilk
   // Stamp reads of the interpolator mode
 
   if (BUILD == BUILD_CONT) begin : g_fine
-    localparam int STAMP_PTR_W = $clog2(STAMP_DEPTH);
-
-    typedef logic [STAMP_PTR_W-1:0] stamp_ptr_t;
-    typedef logic [STAMP_PTR_W:0] stamp_level_t;
-
-    time_src_e cfg_time_src_r;
-    logic fine_r;
-    logic done_seen_r;
-    logic drain_open;
-    chmask_t fetch_left_r;
-    chmask_t fetch_pick;
-    logic fetch;
-    logic [FINE_RSP_LATENCY-1:0] inflight_r;
-    stamp_level_t inflight_count;
-    logic room;
-    logic push;
-    fine_rd_rsp_t stamp_r[STAMP_DEPTH];
-    stamp_ptr_t write_ptr_r;
-    stamp_ptr_t read_ptr_r;
-    stamp_level_t level_r;
-    fine_rd_rsp_t stamp_head;
-    fine_rd_rsp_t d0_stamp_r;
-    logic d0_no_stamp_r;
-    logic col_no_stamp_r;
-    logic no_stamp;
-
-    // Take the time source of the CONFIG entry in force for each column
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cfg_time_src_r <= CORE_CFG_RESET.time_src;
-        fine_r <= 1'b0;
-      end else if (take) begin
-        if (i_s_data.tag == ENT_CONFIG) begin
-          cfg_time_src_r <= in_config.cfg.time_src;
-        end
-        if (i_s_data.tag == ENT_COLUMN) begin
-          fine_r <= cfg_time_src_r == TIME_SRC_FINE;
-        end
-      end
-    end
-
-    // Open the column's stamps once its bunch is complete
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_abort || start_column) begin
-        done_seen_r <= 1'b0;
-      end else if (i_fine_done[col_r]) begin
-        done_seen_r <= 1'b1;
-      end
-    end
-
-    assign drain_open = done_seen_r || i_fine_done[col_r];
-
-    // Read the stamps ahead of the drain in channel order. A read is asked
-    // only while its answer has a free entry, because answers cannot wait.
-    always_comb begin
-      inflight_count = '0;
-      for (int stage = 0; stage < FINE_RSP_LATENCY; stage++) begin
-        inflight_count = inflight_count + stamp_level_t'(inflight_r[stage]);
-      end
-    end
-
-    assign room = level_r + inflight_count < stamp_level_t'(STAMP_DEPTH);
-    assign fetch_pick = lowest_bit(fetch_left_r);
-    assign o_stamp_req_valid = fine_r && drain_open && (fetch_left_r != '0) && room;
-    assign o_stamp_req = '{col: col_r, ch: onehot_index(fetch_pick)};
-    assign fetch = o_stamp_req_valid && i_stamp_req_ready;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_abort) begin
-        fetch_left_r <= '0;
-        inflight_r   <= '0;
-      end else begin
-        if (start_column) begin
-          fetch_left_r <= (cfg_time_src_r == TIME_SRC_FINE) ? cfg_enable : '0;
-        end else if (fetch) begin
-          fetch_left_r <= fetch_left_r & ~fetch_pick;
-        end
-        inflight_r <= {inflight_r[FINE_RSP_LATENCY-2:0], fetch};
-      end
-    end
-
-    // Queue the answers for the drain
-    assign push = inflight_r[FINE_RSP_LATENCY-1] && i_stamp_rsp_valid;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_abort) begin
-        write_ptr_r <= '0;
-        read_ptr_r  <= '0;
-        level_r     <= '0;
-      end else begin
-        write_ptr_r <= write_ptr_r + stamp_ptr_t'(push);
-        read_ptr_r  <= read_ptr_r + stamp_ptr_t'(stamp_pop);
-        level_r     <= level_r + stamp_level_t'(push) - stamp_level_t'(stamp_pop);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        stamp_r[write_ptr_r] <= i_stamp_rsp;
-      end
-    end
-
-    assign stamp_head = stamp_r[read_ptr_r];
-    assign drain_go   = !fine_r || (drain_open && (remaining_r == '0 || level_r != '0));
-
-    // Carry the stamp with the drained channel and note a hit without one
-    assign no_stamp   = stamp_pop && |(pick & hit_r) && !stamp_head.valid;
-
-    always_ff @(posedge i_clk) begin
-      if (issue) begin
-        d0_stamp_r <= stamp_head;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_abort) begin
-        d0_no_stamp_r  <= 1'b0;
-        col_no_stamp_r <= 1'b0;
-      end else begin
-        if (issue) begin
-          d0_no_stamp_r <= no_stamp;
-        end
-        if (start_column) begin
-          col_no_stamp_r <= 1'b0;
-        end else if (no_stamp) begin
-          col_no_stamp_r <= 1'b1;
-        end
-      end
-    end
-
-    assign col_fine = fine_r;
-    assign d0_stamp = d0_stamp_r;
-    assign col_no_stamp = col_no_stamp_r;
-    assign o_cnt_no_stamp = d0_move && d0_no_stamp_r && !i_abort;
+    gr_wilk_stamps u_stamps (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_abort       (i_abort),
+        .i_cfg_load    (take && i_s_data.tag == ENT_CONFIG),
+        .i_cfg_time_src(in_config.cfg.time_src),
+        .i_start_column(start_column),
+        .i_enable      (cfg_enable),
+        .i_col         (col_r),
+        .i_hit         (hit_r),
+        .i_fine_done   (i_fine_done),
+        .o_req_valid   (o_stamp_req_valid),
+        .o_req         (o_stamp_req),
+        .i_req_ready   (i_stamp_req_ready),
+        .i_rsp_valid   (i_stamp_rsp_valid),
+        .i_rsp         (i_stamp_rsp),
+        .i_idle        (state_r == ST_IDLE),
+        .i_issue       (issue),
+        .i_last        (remaining_r == '0),
+        .i_pick        (pick),
+        .i_pick_ch     (d0_ch_nxt),
+        .i_move        (d0_move),
+        .o_fine        (col_fine),
+        .o_drain_go    (drain_go),
+        .o_stamp       (d0_stamp),
+        .o_col_no_stamp(col_no_stamp),
+        .o_cnt_no_stamp(o_cnt_no_stamp)
+    );
   end else begin : g_no_fine
     logic unused_fine;
 
@@ -728,7 +619,7 @@ module gr_wilk
     assign o_stamp_req = '0;
     assign o_cnt_no_stamp = 1'b0;
     assign unused_fine = ^{in_config.cfg.time_src, i_fine_done, i_stamp_req_ready,
-                           i_stamp_rsp_valid, i_stamp_rsp, stamp_pop};
+                           i_stamp_rsp_valid, i_stamp_rsp};
   end
 
   // ---------------------------------------------------------------------------
@@ -882,65 +773,7 @@ module gr_wilk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_fine |-> !run_time_r)
   else $error("gr_wilk: time run of a column in interpolator mode");
 
-  if (BUILD == BUILD_CONT) begin : g_fine_checks
-    logic [FINE_RSP_LATENCY-1:0] granted_r;
-    ch_t [FINE_RSP_LATENCY-1:0] granted_ch_r;
-    ch_t queued_ch_r[STAMP_DEPTH];
-
-    // Follow every grant to its answer, through aborts as well
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        granted_r <= '0;
-      end else begin
-        granted_r <= {granted_r[FINE_RSP_LATENCY-2:0], o_stamp_req_valid && i_stamp_req_ready};
-      end
-      granted_ch_r <= {granted_ch_r[FINE_RSP_LATENCY-2:0], o_stamp_req.ch};
-      if (g_fine.push) queued_ch_r[g_fine.write_ptr_r] <= granted_ch_r[FINE_RSP_LATENCY-1];
-    end
-
-    a_drain_after_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        (issue && col_fine) |-> (g_fine.done_seen_r || i_fine_done[col_r]))
-    else $error("gr_wilk: drain of column %0d before its bunch is complete", col_r);
-
-    a_stamp_read_after_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        o_stamp_req_valid |-> col_fine && (g_fine.done_seen_r || i_fine_done[o_stamp_req.col]))
-    else $error("gr_wilk: stamp read of column %0d before its bunch is complete", o_stamp_req.col);
-
-    a_stamp_read_of_column :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        o_stamp_req_valid |-> o_stamp_req.col == col_r && state_r != ST_IDLE)
-    else $error("gr_wilk: stamp read outside the column in conversion");
-
-    a_stamp_read_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        (o_stamp_req_valid && !i_stamp_req_ready) |=> o_stamp_req_valid && $stable(
-        o_stamp_req
-    ))
-    else $error("gr_wilk: stamp read withdrawn before its grant");
-
-    a_stamp_answer_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_stamp_rsp_valid == granted_r[FINE_RSP_LATENCY-1])
-    else $error("gr_wilk: stamp answer apart from its grant");
-
-    a_stamp_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        g_fine.push |-> int'(g_fine.level_r) < STAMP_DEPTH)
-    else $error("gr_wilk: stamp queue overflow");
-
-    a_stamp_of_channel :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        stamp_pop |-> queued_ch_r[g_fine.read_ptr_r] == d0_ch_nxt)
-    else $error("gr_wilk: stamp drained with another channel");
-
-    a_stamps_used :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-        (state_r == ST_IDLE) |-> g_fine.fetch_left_r == '0 && g_fine.level_r == '0
-        && g_fine.inflight_r == '0)
-    else $error("gr_wilk: stamps left after the column");
-  end else begin : g_train_checks
+  if (BUILD == BUILD_TRAIN) begin : g_train_checks
     a_no_stamp_reads :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_stamp_req_valid && !col_fine)
     else $error("gr_wilk: stamp read in the train build");
