@@ -877,12 +877,14 @@ otherwise. The channel's flags come from the charge run. It sets
 ``COL_END_NO_STAMP`` in the column's end entry when a channel was counted on
 ``o_cnt_no_stamp``, and ``gr_ped`` passes that bit on unchanged.
 
-The stamp reads start as soon as ``i_fine_done`` shows the column's bunch
-complete, which may be during the charge run. They follow the drain's
-channel order and run at most four channels ahead of it. An answer cannot be
-held back, so a read is requested only while the four-entry answer queue has
-room for it and for the answers still on their way. A drain that finds the
-queue empty stalls as it does for a lost port turn.
+The stamp reads sit in ``gr_wilk_stamps`` (``rtl/core/gr_wilk_stamps.sv``),
+which ``gr_wilk`` places in the continuous build only. They start as soon
+as ``i_fine_done`` shows the column's bunch complete, which may be during
+the charge run. They follow the drain's channel order and run at most four
+channels ahead of it. An answer cannot be held back, so a read is requested
+only while the four-entry answer queue has room for it and for the answers
+still on their way. A drain that finds the queue empty stalls as it does
+for a lost port turn.
 
 ``gr_evb`` has no new port. It writes ``time_src`` of the event's CONFIG
 entry into header 0 bit 27 (``header0_t.time_src``) and the OR of the
