@@ -93,7 +93,7 @@ module gr_fine_hist
   logic room_r;
 
   fine_hit_t head;
-  fine_time_t head_age;
+  fine_cycle_t head_age;
   fine_time_t ref_lead;
   logic head_waited;
   logic head_passed;
@@ -103,7 +103,7 @@ module gr_fine_hist
   logic [FINE_HIST-1:0] not_later;
   logic s1_valid_r;
   fine_hit_t s1_hit_r;
-  logic [FINE_HIST-1:0] s1_not_later_r;
+  logic [FINE_HIST-1:0] s1_newest_first_r;
   ts_t s1_base_r;
   logic s1_move;
   logic s1_free;
@@ -285,11 +285,14 @@ module gr_fine_hist
 
   assign o_hq_room = room_r;
 
+  // Leave the pop of this cycle out of the room, which keeps the head compare off the path
+  // into the room flag at the cost of one entry for one cycle.
+
   // Let the head go on once its candidates can no longer change
   assign head = queue_r[rd_ptr_r];
-  assign head_age = now_time - head.time_ext;
+  assign head_age = i_now - head.time_ext[FINE_TIME_W-1:FINE_PHASE_W];
   assign ref_lead = last_ref_time_r - head.time_ext;
-  assign head_waited = head_age >= FINE_TIME_W'(FINE_PLACE_WAIT * FINE_TAPS);
+  assign head_waited = head_age >= fine_cycle_t'(FINE_PLACE_WAIT);
   assign head_passed = last_ref_valid_r && !ref_lead[STALE_BIT]
       && (ref_lead > FINE_TIME_W'(FINE_GUARD));
   assign head_placeable = head.marker || head_waited || head_passed;
@@ -310,6 +313,13 @@ module gr_fine_hist
     end
   end
 
+  // Order the marks by bunch age, newest first
+  always_comb begin
+    for (int age = 0; age < FINE_HIST; age++) begin
+      newest_first[age] = not_later[i_core_ts[FINE_HIST_W-1:0]-hist_index_t'(age)];
+    end
+  end
+
   assign out_free = !out_valid_r || i_h_ready;
   assign s1_move  = s1_valid_r && out_free;
   assign s1_free  = !s1_valid_r || s1_move;
@@ -325,7 +335,7 @@ module gr_fine_hist
   always_ff @(posedge i_clk) begin
     if (queue_move) begin
       s1_hit_r <= head;
-      s1_not_later_r <= not_later;
+      s1_newest_first_r <= newest_first;
       s1_base_r <= i_core_ts;
     end
   end
@@ -334,13 +344,7 @@ module gr_fine_hist
   // Candidate lookup, second stage
 
   // Take the newest marked bunch as the main one, with its neighbours
-  always_comb begin
-    for (int age = 0; age < FINE_HIST; age++) begin
-      newest_first[age] = s1_not_later_r[s1_base_r[FINE_HIST_W-1:0]-hist_index_t'(age)];
-    end
-  end
-
-  assign main_pick = fine_lowest_set(CH_MAX'(newest_first));
+  assign main_pick = fine_lowest_set(CH_MAX'(s1_newest_first_r));
   assign main_index = s1_base_r[FINE_HIST_W-1:0] - main_pick[FINE_HIST_W-1:0];
   assign main_ts = s1_base_r - ts_t'(main_pick[FINE_HIST_W-1:0]);
 

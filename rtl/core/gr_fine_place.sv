@@ -69,6 +69,9 @@ module gr_fine_place
   logic known_prev;
   logic known_main;
   logic known_next;
+  logic fit_prev;
+  logic fit_main;
+  logic fit_next;
   logic take_prev;
   logic take_main;
   logic take_next;
@@ -109,19 +112,22 @@ module gr_fine_place
   assign known_main = i_cand.main.ref_valid && i_cand.main.msg_valid;
   assign known_next = rule_next && i_cand.next.msg_valid;
 
+  assign fit_prev = known_prev && in_range(stamp_prev);
+  assign fit_main = known_main && in_range(stamp_main);
+  assign fit_next = known_next && in_range(stamp_next);
+
   // A third bunch can only fall in the guard when bunches are shorter than two guards, and is
   // then left out so that a hit never pushes more than two writes.
-  assign take_prev = is_hit && known_prev && i_cand.prev.col_valid && in_range(stamp_prev);
-  assign take_main = is_hit && known_main && i_cand.main.col_valid && in_range(stamp_main);
-  assign take_next = is_hit && known_next && i_cand.next.col_valid && in_range(
-      stamp_next
-  ) && !take_prev;
+  assign take_prev = is_hit && fit_prev && i_cand.prev.col_valid;
+  assign take_main = is_hit && fit_main && i_cand.main.col_valid;
+  assign take_next = is_hit && fit_next && i_cand.next.col_valid && !take_prev;
 
+  // Count a hit that no known bunch can take, because a missing reference puts it out of range
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       no_bunch_r <= 1'b0;
     end else begin
-      no_bunch_r <= is_hit && !known_prev && !known_main && !known_next;
+      no_bunch_r <= is_hit && !fit_prev && !fit_main && !fit_next;
     end
   end
 
