@@ -440,7 +440,8 @@ Unit ports
    * - ``o_rd_rsp``
      - ``fine_rd_rsp_t``
      - out
-     - valid bit and stamp of the entry
+     - valid bit and stamp of the entry; the stamp reads ``FINE_NO_STAMP``
+       while the valid bit is clear
    * - ``o_col_done``
      - ``colmask_t``
      - out
@@ -655,7 +656,8 @@ longer change.
    * - ``o_cnt_no_bunch``
      - logic
      - out
-     - one cycle per hit popped with no candidate bunch that takes it
+     - one cycle per hit popped for which no bunch of the rule is known
+       with its stamp in range
 
 The write queue holds ``FINE_WQ_DEPTH`` (8) entries, stamp writes and
 markers in order. A popped hit pushes one write per bunch that takes it (up
@@ -705,7 +707,8 @@ queue head leaves in one cycle without using the store port.
 A write whose ``ts`` is not the owner of its column, or whose channel's
 valid bit is already set, is dropped and still uses its turn. A message and a write in the same cycle apply the message
 first. When the read and the write both request, the one that lost the
-last contested cycle wins, so each gets every second cycle. The RAM is
+last contested cycle wins (the drain wins the first after reset), so each
+gets every second cycle. The RAM is
 ``gr_ram_sp`` with 2,048 words of 12 bits at address ``{col, ch}``, which
 the wrapper maps to one fakeram7_2048x39. The valid bits, owners and done
 bits are flops. After reset every column has no owner and its done bit set.

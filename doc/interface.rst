@@ -1550,8 +1550,10 @@ or once 24 cycles have passed since its latch, whichever comes first, so
 every bunch it can belong to is known if it ever will be. Each bunch that
 the rule gives the hit takes a stamp when it is known, its message carries a
 column and the stamp lies between -32 and 339. A hit for which none of those
-bunches is known is counted in ``CNT_FINE_NO_BUNCH``. A hit whose bunch is
-known but had no column is dropped without a count.
+bunches is known with its stamp in that range is counted in
+``CNT_FINE_NO_BUNCH``, so a hit whose own reference edge was lost is counted
+too. A hit whose bunch is known but had no column is dropped without a
+count.
 
 Stamp store
 ~~~~~~~~~~~
