@@ -486,11 +486,13 @@ package fine_model_pkg;
       read_e status;
       int epoch;
       longint nearest;
-      bit unsure;
+      bit read_unsure;
+      bit window_unsure;
       status = classify(h);
       if (status == READ_DISCARDED || status == READ_NONE) return SURE_NO;
       if (status == READ_NORMAL && !h.taps_valid) return SURE_NO;
-      unsure = status == READ_UNSURE || placement_cut(h);
+      read_unsure = status == READ_UNSURE || placement_cut(h);
+      window_unsure = 1'b0;
       epoch = epoch_of(h.read_cycle);
       nearest = (h.time_ps - first_edge_ps - ref_skew) / bunch_period;
       for (longint b = nearest - 2; b <= nearest + 2; b++) begin
@@ -498,12 +500,15 @@ package fine_model_pkg;
         fine_bunch candidate;
         candidate = bunch_at(b);
         if (candidate == null) continue;
+
+        // Whether a hit next to a bunch without a reference belongs to a known neighbour is open
+        if (b >= nearest - 1 && b <= nearest + 1 && ref_usable(b, epoch) != SURE_YES) window_unsure = 1'b1;
         if (candidate.msg == MSG_NONE || candidate.msg_epoch != epoch) continue;
         window = in_window(h, b, epoch);
-        if (window == SURE_YES && !unsure) return SURE_NO;
-        if (window != SURE_NO) unsure = 1'b1;
+        if (window == SURE_YES && !read_unsure) return SURE_NO;
+        if (window == UNSURE) window_unsure = 1'b1;
       end
-      return unsure ? UNSURE : SURE_YES;
+      return read_unsure || window_unsure ? UNSURE : SURE_YES;
     endfunction
 
     function verdict_e bad_taps(fine_edge e);

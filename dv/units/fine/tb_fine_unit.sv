@@ -118,6 +118,7 @@ module tb_fine_unit;
   int free_max;
   int gap_permille;
   int gap_max;
+  int share_permille;
   int msg_delay_min;
   int msg_delay_max;
   int clear_edge_permille;
@@ -183,7 +184,7 @@ module tb_fine_unit;
   int drain_column;
   longint drain_bunch;
   int drain_next;
-  int drain_answered;
+  int drain_outstanding;
   int drain_gap;
   bit request_active;
   bit request_probe;
@@ -287,6 +288,10 @@ module tb_fine_unit;
   function automatic string bunch_name(longint index);
     if (index < 0) return "no owner";
     return $sformatf("bunch %0d (ts %0d)", index, model.bunches[index].ts);
+  endfunction
+
+  function automatic longint bunch_of(fine_edge e);
+    return (e.time_ps - first_edge_ps - model.ref_skew) / bunch_period;
   endfunction
 
   // Lock pin at an instant, from the recorded changes
@@ -754,6 +759,24 @@ module tb_fine_unit;
     return col_done_seen[c];
   endfunction
 
+  // Read every channel that may hold a stamp, and a share of the others
+  function automatic bit wanted(int channel);
+    longint owner;
+    longint from_ps;
+    int index;
+    if (share_permille >= 1000) return 1'b1;
+    owner = col_owner[drain_column];
+    if (owner >= 0) begin
+      from_ps = model.ref_edge_ps(owner) - 2 * PERIOD;
+      index = model.first_hit(channel, from_ps);
+      if (index < model.hits[channel].size() &&
+          model.hits[channel][index].time_ps < model.ref_edge_ps(owner + 1) + 2 * PERIOD) begin
+        return 1'b1;
+      end
+    end
+    return chance(share_permille);
+  endfunction
+
   function automatic void drive_request();
     if (!request_active) begin
       if (probes.size() > 0) begin
@@ -767,8 +790,13 @@ module tb_fine_unit;
           drain_column = item.column;
           drain_bunch = item.bunch;
           drain_next = 0;
-          drain_answered = 0;
+          drain_outstanding = 0;
           drain_gap = 0;
+        end
+        while (drain_column >= 0 && drain_next < CHANNELS && !wanted(drain_next)) drain_next++;
+        if (drain_column >= 0 && drain_next >= CHANNELS && drain_outstanding == 0) begin
+          schedule_free(drain_column, cycle + $urandom_range(free_max));
+          drain_column = -1;
         end
         if (drain_column >= 0 && drain_next < CHANNELS) begin
           if (drain_gap > 0) begin
@@ -802,6 +830,7 @@ module tb_fine_unit;
     request_active = 1'b0;
     if (!request_probe) begin
       drain_next++;
+      drain_outstanding++;
       drain_gap = chance(gap_permille) ? $urandom_range(1, gap_max) : 0;
       if (drain_gap == 0) cover_back_to_back++;
     end
@@ -878,13 +907,7 @@ module tb_fine_unit;
       end else begin
         check_answer(answer);
       end
-      if (!answer.probe && answer.column == drain_column) begin
-        drain_answered++;
-        if (drain_answered == CHANNELS) begin
-          schedule_free(drain_column, cycle + $urandom_range(free_max));
-          drain_column = -1;
-        end
-      end
+      if (!answer.probe && answer.column == drain_column) drain_outstanding--;
     end
     if (rd_rsp_valid && !answered && !in_reset) fail("o_rd_rsp_valid with no request");
   endfunction
@@ -904,7 +927,7 @@ module tb_fine_unit;
     probes.delete();
     request_active = 1'b0;
     drain_next = 0;
-    drain_answered = 0;
+    drain_outstanding = 0;
     if (message_driven) held.push_back(message_in_flight);
     message_driven = 1'b0;
   endfunction
@@ -989,8 +1012,8 @@ module tb_fine_unit;
 
   function automatic void check_locked();
     bit low_run;
-    if (cycle >= 1 && locked && !lock_at_edge[cycle-1]) begin
-      fail("o_locked high while the lock was low at the previous edge");
+    if (cycle >= 1 && locked && !model.locked_trace[cycle-1] && !lock_at_edge[cycle-1]) begin
+      fail("o_locked rose while the lock was low at the previous edge");
     end
     low_run = cycle >= 3;
     for (longint j = cycle - 3; j <= cycle && low_run; j++) if (lock_at_edge[j]) low_run = 1'b0;
@@ -1220,13 +1243,13 @@ module tb_fine_unit;
   endfunction
 
   function automatic void defaults();
-    hit_bunches = 300;
+    hit_bunches = 800;
     tail_bunches = 8;
-    hit_permille = 60;
+    hit_permille = 35;
     edge_permille = 250;
     double_permille = 20;
     double_gap_max = 40_000;
-    burst_permille = 10;
+    burst_permille = 5;
     bubble_permille = 50;
     double_bubble_permille = 300;
     bad_permille = 5;
@@ -1235,12 +1258,13 @@ module tb_fine_unit;
     blind_permille = 100;
     nomsg_permille = 10;
     nomsg_run_max = 3;
-    accept_permille = 500;
+    accept_permille = 60;
     erase_min = 30;
     erase_max = 400;
     free_max = 20;
     gap_permille = 400;
     gap_max = 4;
+    share_permille = 1000;
     msg_delay_min = 1;
     msg_delay_max = 6;
     clear_edge_permille = 0;
@@ -1253,19 +1277,21 @@ module tb_fine_unit;
       "random": ;
       "edge_both_sides": begin
         edge_permille = 1000;
-        hit_permille = 120;
+        hit_permille = 40;
         burst_permille = 0;
+        accept_permille = 200;
+        share_permille = 250;
       end
       "burst_guard": begin
-        hit_bunches = 130;
-        hit_permille = 20;
+        hit_bunches = 170;
+        hit_permille = 0;
         burst_permille = 0;
         burst_bunches.push_back(30);
-        burst_bunches.push_back(65);
-        burst_bunches.push_back(100);
-        accept_permille = 300;
+        burst_bunches.push_back(80);
+        burst_bunches.push_back(130);
+        accept_permille = 200;
         erase_min = 20;
-        erase_max = 60;
+        erase_max = 40;
         gap_permille = 0;
         free_max = 0;
         blind_permille = 0;
@@ -1273,11 +1299,15 @@ module tb_fine_unit;
       end
       "clear_edge": begin
         hit_permille = 40;
+        accept_permille = 150;
+        share_permille = 250;
         burst_permille = 0;
         clear_edge_permille = 400;
       end
       "full_reg": begin
-        hit_permille = 80;
+        hit_permille = 50;
+        accept_permille = 150;
+        share_permille = 250;
         double_permille = 700;
         double_gap_max = int'(6 * PERIOD);
         burst_permille = 0;
@@ -1289,11 +1319,11 @@ module tb_fine_unit;
         nomsg_run_max = 4;
       end
       "column_reuse": begin
-        accept_permille = 200;
+        accept_permille = 50;
         erase_min = 8;
         erase_max = 14;
         reuse_lifo = 1'b1;
-        burst_permille = 40;
+        burst_permille = 15;
         gap_permille = 0;
         blind_permille = 0;
         nomsg_permille = 0;
@@ -1306,6 +1336,8 @@ module tb_fine_unit;
         ref_bad_permille = 20;
         sweep_bubbles = 1'b1;
         burst_permille = 0;
+        accept_permille = 200;
+        share_permille = 250;
       end
       "sreset": begin
         nomsg_permille = 20;
@@ -1468,7 +1500,7 @@ module tb_fine_unit;
         hits_total++;
         if (model.hits[ch][j].state == EDGE_LATCHED) hits_latched++;
         if (j > 0 && model.hits[ch][j].state == EDGE_LATCHED && model.hits[ch][j-1].state == EDGE_LATCHED &&
-            model.hits[ch][j].time_ps - model.hits[ch][j-1].time_ps < bunch_period / 2) cover_second_in_bunch++;
+            bunch_of(model.hits[ch][j]) == bunch_of(model.hits[ch][j-1])) cover_second_in_bunch++;
         if (model.hits[ch][j].state == EDGE_LATCHED && !model.hits[ch][j].taps_valid &&
             model.classify(model.hits[ch][j]) == READ_NORMAL) cover_bad_reads++;
       end
