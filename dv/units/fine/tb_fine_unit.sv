@@ -57,7 +57,7 @@ module tb_fine_unit;
     longint ready_time;
   } read_check_t;
 
-  class answer_t;
+  class pending_answer;
     longint due;
     int column;
     int channel;
@@ -110,8 +110,8 @@ module tb_fine_unit;
   int ref_bubble_permille;
   int ref_bad_permille;
   int blind_permille;
-  int nomsg_permille;
-  int nomsg_run_max;
+  int silent_permille;
+  int silent_run_max;
   int accept_permille;
   int erase_min;
   int erase_max;
@@ -170,7 +170,7 @@ module tb_fine_unit;
   bit message_driven;
   message_t message_in_flight;
   ts_step_t ts_steps[$];
-  int nomsg_left;
+  int silent_left;
 
   // Columns and the drain
   longint col_owner[COLUMNS];
@@ -182,7 +182,6 @@ module tb_fine_unit;
   free_t frees[$];
   drain_item_t accepted[$];
   int drain_column;
-  longint drain_bunch;
   int drain_next;
   int drain_outstanding;
   int drain_gap;
@@ -191,7 +190,7 @@ module tb_fine_unit;
   fine_rd_req_t request;
   fine_rd_req_t probes[$];
   int request_wait;
-  answer_t answers[$];
+  pending_answer answers[$];
   longint done_cycle[longint];
 
   // Results
@@ -231,6 +230,8 @@ module tb_fine_unit;
   int cover_back_to_back;
   int cover_second_in_bunch;
   int cover_owner_cleared;
+  int cover_reference_late;
+  int cover_empty_discards;
 
   // ---------------------------------------------------------------------------
   // Clock and device
@@ -345,7 +346,9 @@ module tb_fine_unit;
       bubble_turn++;
       e.flips[position] = 1'b1;
       e.bubble = position;
-      if (chance(double_bubble_permille) && (position >= 30 || position <= 1)) begin
+      // Let every second round of the sweep keep its single bubbles
+      if (chance(double_bubble_permille) && (position >= 30 || position <= 1) &&
+          (!sweep_bubbles || (bubble_turn / FINE_TAPS) % 2 == 1)) begin
         e.flips[$urandom_range(17, 14)] = 1'b1;
         e.bubble = -2;
       end
@@ -370,7 +373,7 @@ module tb_fine_unit;
     longint base;
     base = model.ref_edge_ps(index);
     if (is_burst(index) || chance(burst_permille)) begin
-      // Place every edge within 30 units of the next reference, inside the guard on both sides
+      // Put every edge within 30 units of the next reference
       for (int ch = 0; ch < CHANNELS; ch++) begin
         add_hit(ch, base + bunch_period + ps_of_units(real'($urandom_range(58_000)) / 1000.0 - 29.0));
       end
@@ -390,8 +393,10 @@ module tb_fine_unit;
     fine_bunch b;
     fine_edge r;
     longint index;
+    ts_t ts_value;
     index = model.bunches.size();
-    b = new(index, ts_t'(ts_base + index), first_edge_ps + index * bunch_period);
+    ts_value = ts_base + ts_t'(index);
+    b = new(index, ts_value, first_edge_ps + index * bunch_period);
     r = new(FINE_REF, b.edge_ps + model.ref_skew, index);
     if (index >= 2 && chance(ref_bad_permille)) begin
       r.flips = bad_flips();
@@ -566,6 +571,7 @@ module tb_fine_unit;
                        reg_edge[FINE_REF].ready_time, j - 1, j));
       end
     end else begin
+      if (ref_missed == 1) cover_reference_late++;
       ref_missed = 0;
     end
   endfunction
@@ -575,7 +581,10 @@ module tb_fine_unit;
     while (read_checks.size() > 0 && read_checks[0].cycle + PROTOCOL_DELAY <= cycle) begin
       read_check_t check;
       check = read_checks.pop_front();
-      if (model.locked_around(check.cycle) != 1) continue;
+      if (model.locked_around(check.cycle) != 1) begin
+        if (check.empty) cover_empty_discards++;
+        continue;
+      end
       if (check.empty) begin
         fail($sformatf("register %0d selected in cycle %0d while it held no edge", check.register,
                        check.cycle));
@@ -614,11 +623,11 @@ module tb_fine_unit;
     ts_steps.push_back(step);
 
     send = 1'b1;
-    if (nomsg_left > 0) begin
-      nomsg_left--;
+    if (silent_left > 0) begin
+      silent_left--;
       send = 1'b0;
-    end else if (index < hit_bunches && chance(nomsg_permille)) begin
-      nomsg_left = $urandom_range(nomsg_run_max) - 1;
+    end else if (index < hit_bunches && chance(silent_permille)) begin
+      silent_left = $urandom_range(silent_run_max, 1) - 1;
       send = 1'b0;
     end
     if (!send) begin
@@ -788,7 +797,6 @@ module tb_fine_unit;
           drain_item_t item;
           item = accepted.pop_front();
           drain_column = item.column;
-          drain_bunch = item.bunch;
           drain_next = 0;
           drain_outstanding = 0;
           drain_gap = 0;
@@ -815,7 +823,7 @@ module tb_fine_unit;
   endfunction
 
   function automatic void grant_request();
-    answer_t answer;
+    pending_answer answer;
     answer = new();
     answer.due = cycle + FINE_RSP_LATENCY;
     answer.column = int'(request.col);
@@ -836,7 +844,13 @@ module tb_fine_unit;
     end
   endfunction
 
-  function automatic void check_answer(answer_t answer);
+  function automatic void describe_hit(fine_edge h, longint owner);
+    $display("  hit on channel %0d at %0d ps (cycle %0d), T %0d, taps %h, latched in cycle %0d, read in cycle %0d as %s, reference T %0d",
+             h.register, h.time_ps, cycle_at(h.time_ps), h.t_model, h.taps, h.latch_cycle, h.read_cycle,
+             model.classify(h).name(), model.bunches[owner].reference.t_model);
+  endfunction
+
+  function automatic void check_answer(pending_answer answer);
     int seen;
     string where;
     seen = signed_stamp(rd_rsp.stamp);
@@ -859,6 +873,7 @@ module tb_fine_unit;
       end
       fail($sformatf("%s: answer %s, expected %s%s", where,
                      rd_rsp.valid ? $sformatf("stamp %0d", seen) : "no stamp", expected, earlier));
+      foreach (answer.expected.sources[i]) describe_hit(answer.expected.sources[i], answer.owner);
       return;
     end
     if (!answer.expected.sure) begin
@@ -894,12 +909,12 @@ module tb_fine_unit;
     bit answered;
     answered = 1'b0;
     while (answers.size() > 0 && answers[0].due < cycle) begin
-      answer_t lost;
+      pending_answer lost;
       lost = answers.pop_front();
       fail($sformatf("no answer for column %0d channel %0d in cycle %0d", lost.column, lost.channel, lost.due));
     end
     if (answers.size() > 0 && answers[0].due == cycle) begin
-      answer_t answer;
+      pending_answer answer;
       answer = answers.pop_front();
       answered = 1'b1;
       if (!rd_rsp_valid) begin
@@ -944,7 +959,7 @@ module tb_fine_unit;
     probe.ch = ch_t'($urandom);
     probes.push_back(probe);
 
-    // The newest message held in the reset goes first; the older ones were flushed
+    // Deliver the newest message held in the reset and drop the older ones with the FIFO
     if (held.size() > 0) begin
       message_t newest;
       newest = held.pop_back();
@@ -1256,8 +1271,8 @@ module tb_fine_unit;
     ref_bubble_permille = 30;
     ref_bad_permille = 0;
     blind_permille = 100;
-    nomsg_permille = 10;
-    nomsg_run_max = 3;
+    silent_permille = 10;
+    silent_run_max = 3;
     accept_permille = 60;
     erase_min = 30;
     erase_max = 400;
@@ -1295,7 +1310,7 @@ module tb_fine_unit;
         gap_permille = 0;
         free_max = 0;
         blind_permille = 0;
-        nomsg_permille = 0;
+        silent_permille = 0;
       end
       "clear_edge": begin
         hit_permille = 40;
@@ -1315,8 +1330,8 @@ module tb_fine_unit;
       "lock_loss": ;
       "blind_bunches": begin
         blind_permille = 600;
-        nomsg_permille = 60;
-        nomsg_run_max = 4;
+        silent_permille = 60;
+        silent_run_max = 4;
       end
       "column_reuse": begin
         accept_permille = 50;
@@ -1326,7 +1341,7 @@ module tb_fine_unit;
         burst_permille = 15;
         gap_permille = 0;
         blind_permille = 0;
-        nomsg_permille = 0;
+        silent_permille = 0;
       end
       "bubbles": begin
         bubble_permille = 800;
@@ -1340,7 +1355,7 @@ module tb_fine_unit;
         share_permille = 250;
       end
       "sreset": begin
-        nomsg_permille = 20;
+        silent_permille = 20;
       end
       default: begin
         $display("FAIL: unknown test %s", test_name);
@@ -1532,6 +1547,8 @@ module tb_fine_unit;
     show("second edge of a channel in a bunch", cover_second_in_bunch);
     show("read requests back to back", cover_back_to_back);
     show("read cycles lost to the writes", cover_lost_turns);
+    show("reference selected one slot late", cover_reference_late);
+    show("discard reads of registers without an edge", cover_empty_discards);
     case (test_name)
       "random": begin
         require("stamps in the guard before the edge", cover_guard_before);
@@ -1544,10 +1561,10 @@ module tb_fine_unit;
       "edge_both_sides": begin
         require("stamps in the guard before the edge", cover_guard_before);
         require("stamps in the guard after the next edge", cover_guard_after);
-        require("stamps written for both bunches", cover_both_bunches);
+        require("stamps placed by the guard in the neighbouring bunch", cover_both_bunches);
       end
       "burst_guard": begin
-        require("stamps written for both bunches", cover_both_bunches);
+        require("stamps placed by the guard in the neighbouring bunch", cover_both_bunches);
         require("read cycles lost to the writes", cover_lost_turns);
         require("read requests back to back", cover_back_to_back);
         $display("edge to write is bounded by the completion of the later bunch of each burst");
