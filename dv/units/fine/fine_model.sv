@@ -324,17 +324,32 @@ package fine_model_pkg;
       return latest;
     endfunction
 
+    // Registers ready well inside a lock loss or a reset, which the discard pass must take
+    function bit must_discard(fine_edge e);
+      for (int i = 0; i < lock_falls.size(); i++) begin
+        longint rise;
+        rise = i < lock_rises.size() ? lock_rises[i] : 64'h7fff_ffff_ffff_ffff;
+        if (e.time_ps >= lock_falls[i] + 3 * PERIOD && e.ready_time < rise - PERIOD) return 1'b1;
+      end
+      foreach (reset_releases[i]) begin
+        if (e.read_cycle >= reset_releases[i] && e.ready_time < edge_time(reset_releases[i]) - 2 * PERIOD)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Whether a read was used, discarded, or may have been either
     function read_e classify(fine_edge e);
       longint k;
       int around;
       k = e.read_cycle;
       if (k < 0) return READ_NONE;
+      if (must_discard(e)) return READ_DISCARDED;
       around = locked_around(k);
       if (around == 1) return suspect_latch(e, k) ? READ_UNSURE : READ_NORMAL;
       if (around == 0) begin
         if (lock_low_over(edge_time(k - 4), edge_time(k + 1))) return READ_DISCARDED;
-        if (e.time_ps < last_unlock(edge_time(k))) return READ_DISCARDED;
+        if (e.ready_time < last_unlock(edge_time(k))) return READ_DISCARDED;
       end
       return READ_UNSURE;
     endfunction

@@ -1202,6 +1202,7 @@ module tb_fine_unit;
 
   // Drop the lock at a random instant of the coming cycle for about a number of cycles
   task automatic lock_drop(int length, bit counted);
+    longint rise;
     #($urandom_range(1, int'(PERIOD) - 2));
     fine_lock = 1'b0;
     model.lock_falls.push_back($time);
@@ -1209,7 +1210,11 @@ module tb_fine_unit;
       lock_loss_expected++;
       cover_lock_losses++;
     end
-    #(longint'(length) * PERIOD + $urandom_range(int'(PERIOD) - 1));
+    rise = $time + longint'(length) * PERIOD + $urandom_range(int'(PERIOD) - 1);
+
+    // Latch every register in the cycles around the return of the lock
+    for (int ch = 0; ch < CHANNELS; ch++) add_hit(ch, rise - 3 * PERIOD + $urandom_range(int'(4 * PERIOD)));
+    #(rise - $time);
     fine_lock = 1'b1;
     model.lock_rises.push_back($time);
   endtask
