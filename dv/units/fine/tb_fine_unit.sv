@@ -124,6 +124,7 @@ module tb_fine_unit;
   int clear_edge_permille;
   bit reuse_lifo;
   bit sweep_bubbles;
+  real skew_max;
   longint burst_bunches[$];
 
   // Interpolator state
@@ -1290,6 +1291,9 @@ module tb_fine_unit;
     clear_edge_permille = 0;
     reuse_lifo = 1'b0;
     sweep_bubbles = 1'b0;
+
+    // A bubble moves the phase by one unit, so it needs one unit of the skew margin
+    skew_max = 6.5;
   endfunction
 
   function automatic void settings();
@@ -1299,6 +1303,9 @@ module tb_fine_unit;
         edge_permille = 1000;
         hit_permille = 40;
         burst_permille = 0;
+        bubble_permille = 0;
+        ref_bubble_permille = 0;
+        skew_max = 7.9;
         accept_permille = 200;
         share_permille = 250;
       end
@@ -1385,7 +1392,7 @@ module tb_fine_unit;
     bunch_period = BUNCH_PERIOD - 100 + $urandom_range(200);
     first_edge_ps = 20 * PERIOD + $urandom_range(int'(BUNCH_PERIOD));
     ts_base = ts_t'($urandom);
-    model = new(real'($urandom_range(13_000)) / 1000.0 - 6.5,
+    model = new((real'($urandom_range(2000)) / 1000.0 - 1.0) * skew_max,
                 longint'(ps_of_units(real'($urandom_range(46_000)) / 1000.0 - 23.0)), bunch_period,
                 first_edge_ps);
     $display("tb_fine_unit: test %s, DLL skew %0.2f units, reference skew %0d ps, bunch period %0d ps",
