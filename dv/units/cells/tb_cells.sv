@@ -17,8 +17,8 @@ module tb_cells;
   // ---------------------------------------------------------------------------
   // RAM wrappers, behavioural and mapped to macros
 
-  int ram_errors[8];
-  int ram_reads [8];
+  int ram_errors[9];
+  int ram_reads [9];
 
   tb_ram_check #(
       .NAME ("ram 16x8"),
@@ -110,6 +110,18 @@ module tb_cells;
       .run   (ram_run),
       .errors(ram_errors[7]),
       .reads (ram_reads[7])
+  );
+
+  tb_ram_check #(
+      .NAME("macro 2048x12"),
+      .WIDTH(12),
+      .DEPTH(2048),
+      .USE_MACROS(1'b1)
+  ) u_macro_stamps (
+      .clk   (clk),
+      .run   (ram_run),
+      .errors(ram_errors[8]),
+      .reads (ram_reads[8])
   );
 
   // ---------------------------------------------------------------------------
@@ -354,14 +366,14 @@ module tb_cells;
 
     // Report
     ram_total_errors = 0;
-    for (int index = 0; index < 8; index++) begin
+    for (int index = 0; index < 9; index++) begin
       ram_total_errors += ram_errors[index];
       if (ram_reads[index] < 100)
         error($sformatf("ram check %0d: only %0d reads", index, ram_reads[index]));
     end
-    $display("tb_cells: RAM reads checked %0d %0d %0d %0d %0d %0d %0d %0d, errors %0d",
+    $display("tb_cells: RAM reads checked %0d %0d %0d %0d %0d %0d %0d %0d %0d, errors %0d",
              ram_reads[0], ram_reads[1], ram_reads[2], ram_reads[3], ram_reads[4], ram_reads[5],
-             ram_reads[6], ram_reads[7], ram_total_errors);
+             ram_reads[6], ram_reads[7], ram_reads[8], ram_total_errors);
     for (int lane = 0; lane < PULSE_W; lane++) begin
       $display("tb_cells: lane %0d: %0d pulses, %0d edges inside a pulse", lane, pulses[lane],
                spanning[lane]);

@@ -3,6 +3,7 @@
 rtl/pkg/gr_pkg.sv
 dv/units/cells/fakeram7_256x34.sv
 dv/units/cells/fakeram7_128x64.sv
+dv/units/cells/fakeram7_2048x39.sv
 dv/tb/tb_cont_pkg.sv
 dv/tb/tb_fcmd.sv
 dv/tb/tb_disc.sv
