@@ -178,4 +178,31 @@ module gr_fine
       .o_done_ts     (done_ts)
   );
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_fine_sel,
+        o_fine_clear,
+        o_fine_clear_sel,
+        o_fine_count_rise,
+        o_msg_ready,
+        o_rd_rsp_valid,
+        o_col_done,
+        o_locked,
+        o_cnt_bad_taps,
+        o_cnt_no_bunch,
+        o_cnt_lock_loss
+      }
+  ))
+  else $error("gr_fine: control output unknown");
+
+  a_answer_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_rsp_valid |-> !$isunknown(o_rd_rsp))
+  else $error("gr_fine: stamp answer unknown");
+`endif
+
 endmodule
