@@ -71,6 +71,15 @@ bound_crossing [get_clocks clk_bx] \
 bound_crossing [get_cells u_core.u_xdom.g_tp.u_tp_array.entry_r*] \
   [get_cells u_core.u_xdom.g_tp.u_tp_array.read_r*]
 
+# Column-message FIFO of the fine time stamps, with the same paths as the
+# other FIFOs
+bound_crossing [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.write_gray_r*] \
+  [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.u_write_ptr_sync.*]
+bound_crossing [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.read_gray_r*] \
+  [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.u_read_ptr_sync.*]
+bound_crossing [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.mem*] \
+  [get_cells u_core.u_xdom.g_fmsg.u_fmsg_fifo.head_data_r*]
+
 # Reset release from the bunch flops into the core flops of the reset synchronizer
 bound_crossing [get_cells u_core.u_xdom.u_rst_sync.bx_r*] [get_cells u_core.u_xdom.u_rst_sync.core_r*]
 
@@ -83,12 +92,15 @@ set bx_inputs [get_ports {i_fcmd[*] i_up_throttle i_chip_id[*]}]
 set bx_fall_inputs [get_ports i_noise_veto]
 set bx_outputs [get_ports {o_sda_oe o_col_sel_en o_col_sel[*] o_col_erase[*] o_chip_sat o_cal_pulse
   o_pwr_analog o_pwr_adc o_pwr_link o_up_data[*] o_tp_data[*] o_busy}]
-set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]}]
+set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]
+  o_fine_sel[*] o_fine_clear o_fine_clear_sel[*] o_fine_count_rise[*]}]
+set core_fall_outputs [get_ports {o_fine_count_fall[*]}]
+set fine_data_inputs [get_ports {i_fine_taps[*] i_fine_coarse_rise[*] i_fine_coarse_fall[*]}]
 
 # Asynchronous inputs are timed against the clock of their synchronizer, which
 # keeps the wire to its first flop short.
 set bx_async_inputs [get_ports {i_rst_n i_scl i_sda i_disc[*] i_gain[*] i_ext_trig i_trig_valid}]
-set core_async_inputs [get_ports {i_cmp[*]}]
+set core_async_inputs [get_ports {i_cmp[*] i_fine_ready[*] i_fine_lock}]
 
 # Bunch-domain delays
 set_input_delay -clock clk_bx -max 10000 $bx_inputs
@@ -112,6 +124,15 @@ set_false_path -from [get_clocks clk_bx] -through [get_ports {i_disc[*]}] -to [g
 set_false_path -from [get_clocks clk_core] -through [get_ports {i_disc[*]}] -to [get_clocks clk_bx]
 set_output_delay -clock clk_core -max 1000 $core_outputs
 set_output_delay -clock clk_core -min -100 $core_outputs
+
+# The interpolator's taps and latched counts follow o_fine_sel through its
+# multiplexer, valid 1.8 ns after the edge and held 0.15 ns after the next.
+set_input_delay -clock clk_core -max 1800 $fine_data_inputs
+set_input_delay -clock clk_core -min 150 $fine_data_inputs
+
+# The falling-edge count copy drives its pins from the falling core edge
+set_output_delay -clock clk_core -clock_fall -max 1000 $core_fall_outputs
+set_output_delay -clock clk_core -clock_fall -min -100 $core_fall_outputs
 
 # Asynchronous inputs have no hold or removal check, because their
 # synchronizers and catch cells take an edge at any time.

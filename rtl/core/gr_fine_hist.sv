@@ -89,6 +89,7 @@ module gr_fine_hist
   hq_ptr_t rd_ptr_r;
   hq_count_t count_r;
   hq_count_t count_nxt;
+  hq_count_t count_push;
   logic push;
   logic room_r;
 
@@ -258,6 +259,10 @@ module gr_fine_hist
   assign push = i_rd_valid && (i_rd.kind != FINE_RD_REF);
   assign count_nxt = count_r + hq_count_t'(push) - hq_count_t'(queue_move);
 
+  // Leave the pop of this cycle out of the room, which keeps the head compare off the path
+  // into the room flag at the cost of one entry for one cycle
+  assign count_push = count_r + hq_count_t'(push);
+
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_r[wr_ptr_r] <= '{
@@ -279,14 +284,11 @@ module gr_fine_hist
       wr_ptr_r <= wr_ptr_r + hq_ptr_t'(push);
       rd_ptr_r <= rd_ptr_r + hq_ptr_t'(queue_move);
       count_r  <= count_nxt;
-      room_r   <= (hq_count_t'(FINE_HQ_DEPTH) - count_nxt) >= hq_count_t'(FINE_HQ_SLACK);
+      room_r   <= (hq_count_t'(FINE_HQ_DEPTH) - count_push) >= hq_count_t'(FINE_HQ_SLACK);
     end
   end
 
   assign o_hq_room = room_r;
-
-  // Leave the pop of this cycle out of the room, which keeps the head compare off the path
-  // into the room flag at the cost of one entry for one cycle.
 
   // Let the head go on once its candidates can no longer change
   assign head = queue_r[rd_ptr_r];
