@@ -46,6 +46,7 @@ module gr_fine_done
   ts_t ref_age;
   ts_t bunch_age;
   logic point;
+  logic overdue;
   logic drained;
   logic request_free;
   logic request;
@@ -94,7 +95,10 @@ module gr_fine_done
     end
   end
 
-  assign drained = tracking_r && (snapshot_r == '0);
+  // Complete an overdue bunch without its snapshot. Its late hits are looked up after the bunch
+  // has left the history, so they count as no bunch instead of writing into a finished column.
+  assign overdue = !bunch_age[WRAP_BIT] && (bunch_age >= ts_t'(FINE_DONE_LAG));
+  assign drained = tracking_r && ((snapshot_r == '0) || overdue);
   assign request_free = !req_r || i_marker_ack;
   assign request = drained && request_free;
 
@@ -171,6 +175,13 @@ module gr_fine_done
   // ---------------------------------------------------------------------------
   // Assertions
 
+  initial begin
+    if (FINE_DONE_LAG <= FINE_HIST + REF_AHEAD || FINE_DONE_LAG >= (1 << WRAP_BIT)) begin
+      $fatal(1,
+             "gr_fine_done: completion lag limit must lie between the history and half the count");
+    end
+  end
+
   logic returned_r;
   ts_t  returned_ts_r;
 
@@ -193,6 +204,10 @@ module gr_fine_done
       o_marker_ts
   )))
   else $error("gr_fine_done: marker request dropped before its acknowledge");
+
+  a_lag_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> !bunch_age[WRAP_BIT])
+  else $error("gr_fine_done: completion of bunch %0d fell half the count behind", bunch_r);
 
   a_markers_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_marker_valid && returned_r) |-> (

@@ -45,6 +45,7 @@ module gr_fine_read
   localparam int HITS = CONT_CHANNELS;
   localparam int HOLD_SLOTS = FINE_HOLDOFF - 1;
   localparam int POP_W = $clog2(FINE_TAPS + 1);
+  localparam int RELOCK_W = $clog2(FINE_RELOCK_WAIT + 1);
 
   typedef enum logic [1:0] {
     SLOT_IDLE,
@@ -96,6 +97,8 @@ module gr_fine_read
   logic lock;
   logic lock_prev_r;
   logic lock_rise;
+  logic [RELOCK_W-1:0] relock_r;
+  logic relock;
 
   slot_t slot_r;
   logic slot_reads;
@@ -115,6 +118,7 @@ module gr_fine_read
   fine_regmask_t pick_mask;
 
   fine_regmask_t discard_r;
+  fine_regmask_t discard_kept;
   fine_regmask_t discard_nxt;
   logic locked_r;
 
@@ -207,6 +211,20 @@ module gr_fine_read
 
   assign lock_rise = lock && !lock_prev_r;
 
+  // Extend the discard pass over the synchronizer and the latch-to-ready time, so that an edge
+  // latched just before the lock rose is still taken when its ready line shows a few cycles late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      relock_r <= '0;
+    end else if (lock_rise) begin
+      relock_r <= RELOCK_W'(FINE_RELOCK_WAIT);
+    end else if (relock_r != '0) begin
+      relock_r <= relock_r - RELOCK_W'(1);
+    end
+  end
+
+  assign relock = lock_rise || (relock_r != '0);
+
   // ---------------------------------------------------------------------------
   // Register choice for the next slot
 
@@ -238,14 +256,14 @@ module gr_fine_read
     if (take_ref) begin
       slot_nxt.kind = SLOT_REF;
       slot_nxt.register_id = fine_sel_t'(FINE_REF);
-      slot_nxt.discard = !lock || lock_rise || discard_r[FINE_REF];
+      slot_nxt.discard = !lock || relock || discard_r[FINE_REF];
     end else if (take_marker) begin
       slot_nxt.kind = SLOT_MARKER;
       slot_nxt.ts   = i_marker_ts;
     end else if (take_hit) begin
       slot_nxt.kind = SLOT_HIT;
       slot_nxt.register_id = fine_sel_t'(hit_pick);
-      slot_nxt.discard = !lock || lock_rise || discard_r[FINE_SEL_W'(hit_pick)];
+      slot_nxt.discard = !lock || relock || discard_r[FINE_SEL_W'(hit_pick)];
     end
   end
 
@@ -273,16 +291,12 @@ module gr_fine_read
   // ---------------------------------------------------------------------------
   // Discard passes after a reset or a relock
 
-  // Mark at the lock rise every register that is ready or held off, and drop a mark once the
-  // register is read or holds nothing. The synchronizers restart with the lock low, so the
-  // first rise after a reset starts the same pass.
-  always_comb begin
-    if (lock_rise) begin
-      discard_nxt = (ready | held) & ~pick_mask;
-    end else begin
-      discard_nxt = discard_r & (ready | held) & ~pick_mask;
-    end
-  end
+  // Mark at the lock rise every register that is ready or held off, and in the cycles of the
+  // extension every register whose ready line rises out of hold-off. Drop a mark once the register
+  // is read or holds nothing. The synchronizers restart with the lock low, so the first rise after
+  // a reset starts the same pass.
+  assign discard_kept = (lock_rise ? '1 : discard_r) & (ready | held);
+  assign discard_nxt  = (discard_kept | (relock ? candidate : '0)) & ~pick_mask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,7 +304,7 @@ module gr_fine_read
       locked_r  <= 1'b0;
     end else begin
       discard_r <= discard_nxt;
-      locked_r  <= lock && (discard_nxt == '0);
+      locked_r  <= lock && !relock && (discard_nxt == '0);
     end
   end
 

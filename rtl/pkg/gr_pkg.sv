@@ -601,6 +601,7 @@ package gr_pkg;
   localparam int FINE_STAMP_MAX = 339;
   localparam int FINE_AGE_MAX = 480;
   localparam int FINE_HOLDOFF = 5;
+  localparam int FINE_RELOCK_WAIT = 3;
   localparam int FINE_RUN_MIN = 12;
   localparam int FINE_RUN_MAX = 20;
   localparam int FINE_HIST = 32;
@@ -611,6 +612,7 @@ package gr_pkg;
   localparam int FINE_WQ_DEPTH = 8;
   localparam int FINE_MSG_DEPTH_LOG2 = 2;
   localparam int FINE_DONE_AGE = 4;
+  localparam int FINE_DONE_LAG = 48;
   localparam int FINE_RSP_LATENCY = 2;
 
   typedef logic [FINE_SEL_W-1:0] fine_sel_t;
