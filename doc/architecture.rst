@@ -544,7 +544,13 @@ so reads and markers leave in the order of their slots.
 
 Discarded reads (during a discard pass or while the lock is low) do not
 appear on ``o_rd`` and are not counted as bad patterns, but they appear on
-``o_sel_valid``.
+``o_sel_valid``. The discard pass starts at the rise of the synchronized
+lock and marks every register that is ready or in hold-off. For
+``FINE_RELOCK_WAIT`` (3) more cycles it marks every register whose ready
+line rises out of hold-off and discards every register it selects. A mark
+is dropped when its register is read, or when it is neither ready nor in
+hold-off. ``o_locked`` rises once the extension has ended and no mark is
+left.
 
 .. list-table:: Ports of ``gr_fine_hist``
    :header-rows: 1
@@ -606,12 +612,14 @@ appear on ``o_rd`` and are not counted as bad patterns, but they appear on
      - pop the head; the next head is presented in the following cycle, so
        one hit per cycle is sustained
 
-The main bunch of a hit with time ``T`` is the latest history entry with a
-reference edge ``t_ref <= T``. Compares are made on ages against ``i_now``,
-so the 16-bit times never wrap inside the 480-cycle read age. An entry whose
-``ts`` is not the main bunch plus or minus one is presented with its valid
-bits clear. ``o_h_valid`` rises for a hit when it may be placed under the
-rule in the interface specification (section Bunches), with
+The main bunch of a hit with time ``T`` is the latest history entry, by
+bunch count within the 32 counts up to ``i_core_ts``, with a reference edge
+``t_ref <= T``. Compares are made on ages against ``i_now``, so the 16-bit
+times never wrap inside the 480-cycle read age. The entries before and after
+the main bunch are presented with their valid bits clear when their ``ts``
+is not the main bunch minus or plus one, and all three are clear when there
+is no main bunch. ``o_h_valid`` rises for a hit when it may be placed under
+the rule in the interface specification (section Bunches), with
 ``FINE_PLACE_WAIT`` counted against ``i_now``. The candidates can then no
 longer change.
 
@@ -655,8 +663,14 @@ longer change.
    * - ``o_cnt_no_bunch``
      - logic
      - out
-     - one cycle per hit popped for which no bunch of the rule is known
-       with its stamp in range
+     - one cycle per hit popped with no candidate in range
+
+``gr_fine_place`` applies the candidate steps of the interface
+specification (section Bunches) to the three entries, with ``FINE_GUARD``,
+``FINE_STAMP_MIN`` and ``FINE_STAMP_MAX`` as its limits. When both
+neighbours are candidates in range with a column, which needs bunches
+shorter than two guards, the later one is left out, so that a hit never
+pushes more than two writes.
 
 The write queue holds ``FINE_WQ_DEPTH`` (8) entries, stamp writes and
 markers in order. A popped hit pushes one write per bunch that takes it (up
@@ -773,6 +787,14 @@ bit when its register is selected or when its ``i_pending`` bit is 0, and
 requests the marker of bunch ``n`` when the snapshot is empty. Markers are
 requested in bunch order and come back in that order, so several can be in
 flight.
+
+It also requests the marker once ``(i_core_ts - n) mod 512`` has reached
+``FINE_DONE_LAG`` (48), whatever the snapshot holds. This keeps completion
+less than half the count behind under a load beyond the store port, where
+the window of done bunches would otherwise wrap. The limit lies above the
+32 bunches of the history, so every hit of bunch ``n`` placed after its
+marker finds no entry for it and is counted as no bunch, and above the lag
+of the worst burst within the load limit (about 36 bunches).
 
 Changed units
 ~~~~~~~~~~~~~

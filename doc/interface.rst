@@ -1432,7 +1432,7 @@ cleared, and reads and clears follow each other at one per cycle.
      - from its latch until its clear
      - ---
    * - skew of tap 0 against the count registers
-     - within ±8 units (a quarter period)
+     - within ±6 units
      - ---
    * - skew of the reference register against the bunch clock at the
        discriminator flops
@@ -1490,8 +1490,10 @@ Hit times
 ~~~~~~~~~
 
 The phase chooses the copy of the count that was not changing when the
-register latched, which tolerates a skew of a quarter period between the
-DLL and the count registers:
+register latched. Each band of the table below lies at least 8 units from
+the change of its copy, and a bubble and the tap mismatch can each move the
+phase by one unit, so the skew of tap 0 against the count registers must
+stay within ±6 units.
 
 .. list-table::
    :header-rows: 1
@@ -1558,13 +1560,33 @@ two's complement.
 
 A hit is placed once a reference edge later than ``T + 32`` has been read,
 or once 24 cycles have passed since its latch, whichever comes first, so
-every bunch it can belong to is known if it ever will be. Each bunch that
-the rule gives the hit takes a stamp when it is known, its message carries a
-column and the stamp lies between -32 and 339. A hit for which none of those
-bunches is known with its stamp in that range is counted in
-``CNT_FINE_NO_BUNCH``, so a hit whose own reference edge was lost is counted
-too. A hit whose bunch is known but had no column is dropped without a
-count.
+every bunch it can belong to is known if it ever will be. The rule is then
+applied to the bunches whose reference edge has been paired, in these
+steps:
+
+#. The main bunch ``m`` is the latest bunch (by bunch count) with a
+   reference edge ``T_ref(m) <= T``, among the 32 bunches up to the copy of
+   the bunch count when the hit is placed. Without one the hit finds no
+   bunch.
+#. Bunch ``m - 1`` is a candidate when ``T < T_ref(m) + 32`` and it has a
+   reference edge. Bunch ``m + 1`` is a candidate when it has a reference
+   edge and ``T >= T_ref(m + 1) - 32``. Bunch ``m`` is always a candidate.
+#. A candidate is *in range* when its column message has arrived and its
+   stamp lies between -32 and 339.
+#. Every candidate in range whose message carries a column takes the
+   stamp. A candidate in range whose message carries no column (a blind
+   bunch, or no column opened) takes nothing.
+#. A hit with no candidate in range is counted in ``CNT_FINE_NO_BUNCH``. A
+   hit with a candidate in range is never counted, even when that
+   candidate has no column.
+
+With every reference present this gives the rule above. When the reference of
+bunch ``n + 1`` is missing, bunch ``n`` is the main bunch of the hits that
+follow its edge, so it takes the hits of bunch ``n + 1`` up to a stamp of
+339, and the later hits of bunch ``n + 1`` are counted. Bunch ``n + 2`` then
+takes no hit before its own edge, because only the bunch after the main
+bunch is a candidate, and those hits are counted as well. A bunch whose
+reference is missing takes no stamp.
 
 Stamp store
 ~~~~~~~~~~~
@@ -1586,6 +1608,16 @@ are full. In the worst case, an edge on every channel inside the guard (128
 writes) while drains run back to back, the last stamp is written below
 about 320 cycles after its edge.
 
+The port carries one write per cycle while no drain runs, and one in every
+second cycle while drains run back to back, which is 4.8 writes per bunch
+clock at 384 MHz against 40 MHz. A hit takes one write, or two inside the
+guard. Averaged over 32 bunches, the load must stay below 4.8 writes per
+bunch clock, so a burst on every channel in 15 % of the bunches (about 10
+hits per bunch clock) is beyond it. Beyond the limit the hit registers stay
+full and lose their edges, hits placed 32 or more bunches after their main
+bunch find no bunch and are counted in ``CNT_FINE_NO_BUNCH``, and completion
+runs at most 48 bunches behind the bunch count (see `Completion`_).
+
 Completion
 ~~~~~~~~~~
 
@@ -1600,6 +1632,13 @@ from those reads has left the write queue. A column whose owner is unknown
 is complete about one and a half bunch clocks after it ends. A conversion
 with latency 1 and a short charge run can reach its drain earlier, and then
 waits with its results in the capture banks.
+
+Beyond the load limit, bunch ``n`` is complete at the latest once the copy
+of the bunch count has reached ``n + 48``, bunch ``n - 1`` is complete and
+every stamp placed before that has left the write queue, whatever its hit
+registers still hold. Its hits that are placed later find it outside the 32
+bunches of the lookup, so they are counted in ``CNT_FINE_NO_BUNCH`` and are
+never written into a completed column.
 
 Time field
 ~~~~~~~~~~
@@ -1664,30 +1703,66 @@ to the drain of ``C`` channels.
 Lock
 ~~~~
 
-``i_fine_lock`` passes through a two-flop synchronizer. While the
-synchronized lock is low, ``gr_fine`` reads and discards every register,
-references included, and writes no stamp. The hit channels of the columns
-of those bunches are therefore sent with time 0x800, counted in
-``CNT_FINE_NO_STAMP``, and their events carry ``no_stamp``. Each fall of
-the synchronized lock adds one to ``CNT_FINE_LOCK_LOSS``. The lock being low
-after ``i_rst_n`` is not counted. When the lock rises again, ``gr_fine``
-reads and discards every register that is ready or in hold-off once more,
-because its taps may predate the lock, and then resumes.
-``STATUS.FINE_LOCK`` is high while the lock is high and no such pass is
-running, as seen in the bunch domain through a level synchronizer (within
-four bunch clocks). A lock pulse shorter than two core periods may be
-missed.
+``i_fine_lock`` passes through a two-flop synchronizer, so the
+synchronized lock follows the pin at the second or third rising core edge.
+Each fall of the synchronized lock adds one to ``CNT_FINE_LOCK_LOSS``. The
+lock being low after ``i_rst_n`` is not counted. A lock pulse shorter than
+two core periods may be missed.
+
+Cycle ``F`` below is the first cycle in which the synchronized lock is low.
+A register selected in cycle ``F`` or earlier is read as usual, and its hit
+is placed and written even when that happens after ``F``. Every register
+selected from cycle ``F + 1`` on is read and discarded, references included,
+until the discard pass below has ended. An edge latched after the fall of
+``i_fine_lock`` is therefore never stamped, because its synchronized ready
+line rises in cycle ``F`` at the earliest, and one latched before it may be.
+Bunches whose reference edge is discarded take no stamp, so their hit
+channels are sent with time 0x800, counted in ``CNT_FINE_NO_STAMP``, and
+their events carry ``no_stamp``.
+
+When the lock returns, a discard pass takes every register whose taps may
+have been latched before it. Cycle ``L`` below is the first cycle in which
+the synchronized lock is high. Every register selected up to cycle
+``L + 4`` is discarded, and so is the next read of a register when
+
+* its synchronized ready line is high in cycle ``L``,
+* it is in hold-off in cycle ``L`` and its synchronized ready line is high
+  in the first cycle after its hold-off, or
+* its synchronized ready line is high out of hold-off in cycle ``L + 1``,
+  ``L + 2`` or ``L + 3``.
+
+The three cycles after ``L`` cover the synchronizer and the latch-to-ready
+time of an edge latched just before the lock rose. Relative to the rise of
+``i_fine_lock``, the edges are treated as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge latched
+     - Read
+   * - before the rise
+     - discarded
+   * - from the rise to the sixth rising core edge after it
+     - discarded or stamped
+   * - after the sixth rising core edge after the rise
+     - stamped as usual
+
+``STATUS.FINE_LOCK`` is high while the synchronized lock is high and no
+discard pass is running, from cycle ``L + 5`` at the earliest, as seen in
+the bunch domain through a level synchronizer (within four bunch clocks).
 
 Resets
 ~~~~~~
 
 A core soft reset clears ``gr_fine``: the history, the queues, the valid
-bits and the owners, so every column is complete and holds no stamp. On
-leaving the reset ``gr_fine`` reads and discards every ready register once
-before it places hits, because their latched counts may be too old to
-extend. Columns of bunches before the reset that are converted after it
-(their accepts were queued in the bunch domain) therefore send 0x800 for
-their hit channels, counted and flagged. The cycle count restarts from 0.
+bits and the owners, so every column is complete and holds no stamp. Columns
+of bunches before the reset that are converted after it (their accepts were
+queued in the bunch domain) therefore send 0x800 for their hit channels,
+counted and flagged. The cycle count restarts from 0. The synchronizers
+restart low, so with ``i_fine_lock`` high the synchronized lock rises at the
+second rising edge after the reset ends, and the discard pass of `Lock`_
+runs from there. It discards every edge latched before the reset ended,
+because its latched counts may be too old to extend.
 
 A bunch soft reset stops the column messages from the request to the end of
 the handshake, and the FIFO is cleared inside it. Hits in those bunches
@@ -2694,9 +2769,11 @@ Errors
    * - interpolator tap pattern with no valid transition
      - read discarded, register cleared, ``CNT_FINE_BAD_TAPS``; the hit has
        no stamp, or the bunch has no reference edge
-   * - interpolator hit whose bunches are not known (no reference edge or no
-       column message)
+   * - interpolator hit with no candidate bunch in range (no reference
+       edge, no column message, or placed 32 bunches late)
      - no stamp, ``CNT_FINE_NO_BUNCH``
+   * - interpolator hit whose candidates in range have no column
+     - no stamp, not counted
    * - bunch without a reference edge
      - the bunch takes no stamp
    * - hit channel without a stamp, interpolator mode
