@@ -61,6 +61,20 @@ module gr_fine_hist
     return result;
   endfunction
 
+  // Test whether a hit may leave the queue in a cycle, from that cycle's last reference
+  function automatic logic placeable(logic marker, fine_time_t time_ext, fine_cycle_t now,
+                                     logic ref_valid, fine_time_t ref_time);
+    fine_cycle_t age;
+    fine_time_t lead;
+    logic waited;
+    logic passed;
+    age = now - time_ext[FINE_TIME_W-1:FINE_PHASE_W];
+    lead = ref_time - time_ext;
+    waited = age >= fine_cycle_t'(FINE_PLACE_WAIT);
+    passed = ref_valid && !lead[STALE_BIT] && (lead > FINE_TIME_W'(FINE_GUARD));
+    return marker || waited || passed;
+  endfunction
+
   fine_time_t now_time;
 
   ts_t ts_prev_r;
@@ -76,7 +90,9 @@ module gr_fine_hist
   ts_t ref_ts_r;
   fine_time_t ref_time_r;
   logic last_ref_valid_r;
+  logic last_ref_valid_nxt;
   fine_time_t last_ref_time_r;
+  fine_time_t last_ref_time_nxt;
   fine_time_t last_ref_age;
 
   fine_bunch_t hist_r[FINE_HIST];
@@ -93,12 +109,19 @@ module gr_fine_hist
   logic push;
   logic room_r;
 
-  fine_hit_t head;
-  fine_cycle_t head_age;
-  fine_time_t ref_lead;
-  logic head_waited;
-  logic head_passed;
-  logic head_placeable;
+  fine_cycle_t now_next;
+  hq_ptr_t rd_ptr_next;
+  fine_hit_t read_entry;
+  fine_hit_t second;
+  logic write_head;
+  logic write_second;
+  logic stay_placeable;
+  logic second_placeable;
+  logic read_placeable;
+  fine_hit_t head_r;
+  fine_hit_t head_nxt;
+  logic head_placeable_r;
+  logic head_placeable_nxt;
   logic queue_move;
 
   logic [FINE_HIST-1:0] not_later;
@@ -192,20 +215,27 @@ module gr_fine_hist
   // Keep the latest paired reference until it is too old to compare
   assign last_ref_age = now_time - last_ref_time_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_ref_valid_r <= 1'b0;
-    end else if (ref_valid_r) begin
-      last_ref_valid_r <= 1'b1;
+  always_comb begin
+    last_ref_valid_nxt = last_ref_valid_r;
+    last_ref_time_nxt  = last_ref_time_r;
+    if (ref_valid_r) begin
+      last_ref_valid_nxt = 1'b1;
+      last_ref_time_nxt  = ref_time_r;
     end else if (last_ref_age[STALE_BIT]) begin
-      last_ref_valid_r <= 1'b0;
+      last_ref_valid_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ref_valid_r) begin
-      last_ref_time_r <= ref_time_r;
+    if (!i_rst_n) begin
+      last_ref_valid_r <= 1'b0;
+    end else begin
+      last_ref_valid_r <= last_ref_valid_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_ref_time_r <= last_ref_time_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -263,14 +293,16 @@ module gr_fine_hist
   // into the room flag at the cost of one entry for one cycle
   assign count_push = count_r + hq_count_t'(push);
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      queue_r[wr_ptr_r] <= '{
+  assign read_entry = '{
           marker: (i_rd.kind == FINE_RD_MARKER),
           ts: i_rd.ts,
           ch: i_rd.ch,
           time_ext: i_rd.time_ext
       };
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      queue_r[wr_ptr_r] <= read_entry;
     end
   end
 
@@ -291,14 +323,48 @@ module gr_fine_hist
   assign o_hq_room = room_r;
 
   // Let the head go on once its candidates can no longer change
-  assign head = queue_r[rd_ptr_r];
-  assign head_age = i_now - head.time_ext[FINE_TIME_W-1:FINE_PHASE_W];
-  assign ref_lead = last_ref_time_r - head.time_ext;
-  assign head_waited = head_age >= fine_cycle_t'(FINE_PLACE_WAIT);
-  assign head_passed = last_ref_valid_r && !ref_lead[STALE_BIT]
-      && (ref_lead > FINE_TIME_W'(FINE_GUARD));
-  assign head_placeable = head.marker || head_waited || head_passed;
-  assign queue_move = (count_r != '0) && head_placeable && s1_free;
+  assign queue_move = (count_r != '0) && head_placeable_r && s1_free;
+
+  // Find the two entries that can be the head in the next cycle, with the write bypassed
+  assign rd_ptr_next = rd_ptr_r + hq_ptr_t'(1);
+  assign second = queue_r[rd_ptr_next];
+  assign write_head = push && (wr_ptr_r == rd_ptr_r);
+  assign write_second = push && (wr_ptr_r == rd_ptr_next);
+
+  // Test each of them against the next cycle's number and last reference
+  assign now_next = i_now + fine_cycle_t'(1);
+  assign stay_placeable = placeable(
+      head_r.marker, head_r.time_ext, now_next, last_ref_valid_nxt, last_ref_time_nxt
+  );
+  assign second_placeable = placeable(
+      second.marker, second.time_ext, now_next, last_ref_valid_nxt, last_ref_time_nxt
+  );
+  assign read_placeable = placeable(
+      read_entry.marker, read_entry.time_ext, now_next, last_ref_valid_nxt, last_ref_time_nxt
+  );
+
+  // Keep the head and its placement test in registers, so that the pop takes no compare
+  always_comb begin
+    if (queue_move) begin
+      head_nxt = write_second ? read_entry : second;
+      head_placeable_nxt = write_second ? read_placeable : second_placeable;
+    end else begin
+      head_nxt = write_head ? read_entry : head_r;
+      head_placeable_nxt = write_head ? read_placeable : stay_placeable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_placeable_r <= 1'b0;
+    end else begin
+      head_placeable_r <= head_placeable_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+  end
 
   // ---------------------------------------------------------------------------
   // Candidate lookup, first stage
@@ -308,7 +374,7 @@ module gr_fine_hist
     fine_time_t offset;
     ts_t bunch_age;
     for (int entry = 0; entry < FINE_HIST; entry++) begin
-      offset = head.time_ext - hist_r[entry].t_ref;
+      offset = head_r.time_ext - hist_r[entry].t_ref;
       bunch_age = i_core_ts - hist_r[entry].ts;
       not_later[entry] = hist_r[entry].ref_valid && !offset[STALE_BIT]
           && (bunch_age < ts_t'(FINE_HIST));
@@ -334,9 +400,11 @@ module gr_fine_hist
     end
   end
 
+  // Load these registers whenever the stage is free, to keep the placement test off their
+  // enable. Only s1_valid_r says whether a hit came in.
   always_ff @(posedge i_clk) begin
-    if (queue_move) begin
-      s1_hit_r <= head;
+    if (s1_free) begin
+      s1_hit_r <= head_r;
       s1_newest_first_r <= newest_first;
       s1_base_r <= i_core_ts;
     end
@@ -405,6 +473,19 @@ module gr_fine_hist
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= hq_count_t'(FINE_HQ_DEPTH))
   else $error("gr_fine_hist: hit queue count %0d above its depth", count_r);
+
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r != '0) |-> (head_r === queue_r[
+      rd_ptr_r
+  ]))
+  else $error("gr_fine_hist: head register differs from the queue entry");
+
+  a_head_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r != '0) |-> (head_placeable_r
+      == placeable(
+      head_r.marker, head_r.time_ext, i_now, last_ref_valid_r, last_ref_time_r
+  )))
+  else $error("gr_fine_hist: registered placement test differs from the head");
 
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_h_valid && !i_h_ready) |=> (o_h_valid
