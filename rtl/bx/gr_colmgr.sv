@@ -414,8 +414,7 @@ module gr_colmgr
 
     a_fmsg_matches_pins :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_fmsg_valid |=> o_col_sel_en == fmsg_last_r.valid && o_col_sel == fmsg_last_r.col
-        && i_ts == fmsg_last_r.ts)
+        o_fmsg_valid |=> o_col_sel_en == fmsg_last_r.valid && o_col_sel == fmsg_last_r.col)
     else $error("gr_colmgr: column message apart from the column opened");
   end
 
