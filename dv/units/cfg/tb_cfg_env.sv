@@ -28,6 +28,8 @@ module tb_cfg_env
   localparam int LIMIT = 16;
   localparam int RING = 1 << 17;
   localparam int COPIES = 3;
+  localparam int FINE_COUNTS_PER_BUNCH = 10;
+  localparam int COUNTER_SPAN = int'(GR_REG_CNT_FINE_LOCK_LOSS) + 2 - int'(GR_REG_CNT_FCMD_SEC);
   localparam logic [63:0] CHANNEL_MASK = (CHANNELS == 64) ? '1 : ((64'd1 << CHANNELS) - 1);
 
   // ---------------------------------------------------------------------------
@@ -98,6 +100,8 @@ module tb_cfg_env
   bit cnt_dropped_hits = 1'b0;
   fault_count_t cnt_tp_lost = '0;
   bit cnt_tp_missing = 1'b0;
+  bit fine_lock = 1'b0;
+  fault_count_t [FCNT_COUNT-1:0] cnt_fine = '0;
   tp_ctrl_t tp_ctrl;
   bit req_ready = 1'b0;
   bit rsp_valid = 1'b0;
@@ -175,8 +179,8 @@ module tb_cfg_env
       .i_cnt_dropped_hits(cnt_dropped_hits),
       .i_cnt_tp_lost     (cnt_tp_lost),
       .i_cnt_tp_missing  (cnt_tp_missing),
-      .i_status_fine_lock(1'b0),
-      .i_cnt_fine        ('0),
+      .i_status_fine_lock(fine_lock),
+      .i_cnt_fine        (cnt_fine),
       .o_req_valid       (req_valid),
       .i_req_ready       (req_ready),
       .o_req_data        (req_data),
@@ -272,6 +276,16 @@ module tb_cfg_env
   int slot_aq;
   int slot_phase;
 
+  // Interpolator lock level and fine counts
+  bit lock_history[RING];
+  bit lock_churn = 1'b0;
+  bit fine_flood = 1'b0;
+  int fine_ctrl_boundaries = 0;
+  int fine_saturated_reads = 0;
+  int fine_lock_high_reads = 0;
+  int fine_lock_low_reads = 0;
+  int fine_train_zero_reads = 0;
+
   // ---------------------------------------------------------------------------
   // Map
 
@@ -315,10 +329,11 @@ module tb_cfg_env
     add(8'h32, "IND_DATA", 64, 0, ACC_RW);
     add(8'h3A, "IND_CMD", 2, 0, ACC_W1S);
     add(8'h3B, "IND_STATUS", 3, 0, ACC_RO);
+    if (!TRAIN) add(8'h3C, "FINE_CTRL", 1, 0, ACC_RW);
     add(8'h40, "BCID", 12, 0, ACC_RO);
     add(8'h42, "EVENT_COUNT", 24, 0, ACC_RO);
     add(8'h45, "ORBIT", 16, 0, ACC_RO);
-    add(8'h47, "STATUS", 5, 0, ACC_RO);
+    add(8'h47, "STATUS", TRAIN ? 5 : 6, 0, ACC_RO);
     add(8'h48, "FREE_COLUMNS", 6, 0, ACC_RO);
     add(8'h49, "AQ_LEVEL", 5, 0, ACC_RO);
     add(8'h4A, "TRAIN_PHASE", 3, 0, ACC_RO);
@@ -338,6 +353,10 @@ module tb_cfg_env
     add(8'h6C, "CNT_DROPPED_HITS", 16, 0, ACC_WC);
     if (!TRAIN) add(8'h6E, "CNT_TP_LOST", 16, 0, ACC_WC);
     if (!TRAIN) add(8'h70, "CNT_TP_MISSING", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h72, "CNT_FINE_BAD_TAPS", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h74, "CNT_FINE_NO_STAMP", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h76, "CNT_FINE_NO_BUNCH", 16, 0, ACC_WC);
+    if (!TRAIN) add(8'h78, "CNT_FINE_LOCK_LOSS", 16, 0, ACC_WC);
 
     foreach (entry_of[addr]) begin
       entry_of[addr]  = -1;
@@ -475,6 +494,7 @@ module tb_cfg_env
     if (limit < 4) limit = 4;
     value.trunc_limit = wcnt_t'(limit);
     value.derand_high_water = wcnt_t'(field("DERAND_HW"));
+    value.time_src = TRAIN ? TIME_SRC_WILK : time_src_e'(field("FINE_CTRL") & 1);
     return value;
   endfunction
 
@@ -507,6 +527,13 @@ module tb_cfg_env
     return longint'($floor(at / PERIOD + 0.5));
   endfunction
 
+  // Draw a fine count, up to one per core cycle of a bunch
+  function automatic fault_count_t fine_step();
+    if ($urandom_range(0, 99) >= pulse_pct) return '0;
+    if ($urandom_range(0, 9) == 0) return fault_count_t'($urandom_range(2, FINE_COUNTS_PER_BUNCH));
+    return fault_count_t'(1);
+  endfunction
+
   // Draw a column fault count, now and then several columns in one bunch
   function automatic fault_count_t fault_step();
     if ($urandom_range(0, 99) >= pulse_pct) return '0;
@@ -526,6 +553,7 @@ module tb_cfg_env
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '1;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '1;
       {cnt_tp_lost, cnt_tp_missing} = '1;
+      cnt_fine = {FCNT_COUNT{fault_count_t'(FINE_COUNTS_PER_BUNCH)}};
       cnt_automask_n = 7'(CHANNELS);
       cnt_lost_valid = 1'b1;
       cnt_lost_count = 16'hFFFF;
@@ -544,6 +572,8 @@ module tb_cfg_env
       cnt_dropped_hits = $urandom_range(0, 99) < pulse_pct;
       cnt_tp_lost = fault_step();
       cnt_tp_missing = $urandom_range(0, 99) < pulse_pct;
+      foreach (cnt_fine[index]) cnt_fine[index] = fine_step();
+      if ($urandom_range(0, 99) < 3) fine_lock = !fine_lock;
       cnt_automask_n = ($urandom_range(0, 99) < 5) ? 7'($urandom_range(1, CHANNELS)) : '0;
       cnt_lost_valid = $urandom_range(0, 99) < 3;
       cnt_lost_count = 16'($urandom_range(0, 700));
@@ -559,10 +589,13 @@ module tb_cfg_env
       {cnt_timeout, cnt_stuck, cnt_truncated, cnt_wrong_phase} = '0;
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '0;
       {cnt_tp_lost, cnt_tp_missing} = '0;
+      cnt_fine = '0;
       cnt_automask_n = '0;
       cnt_lost_valid = 1'b0;
       cnt_lost_count = 16'($urandom);
     end
+    if (fine_flood) cnt_fine = {FCNT_COUNT{fault_count_t'(FINE_COUNTS_PER_BUNCH)}};
+    if (lock_churn && $urandom_range(0, 99) < 20) fine_lock = !fine_lock;
     automask = (automask | new_masks | automask_set) & ~automask_clear_seen;
     automask_set = '0;
     automask_clear_seen = '0;
@@ -589,6 +622,15 @@ module tb_cfg_env
         64'(cnt_dropped_hits)
     };
     if (!TRAIN) step = {step, 64'(cnt_tp_lost), 64'(cnt_tp_missing)};
+    if (!TRAIN) begin
+      step = {
+        step,
+        64'(cnt_fine[FCNT_BAD_TAPS]),
+        64'(cnt_fine[FCNT_NO_STAMP]),
+        64'(cnt_fine[FCNT_NO_BUNCH]),
+        64'(cnt_fine[FCNT_LOCK_LOSS])
+      };
+    end
     foreach (counter_entries[index]) begin
       int slot;
       slot = latched_slot[counter_entries[index]];
@@ -603,6 +645,7 @@ module tb_cfg_env
     history[slot_free][cycle%RING] = 64'(free_count);
     history[slot_aq][cycle%RING] = 64'(aq_level);
     history[slot_phase][cycle%RING] = TRAIN ? 64'(train_phase) : 64'd0;
+    lock_history[cycle%RING] = fine_lock;
     if (cycle > watchdog_cycles) $fatal(1, "FAIL: watchdog after %0d bunch clocks", cycle);
   end
 
@@ -619,6 +662,7 @@ module tb_cfg_env
         check(!(u_master.busy && $realtime - u_master.transaction_start > LIMIT * PERIOD),
               "shadows loaded inside an I2C transaction");
         bx_expected = expected_bx();
+        if (expected_core().time_src != core_expected.time_src) fine_ctrl_boundaries++;
         core_expected = expected_core();
         tp_expected = expected_tp();
         boundary_owed = 1'b0;
@@ -932,7 +976,9 @@ module tb_cfg_env
       "CHIP_ID": return chip_id;
       "BUILD_INFO": return 8'(map[entry].reset);
       "IND_STATUS": return {5'd0, ind_error, ind_not_ready, ind_busy};
-      "STATUS": return {3'd0, status_train, core_in_reset, status_sreset, status_busy, status_running};
+      "STATUS": begin
+        return {2'd0, !TRAIN && fine_lock, status_train, core_in_reset, status_sreset, status_busy, status_running};
+      end
       default: return 8'hXX;
     endcase
   endfunction
@@ -977,6 +1023,9 @@ module tb_cfg_env
           end
         end
         index += span;
+      end else if (entry >= 0 && map[entry].name == "STATUS") begin
+        check_status(data[index], window_start[index], window_end[index]);
+        index++;
       end else if (entry >= 0 && map[entry].name == "IND_STATUS" && data[index][0] && !ind_busy) begin
         // The access may have completed after the byte was fetched
         check(ind_busy_until >= window_start[index] && data[index][7:1] == '0,
@@ -989,6 +1038,28 @@ module tb_cfg_env
                                                           plain_byte(addr)));
         index++;
       end
+    end
+  endfunction
+
+  // STATUS, with FINE_LOCK matched against the lock levels around the fetch
+  function automatic void check_status(logic [7:0] value, realtime from, realtime till);
+    logic [7:0] expected;
+    bit seen[2];
+    longint last;
+    expected = plain_byte(GR_REG_STATUS);
+    last = cycle_at(till) + LIMIT;
+    if (last > cycle) last = cycle;
+    seen = '{1'b0, 1'b0};
+    for (longint at = cycle_at(from) - 1; at <= last; at++) seen[lock_history[at%RING]] = 1'b1;
+    if (TRAIN) begin
+      check(value === expected, $sformatf("STATUS read 0x%02h, expected 0x%02h", value, expected));
+      if (seen[1] && !value[STATUS_FINE_LOCK]) fine_train_zero_reads++;
+    end else begin
+      check(value[7:6] == 2'd0 && value[4:0] === expected[4:0] && seen[value[STATUS_FINE_LOCK]],
+            $sformatf("STATUS read 0x%02h, expected bits 4:0 0x%02h and FINE_LOCK %s", value, expected[4:0],
+                      seen[0] && seen[1] ? "either" : seen[1] ? "1" : "0"));
+      if (value[STATUS_FINE_LOCK]) fine_lock_high_reads++;
+      else fine_lock_low_reads++;
     end
   endfunction
 
@@ -1508,7 +1579,7 @@ module tb_cfg_env
     traffic = 1'b0;
     wait_cycles(4);
     $display("[%0t] counters: read every counter at rest", $realtime);
-    reg_read(GR_REG_CNT_FCMD_SEC, 8'h1E, data);
+    reg_read(GR_REG_CNT_FCMD_SEC, COUNTER_SPAN, data);
   endtask
 
   // Saturation, and the 32-bit frame counter past 16 bits
@@ -1521,14 +1592,127 @@ module tb_cfg_env
     wait_cycles(70000);
     flood = 1'b0;
     wait_cycles(4);
-    reg_read(GR_REG_CNT_FCMD_SEC, 8'h1E, data);
+    reg_read(GR_REG_CNT_FCMD_SEC, COUNTER_SPAN, data);
     check(data[0] == 8'hFF && data[1] == 8'hFF, "CNT_FCMD_SEC did not saturate");
     check(data[8'h16+2] != 8'h00, "CNT_FRAMES did not pass 16 bits");
+    check_fine_counters(data, int'(GR_REG_CNT_FINE_BAD_TAPS) - int'(GR_REG_CNT_FCMD_SEC));
     $display("[%0t] saturation: clear every counter in one write", $realtime);
     data = {};
-    for (int addr = GR_REG_CNT_FCMD_SEC; addr < GR_REG_CNT_DROPPED_HITS + 2; addr++) data.push_back(random_byte());
+    for (int addr = 0; addr < COUNTER_SPAN; addr++) data.push_back(random_byte());
     reg_write(GR_REG_CNT_FCMD_SEC, data);
-    reg_read(GR_REG_CNT_FCMD_SEC, 8'h1E, data);
+    reg_read(GR_REG_CNT_FCMD_SEC, COUNTER_SPAN, data);
+  endtask
+
+  // Saturated in the continuous build, 0 in the train build
+  function automatic void check_fine_counters(logic [7:0] data[$], int first);
+    for (int counter = 0; counter < FCNT_COUNT; counter++) begin
+      logic [15:0] value;
+      value = {data[first+2*counter+1], data[first+2*counter]};
+      if (TRAIN) begin
+        check(value == 16'h0000, $sformatf("fine counter %0d reads 0x%04h in the train build", counter, value));
+        fine_train_zero_reads++;
+      end else begin
+        check(value == 16'hFFFF, $sformatf("fine counter %0d reads 0x%04h, not saturated", counter, value));
+        if (value == 16'hFFFF) fine_saturated_reads++;
+      end
+    end
+  endfunction
+
+  // Lock level, fine counts and FINE_CTRL
+  task automatic test_fine();
+    logic [7:0] data[$];
+    test_name = "fine";
+
+    // Lock level held, then toggling during reads
+    for (int round = 0; round < 6; round++) begin
+      @(negedge clk);
+      fine_lock = !fine_lock;
+      wait_cycles(4);
+      $display("[%0t] fine: lock level %0d", $realtime, fine_lock);
+      reg_read(GR_REG_STATUS, 1, data);
+      check(data[0][STATUS_FINE_LOCK] == (!TRAIN && fine_lock),
+            $sformatf("STATUS.FINE_LOCK %0d with the lock level at %0d", data[0][STATUS_FINE_LOCK], fine_lock));
+    end
+    $display("[%0t] fine: lock level toggling during reads", $realtime);
+    lock_churn = 1'b1;
+    for (int round = 0; round < 20; round++) reg_read(round % 2 == 1 ? GR_REG_BCID : GR_REG_STATUS, 11, data);
+    lock_churn = 1'b0;
+
+    // Counts up to saturation
+    $display("[%0t] fine: %0d counts per bunch clock into every fine counter", $realtime, FINE_COUNTS_PER_BUNCH);
+    @(negedge clk);
+    fine_flood = 1'b1;
+    reg_read(GR_REG_CNT_FINE_BAD_TAPS, 2 * FCNT_COUNT, data);
+    wait_cycles(65536 / FINE_COUNTS_PER_BUNCH + 16);
+    reg_read(GR_REG_CNT_FINE_BAD_TAPS, 2 * FCNT_COUNT, data);
+    check_fine_counters(data, 0);
+    fine_flood = 1'b0;
+    wait_cycles(4);
+    reg_read(GR_REG_CNT_FINE_BAD_TAPS, 2 * FCNT_COUNT, data);
+    check_fine_counters(data, 0);
+
+    // Clear each by one of its bytes, then count at random
+    for (int counter = 0; counter < FCNT_COUNT; counter++) begin
+      int offset;
+      offset = $urandom_range(0, 1);
+      $display("[%0t] fine: clear fine counter %0d by its byte %0d", $realtime, counter, offset);
+      reg_write(8'(GR_REG_CNT_FINE_BAD_TAPS + 2 * counter + offset), '{random_byte()});
+      reg_read(GR_REG_CNT_FINE_BAD_TAPS, 2 * FCNT_COUNT, data);
+    end
+    traffic = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      $display("[%0t] fine: read the fine counters in traffic", $realtime);
+      reg_read(GR_REG_CNT_FINE_BAD_TAPS, 2 * FCNT_COUNT + $urandom_range(0, 2), data);
+      if (round % 4 == 3) reg_write(8'(GR_REG_CNT_FINE_BAD_TAPS + $urandom_range(0, 2 * FCNT_COUNT - 1)), '{8'h00});
+    end
+    traffic = 1'b0;
+    wait_cycles(4);
+
+    // FINE_CTRL reaches the snapshot at a boundary only
+    for (int round = 0; round < 6; round++) begin
+      time_src_e time_src_before;
+      logic [7:0] value;
+      time_src_before = core_cfg.time_src;
+      value = random_byte();
+      value[FINE_CTRL_TIME_SRC] = TRAIN ? round[0] : !rw_model[GR_REG_FINE_CTRL][FINE_CTRL_TIME_SRC];
+      $display("[%0t] fine: FINE_CTRL = 0x%02h, then a boundary", $realtime, value);
+      reg_write(GR_REG_FINE_CTRL, '{value});
+      wait_cycles(8);
+      check(core_cfg.time_src == time_src_before, "TIME_SRC reached the snapshot without a boundary");
+      reg_read(GR_REG_FINE_CTRL, 1, data);
+      pulse_boundary();
+      wait_cycles(3);
+      check(core_cfg.time_src == (TRAIN ? TIME_SRC_WILK : time_src_e'(value[FINE_CTRL_TIME_SRC])),
+            $sformatf("TIME_SRC %0d in the snapshot after the boundary", core_cfg.time_src));
+    end
+
+    // A boundary inside a write over FINE_CTRL waits for the STOP
+    for (int round = 0; round < 3; round++) begin
+      bit ok;
+      int loads_before;
+      time_src_e time_src_before;
+      data = '{random_byte(), random_byte(), random_byte(), random_byte()};
+      data[0][FINE_CTRL_TIME_SRC] = TRAIN ? 1'b1 : !rw_model[GR_REG_FINE_CTRL][FINE_CTRL_TIME_SRC];
+      $display("[%0t] fine: FINE_CTRL = 0x%02h in a 4-byte write with a boundary inside", $realtime, data[0]);
+      time_src_before = core_cfg.time_src;
+      loads_before = loads;
+      fork
+        u_master.write_regs(target_address, GR_REG_FINE_CTRL, data, ok, 1'b1);
+        begin
+          wait (u_master.data_bytes == 1 || !u_master.busy);
+          #(T_LOW);
+          pulse_boundary();
+        end
+      join
+      check(ok, "write not acknowledged");
+      check(loads == loads_before && core_cfg.time_src == time_src_before, "snapshot loaded inside the write");
+      apply_write(GR_REG_FINE_CTRL, data);
+      finish_transaction();
+      check(loads == loads_before + 1, "snapshot not loaded once after the STOP");
+      check(core_cfg.time_src == (TRAIN ? TIME_SRC_WILK : time_src_e'(data[0][FINE_CTRL_TIME_SRC])),
+            $sformatf("TIME_SRC %0d in the snapshot after the STOP", core_cfg.time_src));
+      reg_read(GR_REG_FINE_CTRL, 4, data);
+    end
   endtask
 
   // The train settings reach their shadows at a boundary only
@@ -1616,10 +1800,16 @@ module tb_cfg_env
     if (tests == "all" || tests == "saturation") test_saturation();
     if (tests == "all" || tests == "spikes") test_spikes();
     if (tests == "all" || tests == "settle") test_settle();
+    if (tests == "all" || tests == "fine") test_fine();
 
     wait_cycles(20);
     check(!boundary_owed, "boundary still owed at the end");
     errors += u_master.errors;
+    $display("  cover fine_ctrl_boundary: %0d", fine_ctrl_boundaries);
+    $display("  cover fine_counter_saturated: %0d", fine_saturated_reads);
+    $display("  cover fine_lock_high: %0d", fine_lock_high_reads);
+    $display("  cover fine_lock_low: %0d", fine_lock_low_reads);
+    $display("  cover fine_train_zero: %0d", fine_train_zero_reads);
     $display("tb_cfg: %0d checks, %0d loads, %0d soft-reset requests, %0d indirect requests", checks, loads,
              sreq_pulses, requests);
     $display("tb_cfg: %0d SDA changes by the target, latest %0.1f ns after SCL fell (limit %0.1f ns)",
