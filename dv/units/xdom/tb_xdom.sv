@@ -159,8 +159,11 @@ module tb_xdom;
   logic [TP_ENTRY_W-1:0] tp_w_data;
   logic [TP_SLOT_W-1:0] tp_r_slot;
   logic [TP_ENTRY_W-1:0] tp_r_data;
+  logic fmsg_w_valid;
   logic fmsg_w_ready;
+  logic [FINE_MSG_W-1:0] fmsg_w_data;
   logic fmsg_r_valid;
+  logic fmsg_r_ready;
   logic [FINE_MSG_W-1:0] fmsg_r_data;
 
   gr_xdom #(
@@ -249,11 +252,11 @@ module tb_xdom;
       .i_tp_w_data        (tp_w_data),
       .i_tp_r_slot        (tp_r_slot),
       .o_tp_r_data        (tp_r_data),
-      .i_fmsg_w_valid     (1'b0),
+      .i_fmsg_w_valid     (fmsg_w_valid),
       .o_fmsg_w_ready     (fmsg_w_ready),
-      .i_fmsg_w_data      ('0),
+      .i_fmsg_w_data      (fmsg_w_data),
       .o_fmsg_r_valid     (fmsg_r_valid),
-      .i_fmsg_r_ready     (1'b1),
+      .i_fmsg_r_ready     (fmsg_r_ready),
       .o_fmsg_r_data      (fmsg_r_data)
   );
 
@@ -326,6 +329,7 @@ module tb_xdom;
   logic [STREAM_W-1:0] stream_expect[$];
   logic [RET_W-1:0] ret_expect[$];
   logic [UPW_W-1:0] up_expect[$];
+  logic [FINE_MSG_W-1:0] fmsg_expect[$];
   int stream_sent;
   int stream_got;
   int stream_dropped;
@@ -335,6 +339,8 @@ module tb_xdom;
   int up_sent;
   int up_got;
   int up_dropped;
+  int fmsg_dropped;
+  int fmsg_cleared;
   int stream_full_seen;
   int ret_full_seen;
   int up_full_seen;
@@ -346,14 +352,19 @@ module tb_xdom;
     stream_dropped += stream_expect.size();
     ret_dropped += ret_expect.size();
     up_dropped += up_expect.size();
+    fmsg_dropped += fmsg_expect.size();
     stream_expect.delete();
     ret_expect.delete();
     up_expect.delete();
+    fmsg_expect.delete();
   endtask
 
   // Drop at the core clear, after which neither side moves an old entry
   always @(posedge clk_core) begin
-    if (core_xclr && core_rst_n) flush_queues();
+    if (core_xclr && core_rst_n) begin
+      if (fmsg_expect.size() > 0) fmsg_cleared++;
+      flush_queues();
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -846,6 +857,98 @@ module tb_xdom;
   end
 
   // ---------------------------------------------------------------------------
+  // Column messages, bunch to core. One message per bunch cycle and a reader
+  // that is always ready, as gr_colmgr and gr_fine use the FIFO.
+
+  logic [TS_W-1:0] fmsg_ts;
+  logic fmsg_stopped;
+  logic fmsg_blocked;
+  bit fmsg_blocked_q;
+  int fmsg_sent;
+  int fmsg_got;
+  int fmsg_never_full;
+  int fmsg_first_bx;
+  int fmsg_first_core;
+  int fmsg_first_hard;
+
+  // The write side must stop while either side is in reset or quiesced. It
+  // may also stop while o_core_in_reset is high, because that flag lags the
+  // core reset.
+  assign fmsg_stopped = bx_blocked || bx_xclr || !core_srst_n;
+  assign fmsg_blocked = fmsg_stopped || core_in_reset;
+
+  // Core clocks that read every message before the next bunch edge
+  function automatic bit fmsg_timed();
+    return 5 * (core_ps + 2 * jitter_ps) < bx_ps;
+  endfunction
+
+  function automatic logic [FINE_MSG_W-1:0] fmsg_draw(logic [TS_W-1:0] ts);
+    return {ts, 5'($urandom), 1'($urandom)};
+  endfunction
+
+  always @(posedge clk_bx) begin
+    bit taken;
+    taken = fmsg_w_valid && fmsg_w_ready;
+
+    // Every message is read before the next bunch edge
+    if (fmsg_timed() && fmsg_expect.size() > 0 && core_rst_n) begin
+      error($sformatf("column messages: %0d message(s) unread at the next bunch edge", fmsg_expect.size()));
+    end
+
+    // Take the message offered at this edge
+    if (taken) begin
+      fmsg_expect.push_back(fmsg_w_data);
+      fmsg_ts <= fmsg_ts + 1'b1;
+      fmsg_sent++;
+      if (fmsg_stopped) error("column messages: message taken while stopped or in reset");
+    end
+    if (fmsg_stopped && fmsg_w_ready) error("column messages: write side ready while stopped or in reset");
+    if (fmsg_timed() && traffic_on && !fmsg_blocked) begin
+      fmsg_never_full++;
+      if (!fmsg_w_ready) error("column messages: write side not ready outside a handshake");
+    end
+
+    // First cycle after a soft reset of either domain or after the external reset
+    if (fmsg_blocked_q && !fmsg_blocked && traffic_on) begin
+      if (!taken) begin
+        error("column messages: no message taken in the first cycle");
+      end else if (!handshake_open) begin
+        fmsg_first_hard++;
+      end else begin
+        if (expect_bx) fmsg_first_bx++;
+        if (expect_core) fmsg_first_core++;
+      end
+    end
+    fmsg_blocked_q <= fmsg_blocked;
+
+    // Offer a new message once the previous one is taken. A slower core lets
+    // the FIFO fill, which the design asserts against, so then offer only
+    // while there is room.
+    #DRIVE;
+    if (taken || !fmsg_w_valid) fmsg_w_data = fmsg_draw(fmsg_ts);
+    fmsg_w_valid = traffic_on && bx_srst_n && (fmsg_timed() || fmsg_w_ready);
+  end
+
+  always @(posedge clk_core) begin
+    if (fmsg_r_valid && fmsg_r_ready) begin
+      fmsg_got++;
+      if (fmsg_expect.size() == 0) begin
+        error($sformatf("column messages: message %h read, none expected", fmsg_r_data));
+      end else begin
+        if (fmsg_r_data !== fmsg_expect[0]) begin
+          error($sformatf("column messages: read %h, expected %h", fmsg_r_data, fmsg_expect[0]));
+        end
+        void'(fmsg_expect.pop_front());
+      end
+    end
+    if ((core_blocked || !core_srst_n) && fmsg_r_valid) begin
+      error("column messages: read side valid while the core is in reset");
+    end
+    #DRIVE;
+    fmsg_r_ready = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Level synchronizers
 
   int level_checks;
@@ -1177,6 +1280,9 @@ module tb_xdom;
     stream_seq = '0;
     ret_seq = '0;
     up_seq = '0;
+    fmsg_w_valid = 1'b0;
+    fmsg_r_ready = 1'b0;
+    fmsg_ts = '0;
 
     // Assert the external reset before the first clock edge
     #1;
@@ -1225,6 +1331,7 @@ module tb_xdom;
       error($sformatf("stream: %0d entries lost", stream_expect.size()));
     if (ret_expect.size() != 0) error($sformatf("return: %0d entries lost", ret_expect.size()));
     if (up_expect.size() != 0) error($sformatf("uplink: %0d entries lost", up_expect.size()));
+    if (fmsg_expect.size() != 0) error($sformatf("column messages: %0d lost", fmsg_expect.size()));
     if (mb_outstanding) error("mailbox: request left without an answer");
     foreach (count_sent_at[index]) begin
       if (count_sent_at[index].size() != 0)
@@ -1243,13 +1350,15 @@ module tb_xdom;
     // Coverage of the cases the test is for
     if (stream_full_seen == 0 || ret_full_seen == 0 || up_full_seen == 0)
       error("a FIFO never ran full");
-    if (stream_got < 100 || ret_got < 100 || up_got < 100) error("too little traffic");
+    if (stream_got < 100 || ret_got < 100 || up_got < 100 || fmsg_got < 100) error("too little traffic");
     if (mb_answers < 10) error("too few mailbox answers");
     if (soft_resets != 0) begin
       if (bx_done == 0 || core_done == 0 || both_at_once == 0)
         error("soft reset cases not covered");
       if (bx_first_writes == 0 || core_first_writes == 0)
         error("no access in the first cycle after a clear");
+      if (fmsg_first_bx == 0 || fmsg_first_core == 0)
+        error("column messages: no write in the first cycle after a soft reset of each domain");
       if (mb_not_ready == 0) error("no mailbox request met a reset");
       if (mb_race && mb_races == 0) error("no mailbox answer met the falling request");
     end
@@ -1263,6 +1372,8 @@ module tb_xdom;
              ret_dropped, ret_full_seen);
     $display("tb_xdom: uplink %0d sent, %0d read, %0d dropped, full %0d", up_sent, up_got,
              up_dropped, up_full_seen);
+    $display("tb_xdom: column messages %0d sent, %0d read, %0d dropped, %0d clears with messages",
+             fmsg_sent, fmsg_got, fmsg_dropped, fmsg_cleared);
     $display(
         "tb_xdom: counts %0d sent, %0d taken, largest step %0d, longest latency %0d bunch cycles",
         count_sent, count_got, count_step_max, count_latency_max);
@@ -1280,6 +1391,13 @@ module tb_xdom;
     $display(
         "tb_xdom: bunch count %0d steps, %0d checks, largest lag %0d; array %0d reads, %0d tags checked",
         ts_steps, ts_checks, ts_lag_max, tp_reads, tp_tags);
+
+    // Cover points
+    $display("  cover fmsg_never_full: %0d", fmsg_never_full);
+    $display("  cover fmsg_cleared_in_handshake: %0d", fmsg_cleared);
+    $display("  cover fmsg_first_write_bx_sreset: %0d", fmsg_first_bx);
+    $display("  cover fmsg_first_write_core_sreset: %0d", fmsg_first_core);
+    $display("  cover fmsg_first_write_hard_reset: %0d", fmsg_first_hard);
 
     if (errors == 0) begin
       $display("PASS: tb_xdom");
