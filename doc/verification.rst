@@ -1040,6 +1040,191 @@ Limits
   count before it adds the new losses and clips the sum.
 
 
+Configuration unit
+------------------
+
+The unit testbench of ``gr_cfg`` (``dv/units/cfg``) drives the I2C bus with
+a master model and keeps its own model of the register map of
+``doc/interface.rst``. One environment (``tb_cfg_env.sv``) runs both builds,
+as ``tb_cfg_cont`` and ``tb_cfg_train``. Every byte read is compared with
+the model. A counter or a status field is compared with the values it held
+within the fetch window of its byte, and the bunch shadows and the core
+snapshot are compared at every bunch edge with the register values taken at
+the last load.
+
+Run the unit with:
+
+.. code-block:: sh
+
+   make test-unit UNIT=cfg
+   make test-unit UNIT=cfg RUNS=cont_fine,train_fine
+
+The model holds the registers of the fine time stamps as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Model
+   * - ``FINE_CTRL``
+     - RW, bit 0 only, reset 0. ``TIME_SRC`` enters ``core_cfg_t.time_src``
+       at the next load of the core snapshot, as the resolution does, and
+       never between loads
+   * - ``STATUS.FINE_LOCK``
+     - ``i_status_fine_lock``, matched against the levels the input held
+       around the fetch of the byte
+   * - ``CNT_FINE_BAD_TAPS``, ``CNT_FINE_NO_STAMP``, ``CNT_FINE_NO_BUNCH``,
+       ``CNT_FINE_LOCK_LOSS``
+     - the sums of the steps on ``i_cnt_fine``, saturating at 65,535 and
+       cleared by a write to either byte
+   * - all of these in the train build
+     - read 0, a write to ``FINE_CTRL`` is ignored and the snapshot carries
+       ``TIME_SRC`` 0
+
+The fine steps are drawn up to 10 per bunch clock, the most that the core
+makes at 384 MHz against 40 MHz. The train build is driven with the same lock
+level and steps as the continuous build, so its reads of 0 check the
+registers, not a tied input. The access, reset and counter tests of every
+run take the new registers from the map, so the random writes to unmapped
+addresses no longer reach 0x3C in the continuous build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``cont_all``, ``train_all``
+     - every test of the testbench in turn, the fine test last
+     - passes
+   * - ``cont_counters``, ``train_counters``
+     - 200 and 120 random reads and clears of the counters while every
+       count input, the lock level and the status inputs change
+     - passes
+   * - ``cont_spikes``, ``train_spikes``
+     - spikes under 50 ns on SCL and SDA during writes, boundaries and soft
+       resets
+     - passes
+   * - ``cont_boundary``
+     - boundaries inside multi-byte writes
+     - passes
+   * - ``train_indirect``
+     - the indirect window, with the core in reset and a command while busy
+     - passes
+   * - ``cont_upset``
+     - single upsets in every triplicated field and shadow
+     - passes
+   * - ``cont_random_start``, ``train_random_start``
+     - every test from a random register state
+     - passes
+   * - ``cont_settle``, ``train_settle``
+     - the train settings at a boundary only
+     - passes
+   * - ``cont_fine``, ``train_fine``
+     - the lock level held and toggled during reads, 10 counts per bunch
+       clock into every fine counter up to saturation, a clear of each
+       counter by one byte and counts in traffic, ``FINE_CTRL`` writes that
+       change ``TIME_SRC`` followed by a boundary, and boundaries inside a
+       write over ``FINE_CTRL``
+     - passes
+
+Every run also passes in Verilator. The upset test reaches the register
+fields by their index in ``gr_cfg_regs``, so it covers ``FINE_CTRL`` through
+the core snapshot only.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Counted when
+   * - ``fine_ctrl_boundary``
+     - a load changes ``TIME_SRC`` in the core snapshot
+   * - ``fine_counter_saturated``
+     - a fine counter reads 65,535
+   * - ``fine_lock_high``, ``fine_lock_low``
+     - ``STATUS`` is read with ``FINE_LOCK`` at 1 or 0 (continuous build)
+   * - ``fine_train_zero``
+     - a fine register reads 0 in the train build while the lock is high or
+       the counts run
+
+Crossings unit
+--------------
+
+``tb_xdom`` (``dv/units/xdom``, see Verification in ``doc/crossings.rst``)
+drives the column-message FIFO as ``gr_colmgr`` and ``gr_fine`` use it. The
+writer offers a message every bunch clock while ``o_bx_srst_n`` is high,
+with the bunch count in ``ts`` and a random column and valid bit, and holds
+it until it is taken. The reader is always ready. A scoreboard compares
+every message read with those written, in order, and drops the messages
+still in the FIFO at a core clear or at ``i_rst_n``.
+
+The checks are:
+
+* no message is taken, and ``o_fmsg_w_ready`` is low, while the bunch side
+  is in reset, quiesced or cleared, or ``o_core_srst_n`` is low;
+* ``o_fmsg_w_ready`` is high at every other bunch edge where
+  ``o_core_in_reset`` is low, and every message is read before the next
+  bunch edge;
+* ``o_fmsg_r_valid`` is low while the core side is in reset or clear;
+* the message offered in the first cycle after every soft reset and after
+  ``i_rst_n`` is taken.
+
+The second check needs a core clock at least five times faster than the
+bunch clock. With a slower core clock the FIFO can fill, so the writer then
+offers a message only while ``o_fmsg_w_ready`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``fmsg_soft_12``
+     - 30,000 bunch cycles of traffic with bunch, core and combined soft
+       resets and no ``i_rst_n`` after the first
+     - passes
+   * - ``fmsg_jitter_13``
+     - the same with 300 ps of core clock jitter and ``i_rst_n`` three times
+     - passes
+   * - ``fmsg_slow_core_14``
+     - the same with a 27.3 ns core clock, so that messages are in the FIFO
+       when it is cleared
+     - fails, see below
+   * - the runs of ``doc/crossings.rst``
+     - the same FIFO traffic in every run
+     - ``close_6``, ``slow_core_7``, ``random_state_9`` and ``race_11``
+       fail, see below; the others pass
+
+Where two core periods are longer than one bunch period, ``o_core_srst_n``
+is still low at the first bunch edge after the bunch side leaves
+``i_rst_n``. ``o_fmsg_w_ready`` is high at that edge and
+the message offered is taken, although ``doc/crossings.rst`` stops the bunch
+side while the core is in reset. The FIFO then fills, and the message
+offered when ``o_core_in_reset`` falls is refused. At 384 MHz against
+40 MHz the core leaves reset before the next bunch edge, so the runs at that
+ratio pass. The failing runs are listed in ``dv/known_issues.txt``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Counted when
+   * - ``fmsg_never_full``
+     - ``o_fmsg_w_ready`` is checked high at a bunch edge
+   * - ``fmsg_cleared_in_handshake``
+     - a core clear drops messages still in the FIFO
+   * - ``fmsg_first_write_bx_sreset``, ``fmsg_first_write_core_sreset``
+     - a message is taken in the first cycle after a bunch or a core soft
+       reset
+   * - ``fmsg_first_write_hard_reset``
+     - a message is taken in the first cycle after ``i_rst_n``
+
+
 Formal proofs
 -------------
 
