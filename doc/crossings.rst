@@ -526,8 +526,12 @@ Fine time stamps
 The continuous build sets ``FINE_MSG``, which adds the column-message FIFO
 from ``gr_colmgr`` to ``gr_fine``. It is a ``gr_afifo`` of
 ``2^FINE_MSG_DEPTH_LOG2`` (4) entries of ``fine_msg_t`` (``FINE_MSG_W``,
-15 bits), stopped and cleared with the other FIFOs in the soft-reset
-handshake. In the train build it is not built and its outputs read 0.
+15 bits), cleared with the other FIFOs in the soft-reset handshake. Its
+bunch side is stopped while ``o_core_in_reset`` is high, which covers the
+handshake and the time after ``i_rst_n`` until the core is seen out of
+reset, and ``gr_colmgr`` offers no message then. Those bunches therefore
+have no message. In the train build the FIFO is not built and its outputs
+read 0.
 
 The FIFO is never full. ``gr_colmgr`` writes at most one message per bunch
 clock, and ``gr_fine`` takes every message in the cycle it appears, except

@@ -98,7 +98,8 @@ module formal_colmgr
       .o_free_count    (free_count),
       .o_fmsg_valid    (),
       .o_fmsg          (),
-      .i_fmsg_ready    (1'b1)
+      .i_fmsg_ready    (1'b1),
+      .i_fmsg_stop     (1'b0)
   );
 
   assign free       = u_colmgr.free_r;

@@ -116,7 +116,8 @@ module formal_l1m_colmgr
       .o_free_count    (),
       .o_fmsg_valid    (),
       .o_fmsg          (),
-      .i_fmsg_ready    (1'b1)
+      .i_fmsg_ready    (1'b1),
+      .i_fmsg_stop     (1'b0)
   );
 
   gr_l1m #(

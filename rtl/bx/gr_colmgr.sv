@@ -47,7 +47,8 @@ module gr_colmgr
     // Column message of the next bunch, to the fine time stamps
     output logic      o_fmsg_valid,
     output fine_msg_t o_fmsg,
-    input  logic      i_fmsg_ready
+    input  logic      i_fmsg_ready,
+    input  logic      i_fmsg_stop
 );
 
   localparam int MIN_DEPTH = 4;
@@ -310,13 +311,13 @@ module gr_colmgr
 
   // Send the bunch count and column that the next edge opens, in the continuous build only
   if (BUILD == BUILD_CONT) begin : g_fmsg
-    assign o_fmsg_valid = i_rst_n && !i_quiesce;
+    assign o_fmsg_valid = i_rst_n && !i_quiesce && !i_fmsg_stop;
     assign o_fmsg = '{ts: i_ts + 1'b1, col: open_en ? open_col : '0, valid: open_en};
   end else begin : g_no_fmsg
     logic unused_fmsg;
     assign o_fmsg_valid = 1'b0;
     assign o_fmsg = '0;
-    assign unused_fmsg = i_fmsg_ready;
+    assign unused_fmsg = i_fmsg_ready ^ i_fmsg_stop;
   end
 
   // Ignore the TS and the channels above this build
@@ -404,9 +405,13 @@ module gr_colmgr
   end
 
   if (BUILD == BUILD_CONT) begin : g_fmsg_checks
-    fine_msg_t fmsg_last_r;
+    logic fmsg_last_valid_r;
+    col_t fmsg_last_col_r;
 
-    always_ff @(posedge i_clk) fmsg_last_r <= o_fmsg;
+    always_ff @(posedge i_clk) begin
+      fmsg_last_valid_r <= o_fmsg.valid;
+      fmsg_last_col_r   <= o_fmsg.col;
+    end
 
     a_fmsg_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fmsg_valid |-> i_fmsg_ready)
@@ -414,7 +419,7 @@ module gr_colmgr
 
     a_fmsg_matches_pins :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_fmsg_valid |=> o_col_sel_en == fmsg_last_r.valid && o_col_sel == fmsg_last_r.col)
+        o_fmsg_valid |=> o_col_sel_en == fmsg_last_valid_r && o_col_sel == fmsg_last_col_r)
     else $error("gr_colmgr: column message apart from the column opened");
   end
 

@@ -603,7 +603,8 @@ module gr_core
       .o_cnt_dropped   (cnt_dropped),
       .o_fmsg_valid    (fmsg_w_valid),
       .o_fmsg          (fmsg_w_data),
-      .i_fmsg_ready    (fmsg_w_ready)
+      .i_fmsg_ready    (fmsg_w_ready),
+      .i_fmsg_stop     (core_in_reset)
   );
 
   assign o_col_sel   = col_sel[$clog2(COLUMNS)-1:0];

@@ -382,7 +382,9 @@ module gr_xdom #(
   end
 
   // ---------------------------------------------------------------------------
-  // Column messages. The FIFO is stopped and cleared with the others.
+  // Column messages. The FIFO is cleared with the others, and its writes stop
+  // until the core is seen out of reset, because gr_fine takes no message
+  // before then.
 
   if (FINE_MSG) begin : g_fmsg
     logic [FINE_MSG_DEPTH_LOG2:0] unused_w_level;
@@ -395,7 +397,7 @@ module gr_xdom #(
         .i_wclk   (i_clk_bx),
         .i_wrst_n (bx_rst_n),
         .i_wclr   (bx_xclr),
-        .i_wstop  (bx_quiesce),
+        .i_wstop  (core_in_reset),
         .i_w_valid(i_fmsg_w_valid),
         .o_w_ready(o_fmsg_w_ready),
         .i_w_data (i_fmsg_w_data),
@@ -447,7 +449,7 @@ module gr_xdom #(
     // Every message offered outside a handshake finds room
     a_fmsg_never_full :
     assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n)
-        (i_fmsg_w_valid && !bx_quiesce && !bx_xclr) |-> o_fmsg_w_ready)
+        (i_fmsg_w_valid && !core_in_reset && !bx_xclr) |-> o_fmsg_w_ready)
     else $error("gr_xdom: column message FIFO full");
   end
 `endif

@@ -116,7 +116,8 @@ module tb_colmgr_env
       .o_free_count    (free_count),
       .o_fmsg_valid    (fmsg_valid),
       .o_fmsg          (fmsg),
-      .i_fmsg_ready    (1'b1)
+      .i_fmsg_ready    (1'b1),
+      .i_fmsg_stop     (1'b0)
   );
 
   colmgr_model model;

@@ -165,7 +165,8 @@ module tb_l1m_env
       .o_free_count    (free_count),
       .o_fmsg_valid    (),
       .o_fmsg          (),
-      .i_fmsg_ready    (1'b1)
+      .i_fmsg_ready    (1'b1),
+      .i_fmsg_stop     (1'b0)
   );
 
   gr_l1m #(
