@@ -232,6 +232,51 @@ The unit testbench of ``gr_wilk`` also checks that the pin holds the column's
 code in every run and changes only while ``o_ramp_reset`` is high, through
 aborts and core soft resets.
 
+The same testbench runs columns in interpolator mode with ``+interp=NAME``.
+It stands in for ``gr_fine``. The done bit of a column rises before the
+column arrives, during its charge run, or a random number of cycles after
+the run ends (up to 3,000), and the bits of the columns not being converted
+toggle at random. The store port grants each request with random lost turns,
+or every second time as the store does when each read competes with a
+write, and answers two cycles after the grant from a table that the
+testbench fills for each column with invalid entries and stamps from -32 to
+339. A run fails when:
+
+* a stamp read comes before the column's done bit, leaves the drain's
+  channel order, or changes before its grant;
+* an interpolator column has a time run, or ``o_rd_col_en`` does not fall
+  and ``o_rd_time`` does not rise at the edge where its charge run ends;
+* a time field, the no-stamp count or the column's no-stamp bit differs from
+  the rule of the specification;
+* a column takes more cycles than the specification's bound for
+  interpolator mode.
+
+.. list-table:: Interpolator runs of ``make test-unit UNIT=wilk``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Run
+     - What it covers
+   * - ``interp_random``, ``interp_random_b``
+     - resolutions 8 to 12, masks, comparator faults, one configuration in
+       five with the Wilkinson time, then the special cases
+   * - ``interp_dr44``
+     - the case DR-44 at 8 bits, every comparator firing below count 24,
+       every channel hit, columns back to back and completion up to 240
+       cycles after each charge run
+   * - ``interp_switch``
+     - ``TIME_SRC`` changed both ways between queued columns
+   * - ``interp_abort``
+     - aborts and core soft resets with stamp reads waiting for a grant or
+       an answer, then columns in both modes
+   * - ``interp_measure``
+     - cycles per column at 8 to 12 bits with default ramp counts, every
+       comparator at full scale and the drain losing every second turn,
+       printed as ``figure interp_cycles_R<r>``
+   * - ``interp_measure_wait``
+     - the same at 8 bits with each column's done bit rising 200 cycles after
+       its charge run ends
+
 The specification guarantees only ``|c - v| <= 1``. The model predicts
 ``c = floor(v + d)``, which holds when the code is taken from the counter
 value of the cycle in which the comparator rose. The generators choose

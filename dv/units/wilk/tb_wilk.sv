@@ -16,7 +16,14 @@ module tb_wilk #(
   localparam int WATCHDOG_CYCLES = 3_000_000;
 
   // Worst-case cycles per column from the specification table, R = 8 to 12
-  localparam int SPEC_CYCLES[5] = '{760, 1272, 2296, 4344, 8440};
+  localparam int SPEC_CYCLES[5] = '{743, 1255, 2279, 4327, 8423};
+
+  // Completion of a column's bunch in interpolator mode
+  localparam int PLAN_EARLY = 0;
+  localparam int PLAN_DURING = 1;
+  localparam int PLAN_AFTER = 2;
+  localparam int LONG_WAIT = 500;
+  localparam int SHORT_RUN = 64;
 
   // Expected output entry
   typedef struct {
@@ -30,6 +37,9 @@ module tb_wilk #(
     int charge_mode;
     int time_mode;
     int resolution;
+    bit fine;
+    fine_stamp_t time_expected;
+    int no_stamps;
   } expect_t;
 
   // Column waiting for conversion
@@ -41,6 +51,9 @@ module tb_wilk #(
     chmask_t enable;
     real latest[2];
     bit all_fire[2];
+    time_src_e time_src;
+    int done_plan;
+    int done_delay;
   } conversion_t;
 
   logic clk;
@@ -63,12 +76,21 @@ module tb_wilk #(
   core_ent_t c_data;
   logic cnt_timeout;
   logic cnt_stuck;
+  colmask_t fine_done;
+  logic stamp_req_valid;
+  fine_rd_req_t stamp_req;
+  logic stamp_req_ready;
+  logic stamp_rsp_valid;
+  fine_rd_rsp_t stamp_rsp;
+  logic cnt_no_stamp;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the stimulus loops
   int channel_count = CHANNELS;
   int column_count = COLUMNS;
   int mask_width = CH_MAX;
   int run_count = 2;
+  int column_slots = COL_MAX;
+  int channel_slots = CH_MAX;
 
   // Knobs
   int ready_percent;
@@ -76,6 +98,19 @@ module tb_wilk #(
   int room_percent;
   int valid_percent;
   bit source_enable;
+
+  // Fine side knobs
+  int grant_percent;
+  bit grant_fair;
+  bit grant_alternate;
+  int early_percent;
+  int during_percent;
+  int after_min;
+  int after_max;
+  int long_percent;
+  int invalid_percent;
+  int fine_early_kind;
+  bit force_hits;
 
   // Model state
   stream_t source_queue[$];
@@ -87,6 +122,7 @@ module tb_wilk #(
   int model_resolution;
   int model_reset;
   int model_settle;
+  time_src_e model_time_src;
   int next_column;
   int outstanding_columns;
 
@@ -103,6 +139,35 @@ module tb_wilk #(
   int stuck_columns;
   int timeout_expected;
   int stuck_expected;
+
+  // Fine side model
+  fine_rd_rsp_t stamp_table[COL_MAX][CH_MAX];
+  bit column_busy[COL_MAX];
+  longint done_cycle[COL_MAX];
+  fine_rd_req_t request_queue[$];
+  int no_stamp_seen;
+  int no_stamp_expected;
+  int interp_columns;
+  int stamp_reads;
+
+  // Cover counts
+  int cover_done_before_column;
+  int cover_done_during_charge;
+  int cover_done_after_charge;
+  int cover_done_long_after;
+  int cover_short_run_wait;
+  int cover_read_during_charge;
+  int cover_lost_turn;
+  int cover_stamp_sent;
+  int cover_no_stamp;
+  int cover_stamp_without_hit;
+  int cover_stamp_min;
+  int cover_stamp_max;
+  int cover_stamp_negative;
+  int cover_switch_to_fine;
+  int cover_switch_to_wilk;
+  int cover_abort_reads_in_flight;
+  int cover_soft_reset_reads_in_flight;
 
   // ---------------------------------------------------------------------------
   // Clock, watchdog and device
@@ -146,13 +211,13 @@ module tb_wilk #(
       .o_c_data     (c_data),
       .o_cnt_timeout(cnt_timeout),
       .o_cnt_stuck  (cnt_stuck),
-      .i_fine_done      ('1),
-      .o_stamp_req_valid(),
-      .o_stamp_req      (),
-      .i_stamp_req_ready(1'b1),
-      .i_stamp_rsp_valid(1'b0),
-      .i_stamp_rsp      ('0),
-      .o_cnt_no_stamp   ()
+      .i_fine_done      (fine_done),
+      .o_stamp_req_valid(stamp_req_valid),
+      .o_stamp_req      (stamp_req),
+      .i_stamp_req_ready(stamp_req_ready),
+      .i_stamp_rsp_valid(stamp_rsp_valid),
+      .i_stamp_rsp      (stamp_rsp),
+      .o_cnt_no_stamp   (cnt_no_stamp)
   );
 
   // ---------------------------------------------------------------------------
@@ -276,7 +341,12 @@ module tb_wilk #(
   logic ramp_reset_q;
   logic ramp_start_q;
   logic rd_col_en_q;
+  logic rd_time_q;
   longint run_lengths[$];
+  bit in_charge_run;
+  bit between_columns;
+  bit converted_any;
+  time_src_e last_time_src;
 
   always @(posedge clk) begin
     static longint phase_start = 0;
@@ -285,10 +355,14 @@ module tb_wilk #(
       ramp_reset_q <= 1'b0;
       ramp_start_q <= 1'b0;
       rd_col_en_q  <= 1'b0;
+      rd_time_q    <= 1'b0;
+      in_charge_run = 1'b0;
+      between_columns = 1'b0;
     end else begin
       ramp_reset_q <= ramp_reset;
       ramp_start_q <= ramp_start;
       rd_col_en_q  <= rd_col_en;
+      rd_time_q    <= rd_time;
       if (rd_col_en && !rd_col_en_q) begin
         if (conversion_queue.size() == 0) begin
           $error("conversion started with no column pending");
@@ -296,10 +370,13 @@ module tb_wilk #(
         end else begin
           current   = conversion_queue.pop_front();
           run_index = 0;
+          in_charge_run = 1'b1;
+          between_columns = 1'b0;
           if (rd_col != col_t'(current.column)) begin
             $error("read column %0d, expected %0d", rd_col, current.column);
             errors++;
           end
+          start_completion();
         end
       end
       if (!ramp_reset && ramp_reset_q) begin
@@ -321,6 +398,9 @@ module tb_wilk #(
       end
       if (!ramp_start && ramp_start_q) begin
         run_lengths.push_back(cycle - phase_start);
+        if (run_index == 0) begin
+          end_charge_run(cycle - phase_start);
+        end
         if (cycle - phase_start > longint'((1 << current.resolution) + 2)) begin
           $error("ramp ran %0d cycles at %0d bits", cycle - phase_start, current.resolution);
           errors++;
@@ -348,9 +428,80 @@ module tb_wilk #(
         $error("ramp range %0d while converting at %0d bits", ramp_range, current.resolution);
         errors++;
       end
+
+      // Check the number of runs when the column lets go of the ADC
+      if (!rd_col_en && rd_col_en_q) begin
+        if (run_index != ((current.time_src == TIME_SRC_FINE) ? 1 : 2)) begin
+          $error("column %0d released after %0d runs in %s mode", current.column, run_index,
+                 current.time_src == TIME_SRC_FINE ? "interpolator" : "Wilkinson");
+          errors++;
+        end
+        between_columns = 1'b1;
+      end
+
+      // Check the idle pins between columns
+      if (!rd_col_en && (ramp_reset || ramp_start)) begin
+        $error("ramp output high while no column is connected");
+        errors++;
+      end
+      if (!rd_col_en && rd_col != '0) begin
+        $error("o_rd_col reads %0d while o_rd_col_en is low", rd_col);
+        errors++;
+      end
+      if (between_columns && !rd_time) begin
+        $error("o_rd_time low between columns");
+        errors++;
+      end
     end
     check_ramp_range();
   end
+
+  // Plan the completion of the column that has just connected
+  task automatic start_completion();
+    if (converted_any && current.time_src != last_time_src) begin
+      if (current.time_src == TIME_SRC_FINE) begin
+        cover_switch_to_fine++;
+      end else begin
+        cover_switch_to_wilk++;
+      end
+    end
+    converted_any = 1'b1;
+    last_time_src = current.time_src;
+    if (current.time_src == TIME_SRC_FINE && current.done_plan == PLAN_DURING) begin
+      done_cycle[current.column] = cycle + longint'($urandom_range(
+          current.reset_cycles + current.settle_cycles + int'(current.latest[0])));
+    end
+  endtask
+
+  // End the charge run. In interpolator mode it is the last run, so the column lets go of the
+  // ADC and o_rd_time rises at the same edge.
+  task automatic end_charge_run(longint length);
+    in_charge_run = 1'b0;
+    if (current.time_src != TIME_SRC_FINE) begin
+      return;
+    end
+    if (rd_col_en || !rd_col_en_q || !rd_time || rd_time_q) begin
+      $error("charge run of column %0d ended with o_rd_col_en %0d (was %0d), o_rd_time %0d (was %0d)",
+             current.column, rd_col_en, rd_col_en_q, rd_time, rd_time_q);
+      errors++;
+    end
+    if (current.done_plan == PLAN_AFTER) begin
+      done_cycle[current.column] = cycle + longint'(current.done_delay);
+    end
+    if (done_cycle[current.column] < 0 || done_cycle[current.column] > cycle) begin
+      cover_done_after_charge++;
+      if (length < SHORT_RUN) begin
+        cover_short_run_wait++;
+      end
+      if (done_cycle[current.column] >= cycle + LONG_WAIT) begin
+        cover_done_long_after++;
+      end
+    end else if (current.done_plan == PLAN_EARLY) begin
+      cover_done_before_column++;
+    end else begin
+      cover_done_during_charge++;
+    end
+  endtask
 
   // The ramp range reads 12 bits after a reset without an abort (i_rst_n), and changes only
   // while o_ramp_reset is high, also through an abort and a core soft reset
@@ -374,6 +525,114 @@ module tb_wilk #(
     hard_reset_q <= !rst_n && !abort;
     ramp_range_q <= ramp_range;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Fine side
+
+  logic grant_allow;
+  logic answer_valid;
+  fine_rd_rsp_t answer;
+  bit read_lost_last;
+  logic request_waiting;
+  fine_rd_req_t request_q;
+
+  assign stamp_req_ready = grant_allow;
+
+  // Drive the completion bits. A column outside conversion toggles at random, so that a read
+  // gated by the wrong bit shows.
+  always @(posedge clk) begin
+    for (int column = 0; column < column_slots; column++) begin
+      if (!rst_n) begin
+        fine_done[column] <= 1'b1;
+      end else if (column_busy[column]) begin
+        fine_done[column] <= (done_cycle[column] >= 0 && cycle >= done_cycle[column]);
+      end else if ($urandom_range(7) == 0) begin
+        fine_done[column] <= ~fine_done[column];
+      end
+    end
+  end
+
+  // Grant the port and answer two cycles after each grant. In alternate mode every request
+  // competes with a write and the loser of the last contested cycle wins, as in the store.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid <= 1'b0;
+      stamp_rsp_valid <= 1'b0;
+      stamp_rsp <= '0;
+      grant_allow <= 1'b1;
+      read_lost_last = 1'b1;
+    end else begin
+      stamp_rsp_valid <= answer_valid;
+      stamp_rsp <= answer_valid ? answer : {1'($urandom), 12'($urandom)};
+      answer_valid <= stamp_req_valid && stamp_req_ready;
+      if (stamp_req_valid) begin
+        answer <= stamp_table[stamp_req.col][stamp_req.ch];
+        read_lost_last = !stamp_req_ready;
+      end
+      if (grant_alternate) begin
+        grant_allow <= read_lost_last;
+      end else begin
+        grant_allow <= (grant_fair && read_lost_last) || ($urandom_range(99) < grant_percent);
+      end
+    end
+  end
+
+  // Check every stamp read against completion, the drain order and the hold rule
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      request_waiting <= 1'b0;
+    end else begin
+      if (request_waiting && (!stamp_req_valid || stamp_req != request_q)) begin
+        $error("stamp read of column %0d channel %0d withdrawn or changed before its grant",
+               request_q.col, request_q.ch);
+        errors++;
+      end
+      if (stamp_req_valid) begin
+        if (!fine_done[stamp_req.col]) begin
+          $error("stamp read of column %0d channel %0d before the column's bunch is complete",
+                 stamp_req.col, stamp_req.ch);
+          errors++;
+        end
+        if (stamp_req_ready) begin
+          check_read();
+        end else begin
+          cover_lost_turn++;
+        end
+      end
+      request_waiting <= stamp_req_valid && !stamp_req_ready;
+      request_q <= stamp_req;
+    end
+  end
+
+  task automatic check_read();
+    fine_rd_req_t expected;
+    stamp_reads++;
+    if (in_charge_run && int'(stamp_req.col) == current.column) begin
+      cover_read_during_charge++;
+    end
+    if (request_queue.size() == 0) begin
+      $error("unexpected stamp read of column %0d channel %0d", stamp_req.col, stamp_req.ch);
+      errors++;
+      return;
+    end
+    expected = request_queue.pop_front();
+    if (stamp_req != expected) begin
+      $error("stamp read of column %0d channel %0d, expected column %0d channel %0d",
+             stamp_req.col, stamp_req.ch, expected.col, expected.ch);
+      errors++;
+    end
+  endtask
+
+  // Count the no-stamp pulses, never during an abort or a reset
+  always @(posedge clk) begin
+    if (cnt_no_stamp) begin
+      if (!rst_n || abort) begin
+        $error("no-stamp count during %s", abort ? "an abort" : "a reset");
+        errors++;
+      end
+      no_stamp_seen++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Output checker
@@ -422,6 +681,44 @@ module tb_wilk #(
     endcase
   endtask
 
+  task automatic check_stamp(expect_t expected, code_t time_code);
+    if (time_code != expected.time_expected) begin
+      $error("channel %0d time field %h, expected %h (hit %0d)", expected.channel, time_code,
+             expected.time_expected, expected.hit);
+      errors++;
+    end
+    if (expected.time_expected != FINE_NO_STAMP) begin
+      cover_stamp_sent++;
+      cover_stamp_min += int'(expected.time_expected == fine_stamp_t'(FINE_STAMP_MIN));
+      cover_stamp_max += int'(expected.time_expected == fine_stamp_t'(FINE_STAMP_MAX));
+      cover_stamp_negative += int'(expected.time_expected[FINE_STAMP_W-1]);
+    end else if (expected.hit) begin
+      cover_no_stamp++;
+    end
+  endtask
+
+  // Check the reads and no-stamp count at a column end
+  task automatic check_column_end(expect_t expected);
+    int column;
+    column = int'(expected.payload[COL_W-1:0]);
+    column_busy[column] = 1'b0;
+    if (request_queue.size() > 0 && int'(request_queue[0].col) == column) begin
+      $error("column %0d ended before its stamp read of channel %0d", column,
+             request_queue[0].ch);
+      errors++;
+      while (request_queue.size() > 0 && int'(request_queue[0].col) == column) begin
+        void'(request_queue.pop_front());
+      end
+    end
+    no_stamp_expected += expected.no_stamps;
+    if (no_stamp_seen != no_stamp_expected) begin
+      $error("column %0d ended after %0d no-stamp counts, expected %0d", column, no_stamp_seen,
+             no_stamp_expected);
+      errors++;
+      no_stamp_expected = no_stamp_seen;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && !abort && c_valid && c_ready) begin
       expect_t expected;
@@ -461,14 +758,19 @@ module tb_wilk #(
           end
           check_code("charge", expected.channel, channel_word.charge, expected.charge_mode,
                      expected.charge_value, expected.resolution);
-          check_code("time", expected.channel, channel_word.time_code, expected.time_mode,
-                     expected.time_value, expected.resolution);
+          if (expected.fine) begin
+            check_stamp(expected, channel_word.time_code);
+          end else begin
+            check_code("time", expected.channel, channel_word.time_code, expected.time_mode,
+                       expected.time_value, expected.resolution);
+          end
         end else if (c_data.payload != expected.payload) begin
           $error("output entry tag %0d payload %h, expected %h", c_data.tag, c_data.payload,
                  expected.payload);
           errors++;
         end
         if (expected.tag == CORE_COL_END) begin
+          check_column_end(expected);
           outstanding_columns--;
           timeout_expected += int'(expected.payload[COL_END_TIMEOUT]);
           stuck_expected += int'(expected.payload[COL_END_STUCK]);
@@ -488,7 +790,8 @@ module tb_wilk #(
   // ---------------------------------------------------------------------------
   // Stimulus
 
-  task automatic push_config(int resolution, int reset_cycles, int settle_cycles, chmask_t mask);
+  task automatic push_config(int resolution, int reset_cycles, int settle_cycles, chmask_t mask,
+                             time_src_e time_src = TIME_SRC_WILK);
     ent_config_t config_entry;
     stream_t entry;
     expect_t expected;
@@ -501,6 +804,7 @@ module tb_wilk #(
     config_entry.cfg.ped_sup_en = 2'($urandom);
     config_entry.cfg.trunc_limit = wcnt_t'($urandom);
     config_entry.cfg.derand_high_water = wcnt_t'($urandom);
+    config_entry.cfg.time_src = time_src;
     entry.tag = ENT_CONFIG;
     entry.payload = PAYLOAD_W'(config_entry);
     source_queue.push_back(entry);
@@ -510,6 +814,7 @@ module tb_wilk #(
     model_resolution = resolution;
     model_reset = reset_cycles;
     model_settle = settle_cycles;
+    model_time_src = time_src;
   endtask
 
   task automatic push_event();
@@ -528,7 +833,8 @@ module tb_wilk #(
     expect_queue.push_back(expected);
   endtask
 
-  // Push a column; kind 0 spreads values over the range, 1 keeps them low, 2 never fires
+  // Push a column; kind 0 spreads values over the range, 1 keeps them low, 2 never fires,
+  // 3 fires early at any resolution
   task automatic push_column(int kind, int never_percent, int stuck_percent);
     ent_column_t column_entry;
     stream_t entry;
@@ -539,6 +845,9 @@ module tb_wilk #(
     int top;
     logic any_timeout;
     logic any_stuck;
+    bit fine;
+    int no_stamps;
+    fine = (model_time_src == TIME_SRC_FINE);
     column = next_column;
     next_column = (next_column + 1) % COLUMNS;
     top = (1 << model_resolution) - 2;
@@ -548,7 +857,7 @@ module tb_wilk #(
     column_entry.wrap = wrap_t'($urandom);
     column_entry.offset = offset_t'($urandom);
     column_entry.last = 1'($urandom);
-    column_entry.hit = {$urandom, $urandom};
+    column_entry.hit = force_hits ? '1 : {$urandom, $urandom};
     column_entry.gain = {$urandom, $urandom};
     for (int run = 0; run < run_count; run++) begin
       for (int channel = 0; channel < channel_count; channel++) begin
@@ -557,8 +866,12 @@ module tb_wilk #(
         pick = $urandom_range(999);
         case (kind)
           1: value = real'($urandom_range(40 * 1000)) / 1000.0;
+          3: value = real'($urandom_range(fine_early_kind * 1000)) / 1000.0;
           default: value = real'($urandom_range(top * 1000)) / 1000.0;
         endcase
+        if (kind == 3) begin
+          pick = 999;
+        end
         if (pick < 20) begin
           value = 0.0;
         end else if (pick < 40) begin
@@ -578,8 +891,12 @@ module tb_wilk #(
     source_queue.push_back(entry);
     expected = '{tag: CORE_COLUMN, payload: entry.payload, default: 0};
     expect_queue.push_back(expected);
+    if (fine) begin
+      fill_stamps(column, enable);
+    end
     any_timeout = 1'b0;
     any_stuck   = 1'b0;
+    no_stamps   = 0;
     for (int channel = 0; channel < channel_count; channel++) begin
       if (enable[channel]) begin
         expected = '{
@@ -591,9 +908,22 @@ module tb_wilk #(
             charge_value: stored_value[column][0][channel],
             time_value: stored_value[column][1][channel],
             charge_mode: stored_mode[column][0][channel],
-            time_mode: stored_mode[column][1][channel],
-            resolution: model_resolution
+            time_mode: fine ? MODE_NORMAL : stored_mode[column][1][channel],
+            resolution: model_resolution,
+            fine: fine,
+            time_expected: FINE_NO_STAMP,
+            no_stamps: 0
         };
+        if (fine && column_entry.hit[channel]) begin
+          if (stamp_table[column][channel].valid) begin
+            expected.time_expected = stamp_table[column][channel].stamp;
+          end else begin
+            no_stamps++;
+          end
+        end
+        if (fine && !column_entry.hit[channel] && stamp_table[column][channel].valid) begin
+          cover_stamp_without_hit++;
+        end
         expect_queue.push_back(expected);
         any_timeout |= (expected.charge_mode == MODE_NEVER || expected.time_mode == MODE_NEVER);
         any_stuck |= (expected.charge_mode == MODE_STUCK || expected.time_mode == MODE_STUCK);
@@ -603,12 +933,16 @@ module tb_wilk #(
     expected.payload[COL_W-1:0] = col_t'(column);
     expected.payload[COL_END_TIMEOUT] = any_timeout;
     expected.payload[COL_END_STUCK] = any_stuck;
+    expected.payload[COL_END_NO_STAMP] = (no_stamps > 0);
+    expected.no_stamps = no_stamps;
     expect_queue.push_back(expected);
     conversion.column = column;
     conversion.resolution = model_resolution;
     conversion.reset_cycles = model_reset;
     conversion.settle_cycles = model_settle;
     conversion.enable = enable;
+    conversion.time_src = model_time_src;
+    plan_completion(conversion);
     for (int run = 0; run < run_count; run++) begin
       conversion.latest[run]   = 0.0;
       conversion.all_fire[run] = 1'b1;
@@ -627,11 +961,66 @@ module tb_wilk #(
     outstanding_columns++;
   endtask
 
+  // Fill the stamps of a column
+  task automatic fill_stamps(int column, chmask_t enable);
+    for (int channel = 0; channel < channel_slots; channel++) begin
+      int pick;
+      int stamp;
+      pick  = $urandom_range(99);
+      stamp = $urandom_range(FINE_STAMP_MAX - FINE_STAMP_MIN) + FINE_STAMP_MIN;
+      if (pick < 4) begin
+        stamp = FINE_STAMP_MIN;
+      end else if (pick < 8) begin
+        stamp = FINE_STAMP_MAX;
+      end else if (pick < 11) begin
+        stamp = $urandom_range(1) - 1;
+      end
+      stamp_table[column][channel].valid = ($urandom_range(99) >= invalid_percent);
+      stamp_table[column][channel].stamp = stamp_table[column][channel].valid ?
+          fine_stamp_t'(stamp) : FINE_NO_STAMP;
+      if (enable[channel]) begin
+        request_queue.push_back(fine_rd_req_t'{col: col_t'(column), ch: ch_t'(channel)});
+      end
+    end
+  endtask
+
+  // Plan the completion of a column
+  task automatic plan_completion(ref conversion_t conversion);
+    int pick;
+    column_busy[conversion.column] = (conversion.time_src == TIME_SRC_FINE);
+    done_cycle[conversion.column] = -1;
+    conversion.done_plan = PLAN_AFTER;
+    conversion.done_delay = 0;
+    if (conversion.time_src != TIME_SRC_FINE) begin
+      return;
+    end
+    interp_columns++;
+    pick = $urandom_range(99);
+    if (pick < early_percent) begin
+      conversion.done_plan = PLAN_EARLY;
+      done_cycle[conversion.column] = cycle;
+    end else if (pick < early_percent + during_percent) begin
+      conversion.done_plan = PLAN_DURING;
+    end else if ($urandom_range(99) < long_percent) begin
+      conversion.done_delay = $urandom_range(3000, LONG_WAIT);
+    end else begin
+      conversion.done_delay = $urandom_range(after_max, after_min);
+    end
+  endtask
+
   // Wait until fewer than the given number of columns are outstanding
   task automatic wait_outstanding(int limit);
     while (outstanding_columns > limit) begin
       @(posedge clk);
     end
+  endtask
+
+  // Take away every random stall of the stream and the outputs
+  task automatic full_flow();
+    ready_percent = 100;
+    drain_percent = 100;
+    room_percent  = 100;
+    valid_percent = 100;
   endtask
 
   task automatic wait_drained();
@@ -655,30 +1044,62 @@ module tb_wilk #(
   // holds the unit in reset inside the abort.
   task automatic do_abort(int cycles, bit soft_reset);
     @(negedge clk);
+    if (stamp_req_valid || answer_valid || stamp_rsp_valid) begin
+      if (soft_reset) begin
+        cover_soft_reset_reads_in_flight++;
+      end else begin
+        cover_abort_reads_in_flight++;
+      end
+    end
     abort = 1'b1;
     source_queue.delete();
     expect_queue.delete();
     conversion_queue.delete();
+    request_queue.delete();
     outstanding_columns = 0;
+    for (int column = 0; column < column_slots; column++) begin
+      column_busy[column] = 1'b0;
+    end
+
+    // A core soft reset also clears the store, so every entry is invalid after it
     if (soft_reset) begin
       @(negedge clk);
       rst_n = 1'b0;
+      for (int column = 0; column < column_slots; column++) begin
+        for (int channel = 0; channel < channel_slots; channel++) begin
+          stamp_table[column][channel] = '{valid: 1'b0, stamp: FINE_NO_STAMP};
+        end
+      end
       repeat (cycles) @(negedge clk);
       rst_n = 1'b1;
     end
     repeat (cycles) @(posedge clk);
     #1;
-    if (rd_col_en || ramp_reset || ramp_start || c_valid) begin
+    if (rd_col_en || ramp_reset || ramp_start || c_valid || stamp_req_valid) begin
       $error("outputs not idle after abort");
       errors++;
     end
     timeout_expected = timeout_columns;
     stuck_expected = stuck_columns;
+    no_stamp_expected = no_stamp_seen;
     abort = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
   // Tests
+
+  // Push a column of a random run, sometimes after an event
+  task automatic push_random_column(int index);
+    if ($urandom_range(2) == 0) begin
+      push_event();
+    end
+    push_column((model_resolution >= 11 && index % 3 != 0) ? 1 : 0, 3, 3);
+    wait_outstanding(3);
+    if (index % 5 == 4) begin
+      $display("  %0d columns queued, %0d channels checked, %0d stamp reads", index + 1,
+               checked_channels, stamp_reads);
+    end
+  endtask
 
   task automatic test_random(int columns);
     $display("random conversion: %0d columns, resolutions 8 to 12, backpressure", columns);
@@ -693,14 +1114,7 @@ module tb_wilk #(
                     (index % 12 == 6) ? random_mask(30) : '0);
         $display("  config: %0d bits, mask %h", model_resolution, model_mask);
       end
-      if ($urandom_range(2) == 0) begin
-        push_event();
-      end
-      push_column((model_resolution >= 11 && index % 3 != 0) ? 1 : 0, 3, 3);
-      wait_outstanding(3);
-      if (index % 5 == 4) begin
-        $display("  %0d columns queued, %0d channels checked", index + 1, checked_channels);
-      end
+      push_random_column(index);
     end
     wait_drained();
   endtask
@@ -750,10 +1164,7 @@ module tb_wilk #(
     int run_overhead;
     int failures;
     longint train_total;
-    ready_percent = 100;
-    drain_percent = 100;
-    room_percent = 100;
-    valid_percent = 100;
+    full_flow();
     failures = 0;
     $display("conversion time, default ramp counts (40, 40), every comparator at full scale");
     for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
@@ -809,12 +1220,237 @@ module tb_wilk #(
     $display("");
   endtask
 
+  // Port and completion settings of the interpolator runs
+  task automatic set_port(int mode);
+    grant_alternate = (mode == 0);
+    grant_fair = (mode == 1);
+    grant_percent = (mode == 3) ? 100 : $urandom_range(90, 20);
+  endtask
+
+  task automatic set_completion(int early, int during, int minimum, int maximum, int long_wait);
+    early_percent  = early;
+    during_percent = during;
+    after_min      = minimum;
+    after_max      = maximum;
+    long_percent   = long_wait;
+  endtask
+
+  task automatic require_interpolator();
+    if (BUILD != BUILD_CONT) begin
+      $error("interpolator runs need the continuous build");
+      errors++;
+      $finish;
+    end
+  endtask
+
+  task automatic test_interp_random(int columns);
+    $display("interpolator mode: %0d columns, resolutions 8 to 12, random completion and port",
+             columns);
+    for (int index = 0; index < columns; index++) begin
+      if (index % 5 == 0) begin
+        int resolution;
+        resolution = (index % 25 == 20) ? $urandom_range(RES_MAX, 11) : $urandom_range(10, RES_MIN);
+        set_port($urandom_range(3));
+        set_completion(25, 25, 0, 200, 25);
+        invalid_percent = $urandom_range(60);
+        force_hits = ($urandom_range(3) == 0);
+        push_config(resolution, $urandom_range(12), $urandom_range(6),
+                    (index % 10 == 5) ? random_mask(30) : '0,
+                    ($urandom_range(4) == 0) ? TIME_SRC_WILK : TIME_SRC_FINE);
+        $display("  config: %0d bits, mask %h, time source %0d, port %s, %0d %% invalid",
+                 model_resolution, model_mask, model_time_src,
+                 grant_alternate ? "alternate" : grant_fair ? "fair" : "random", invalid_percent);
+      end
+      push_random_column(index);
+    end
+    wait_drained();
+  endtask
+
+  // Short charge runs back to back with late completion
+  task automatic test_interp_dr44(int columns);
+    $display("DR-44: %0d columns at 8 bits, every comparator below 24, completion late", columns);
+    full_flow();
+    fine_early_kind = 24;
+    force_hits = 1'b1;
+    invalid_percent = 10;
+    for (int index = 0; index < columns; index++) begin
+      if (index % 8 == 0) begin
+        set_port(index / 8 % 4);
+        set_completion((index >= 32) ? 10 : 0, 0, (index / 8 % 2) * 40, 40 + (index / 8) * 40, 0);
+        push_config(RES_MIN, $urandom_range(3), $urandom_range(2), '0, TIME_SRC_FINE);
+        $display("  config: reset %0d settle %0d, completion %0d to %0d cycles after the run",
+                 model_reset, model_settle, after_min, after_max);
+      end
+      push_column(3, 0, 0);
+      wait_outstanding(4);
+    end
+    wait_drained();
+  endtask
+
+  // Time source switched between queued columns
+  task automatic test_interp_switch(int columns);
+    time_src_e source;
+    $display("time source switched between queued columns: %0d columns", columns);
+    source = TIME_SRC_FINE;
+    set_completion(30, 30, 0, 100, 15);
+    invalid_percent = 20;
+    for (int index = 0; index < columns;) begin
+      int group;
+      group = $urandom_range(3, 1);
+      set_port($urandom_range(3));
+      push_config($urandom_range(10, RES_MIN), $urandom_range(6), $urandom_range(3),
+                  ($urandom_range(3) == 0) ? random_mask(20) : '0, source);
+      $display("  config: %0d bits, time source %0d, %0d columns", model_resolution,
+               model_time_src, group);
+      for (int member = 0; member < group; member++) begin
+        if ($urandom_range(3) == 0) begin
+          push_event();
+        end
+        push_column(($urandom_range(1) == 0) ? 3 : 0, 2, 2);
+        wait_outstanding(4);
+        index++;
+      end
+      if ($urandom_range(4) != 0) begin
+        source = (source == TIME_SRC_FINE) ? TIME_SRC_WILK : TIME_SRC_FINE;
+      end
+    end
+    wait_drained();
+  endtask
+
+  // Abort with stamp reads in flight
+  task automatic test_interp_abort(int trials);
+    $display("abort and core soft reset with stamp reads in flight: %0d trials", trials);
+    for (int trial = 0; trial < trials; trial++) begin
+      int reads;
+      int limit;
+      set_port(trial % 4);
+      set_completion(60, 40, 0, 20, 0);
+      invalid_percent = 25;
+      push_config(RES_MIN + trial % 3, $urandom_range(6), $urandom_range(3), '0, TIME_SRC_FINE);
+      push_event();
+      push_column(3, 5, 5);
+      push_column(3, 5, 5);
+
+      // Wait for a random number of reads and then for one in flight
+      reads = stamp_reads + $urandom_range(70);
+      limit = 0;
+      while ((stamp_reads < reads || !(stamp_req_valid || answer_valid)) && limit < 20000) begin
+        @(posedge clk);
+        limit++;
+      end
+      $display("  %s after %0d stamp reads (request %0d, answer due %0d)",
+               trial % 2 ? "core soft reset" : "abort", stamp_reads, stamp_req_valid,
+               answer_valid);
+      do_abort($urandom_range(12, 2), trial % 2 == 1);
+      repeat ($urandom_range(3)) @(posedge clk);
+      set_completion(30, 30, 0, 60, 0);
+      push_config(RES_MIN + (trial + 1) % 3, $urandom_range(6), $urandom_range(3), '0,
+                  (trial % 3 == 2) ? TIME_SRC_WILK : TIME_SRC_FINE);
+      push_column(3, 0, 0);
+      push_column(0, 0, 0);
+      push_config(RES_MIN, $urandom_range(6), $urandom_range(3), '0, TIME_SRC_FINE);
+      push_column(3, 0, 0);
+      wait_drained();
+    end
+  endtask
+
+  // Measure interpolator columns back to back
+  task automatic test_interp_measure();
+    int per_column[5];
+    int bound[5];
+    full_flow();
+    set_port(0);
+    invalid_percent = 20;
+    $display("interpolator conversion time, default ramp counts (40, 40), every comparator at");
+    $display("full scale, completion before the column, the drain losing every second turn");
+    set_completion(100, 0, 0, 0, 0);
+    for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
+      measure_columns(resolution, per_column[resolution-RES_MIN]);
+      bound[resolution-RES_MIN] = 40 + 40 + (1 << resolution) + 2 + 2 * CHANNELS + 3;
+    end
+    $display("");
+    $display("   R   cycles/column   bound   time/column");
+    for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
+      int cycles;
+      cycles = per_column[resolution-RES_MIN];
+      $display("  %2d   %13d   %5d   %8.2f us", resolution, cycles, bound[resolution-RES_MIN],
+               real'(cycles) * PERIOD / 1.0e6);
+    end
+    for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
+      $display("figure interp_cycles_R%0d: %0d", resolution, per_column[resolution-RES_MIN]);
+      if (per_column[resolution-RES_MIN] > bound[resolution-RES_MIN]) begin
+        $error("%0d cycles per column at %0d bits in interpolator mode, at most %0d allowed",
+               per_column[resolution-RES_MIN], resolution, bound[resolution-RES_MIN]);
+        errors++;
+      end
+    end
+    $display("");
+  endtask
+
+  // The completion bit rises 200 cycles after the edge where each charge run ends, so the
+  // bound grows by those cycles
+  task automatic test_interp_measure_wait();
+    int cycles;
+    int bound;
+    full_flow();
+    set_port(0);
+    invalid_percent = 20;
+    set_completion(0, 0, 199, 199, 0);
+    $display("interpolator conversion time at 8 bits with completion 200 cycles after the run");
+    measure_columns(RES_MIN, cycles);
+    bound = 40 + 40 + (1 << RES_MIN) + 2 + 2 * CHANNELS + 3 + 200;
+    $display("figure interp_cycles_R8_wait200: %0d", cycles);
+    if (cycles > bound) begin
+      $error("%0d cycles per column at 8 bits with completion 200 cycles late, at most %0d",
+             cycles, bound);
+      errors++;
+    end
+  endtask
+
+  task automatic measure_columns(int resolution, output int cycles);
+    push_config(resolution, 40, 40, '0, TIME_SRC_FINE);
+    wait_drained();
+    column_accept_cycle.delete();
+    for (int index = 0; index < 4; index++) begin
+      push_column(2, 0, 0);
+    end
+    wait_drained();
+    if (column_accept_cycle[3] - column_accept_cycle[2]
+        != column_accept_cycle[2] - column_accept_cycle[1]) begin
+      $error("column period not steady at %0d bits in interpolator mode", resolution);
+      errors++;
+    end
+    cycles = int'(column_accept_cycle[3] - column_accept_cycle[2]);
+  endtask
+
+  task automatic report_covers();
+    $display("cover interp_columns: %0d", interp_columns);
+    $display("cover interp_done_before_column: %0d", cover_done_before_column);
+    $display("cover interp_done_during_charge: %0d", cover_done_during_charge);
+    $display("cover interp_done_after_charge: %0d", cover_done_after_charge);
+    $display("cover interp_done_long_after: %0d", cover_done_long_after);
+    $display("cover interp_short_run_wait: %0d", cover_short_run_wait);
+    $display("cover interp_read_during_charge: %0d", cover_read_during_charge);
+    $display("cover interp_lost_turn: %0d", cover_lost_turn);
+    $display("cover interp_stamp_sent: %0d", cover_stamp_sent);
+    $display("cover interp_no_stamp: %0d", cover_no_stamp);
+    $display("cover interp_stamp_without_hit: %0d", cover_stamp_without_hit);
+    $display("cover interp_stamp_min: %0d", cover_stamp_min);
+    $display("cover interp_stamp_max: %0d", cover_stamp_max);
+    $display("cover interp_stamp_negative: %0d", cover_stamp_negative);
+    $display("cover interp_switch_to_fine: %0d", cover_switch_to_fine);
+    $display("cover interp_switch_to_wilk: %0d", cover_switch_to_wilk);
+    $display("cover interp_abort_reads_in_flight: %0d", cover_abort_reads_in_flight);
+    $display("cover interp_soft_reset_reads_in_flight: %0d", cover_soft_reset_reads_in_flight);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
 
   initial begin
     bit measure;
     bit abort_test;
+    string interp;
     errors = 0;
     checked_channels = 0;
     checked_entries = 0;
@@ -833,6 +1469,23 @@ module tb_wilk #(
     drain_percent = 80;
     room_percent = 60;
     valid_percent = 70;
+    model_time_src = TIME_SRC_WILK;
+    set_port(1);
+    set_completion(30, 30, 0, 100, 0);
+    invalid_percent = 30;
+    fine_early_kind = 24;
+    force_hits = 1'b0;
+    no_stamp_seen = 0;
+    no_stamp_expected = 0;
+    interp_columns = 0;
+    stamp_reads = 0;
+    for (int column = 0; column < column_slots; column++) begin
+      column_busy[column] = 1'b0;
+      done_cycle[column] = -1;
+      for (int channel = 0; channel < channel_slots; channel++) begin
+        stamp_table[column][channel] = '{valid: 1'b0, stamp: FINE_NO_STAMP};
+      end
+    end
     for (int column = 0; column < column_count; column++) begin
       for (int run = 0; run < run_count; run++) begin
         for (int channel = 0; channel < channel_count; channel++) begin
@@ -843,12 +1496,34 @@ module tb_wilk #(
     end
     measure = $test$plusargs("measure");
     abort_test = $test$plusargs("abort");
+    if (!$value$plusargs("interp=%s", interp)) begin
+      interp = "";
+    end
     $display("tb_wilk: %0d channels, %0d columns", CHANNELS, COLUMNS);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    if (measure) begin
+    if (interp != "") begin
+      require_interpolator();
+    end
+    if (interp == "random") begin
+      test_interp_random(60);
+      test_special();
+    end else if (interp == "dr44") begin
+      test_interp_dr44(48);
+    end else if (interp == "switch") begin
+      test_interp_switch(50);
+    end else if (interp == "abort") begin
+      test_interp_abort(10);
+    end else if (interp == "measure") begin
+      test_interp_measure();
+    end else if (interp == "measure_wait") begin
+      test_interp_measure_wait();
+    end else if (interp != "") begin
+      $error("unknown interpolator test %s", interp);
+      errors++;
+    end else if (measure) begin
       test_measure();
     end else if (abort_test) begin
       test_abort();
@@ -863,6 +1538,9 @@ module tb_wilk #(
     $display("ramp range changed %0d times, each in ramp reset", ramp_range_changes);
     $display("fault counts: %0d columns with a timeout, %0d with a stuck comparator",
              timeout_columns, stuck_columns);
+    $display("interpolator mode: %0d columns, %0d stamp reads, %0d no-stamp counts",
+             interp_columns, stamp_reads, no_stamp_seen);
+    report_covers();
     if (errors == 0 && checked_entries > 0) begin
       $display("PASS: tb_wilk");
     end else begin
