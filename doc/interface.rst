@@ -1674,9 +1674,12 @@ the charge run only. ``o_rd_time`` is 0 during it, ``o_rd_col_en`` falls and
 ``o_rd_time`` rises at the edge where the charge run ends, and the time
 fields come from the store as in `Time field`_. A comparator fault of the
 charge run sets its flags as before. A column then takes at most
-``RAMP_RESET + RAMP_SETTLE + 2^R + 2 + 2C + 3`` core cycles plus the wait
-for completion, where the second ``C`` is the most the port turns can add
-to the drain of ``C`` channels.
+``RAMP_RESET + RAMP_SETTLE + 2^R + 2 + 2C + 3`` core cycles, where the
+second ``C`` is the most the port turns can add to the drain of ``C``
+channels. When the column's bunch is completed only after the charge run
+ends, the column takes longer by the cycles from the end of the charge run
+to the rise of its ``o_col_done`` bit, plus three cycles for the first
+stamp read to be granted and answered.
 
 .. list-table:: Interpolator mode, default ramp counts, 64 channels, every comparator at full scale
    :header-rows: 1

@@ -1388,7 +1388,7 @@ module tb_wilk #(
   endtask
 
   // The completion bit rises 200 cycles after the edge where each charge run ends, so the
-  // bound grows by those cycles
+  // bound grows by those cycles and by the three of the first stamp read
   task automatic test_interp_measure_wait();
     int cycles;
     int bound;
@@ -1398,7 +1398,7 @@ module tb_wilk #(
     set_completion(0, 0, 199, 199, 0);
     $display("interpolator conversion time at 8 bits with completion 200 cycles after the run");
     measure_columns(RES_MIN, cycles);
-    bound = 40 + 40 + (1 << RES_MIN) + 2 + 2 * CHANNELS + 3 + 200;
+    bound = 40 + 40 + (1 << RES_MIN) + 2 + 2 * CHANNELS + 3 + 200 + 3;
     $display("figure interp_cycles_R8_wait200: %0d", cycles);
     if (cycles > bound) begin
       $error("%0d cycles per column at 8 bits with completion 200 cycles late, at most %0d",
