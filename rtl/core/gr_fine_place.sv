@@ -30,6 +30,7 @@ module gr_fine_place
   localparam int SIGN_BIT = FINE_TIME_W - 1;
   localparam logic signed [FINE_TIME_W-1:0] STAMP_LOW = FINE_TIME_W'(FINE_STAMP_MIN);
   localparam logic signed [FINE_TIME_W-1:0] STAMP_HIGH = FINE_TIME_W'(FINE_STAMP_MAX);
+  localparam int HIT_WRITES = 2;
 
   typedef logic [WQ_PTR_W-1:0] wq_ptr_t;
   typedef logic [WQ_COUNT_W-1:0] wq_count_t;
@@ -81,12 +82,17 @@ module gr_fine_place
   wq_entry_t second;
   logic push_first;
   logic push_second;
+  wq_entry_t stage_first_r;
+  wq_entry_t stage_second_r;
+  logic stage_push_first_r;
+  logic stage_push_second_r;
 
   wq_entry_t queue_r[FINE_WQ_DEPTH];
   wq_ptr_t wr_ptr_r;
   wq_ptr_t rd_ptr_r;
   wq_count_t count_r;
   wq_count_t count_nxt;
+  wq_count_t held_nxt;
   wq_entry_t head;
   logic head_valid;
   logic head_pop;
@@ -160,20 +166,43 @@ module gr_fine_place
   end
 
   // ---------------------------------------------------------------------------
+  // Push stage
+
+  // Register the chosen writes and push them in the next cycle, to keep the bunch choice and the
+  // queue slot decode in separate cycles.
+  always_ff @(posedge i_clk) begin
+    stage_first_r  <= first;
+    stage_second_r <= second;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_push_first_r  <= 1'b0;
+      stage_push_second_r <= 1'b0;
+    end else begin
+      stage_push_first_r  <= push_first;
+      stage_push_second_r <= push_second;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write queue
 
   assign head = queue_r[rd_ptr_r];
   assign head_valid = (count_r != '0);
   assign head_pop = head_valid && (head.marker || i_wr_ready);
-  assign count_nxt = count_r + wq_count_t'(push_first) + wq_count_t'(push_second)
+  assign count_nxt = count_r + wq_count_t'(stage_push_first_r) + wq_count_t'(stage_push_second_r)
       - wq_count_t'(head_pop);
 
+  // Hold room for a hit popped now, whose writes are still in the push stage next cycle
+  assign held_nxt = pop ? wq_count_t'(2 * HIT_WRITES) : wq_count_t'(HIT_WRITES);
+
   always_ff @(posedge i_clk) begin
-    if (push_first) begin
-      queue_r[wr_ptr_r] <= first;
+    if (stage_push_first_r) begin
+      queue_r[wr_ptr_r] <= stage_first_r;
     end
-    if (push_second) begin
-      queue_r[wr_ptr_r+wq_ptr_t'(1)] <= second;
+    if (stage_push_second_r) begin
+      queue_r[wr_ptr_r+wq_ptr_t'(1)] <= stage_second_r;
     end
   end
 
@@ -184,10 +213,10 @@ module gr_fine_place
       count_r  <= '0;
       ready_r  <= 1'b0;
     end else begin
-      wr_ptr_r <= wr_ptr_r + wq_ptr_t'(push_first) + wq_ptr_t'(push_second);
+      wr_ptr_r <= wr_ptr_r + wq_ptr_t'(stage_push_first_r) + wq_ptr_t'(stage_push_second_r);
       rd_ptr_r <= rd_ptr_r + wq_ptr_t'(head_pop);
       count_r  <= count_nxt;
-      ready_r  <= (wq_count_t'(FINE_WQ_DEPTH) - count_nxt) >= wq_count_t'(2);
+      ready_r  <= (wq_count_t'(FINE_WQ_DEPTH) - count_nxt) >= held_nxt;
     end
   end
 
@@ -208,9 +237,18 @@ module gr_fine_place
   end
 
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(count_r) + int'(push_first)
-      + int'(push_second) - int'(head_pop)) <= FINE_WQ_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(count_r) + int'(stage_push_first_r)
+      + int'(stage_push_second_r) - int'(head_pop)) <= FINE_WQ_DEPTH)
   else $error("gr_fine_place: write queue overflow");
+
+  a_pop_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (int'(count_r)
+      + int'(stage_push_first_r) + int'(stage_push_second_r) + HIT_WRITES) <= FINE_WQ_DEPTH)
+  else $error("gr_fine_place: hit popped without room for its writes behind the push stage");
+
+  a_stage_second_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push_second_r |-> stage_push_first_r)
+  else $error("gr_fine_place: staged second write without a first");
 
   a_second_after_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_second |-> push_first)
