@@ -639,10 +639,12 @@ longer change.
      - logic
      - out
      - registered; at least two entries of the write queue are free
+       besides the two held for a hit popped in the previous cycle
    * - ``o_wr_valid``
      - logic
      - out
-     - registered; the head of the write queue is a stamp write
+     - registered; the head of the write queue is a stamp write, in cycle
+       ``k + 2`` at the earliest for a hit popped in cycle ``k``
    * - ``o_wr``
      - ``fine_wr_t``
      - out
@@ -673,9 +675,11 @@ shorter than two guards, the later one is left out, so that a hit never
 pushes more than two writes.
 
 The write queue holds ``FINE_WQ_DEPTH`` (8) entries, stamp writes and
-markers in order. A popped hit pushes one write per bunch that takes it (up
-to two) in the same cycle, and a marker pushes itself. A marker at the
-queue head leaves in one cycle without using the store port.
+markers in order. A hit popped in cycle ``k`` pushes one write per bunch
+that takes it (up to two) together in cycle ``k + 1``, after a register
+stage between the bunch choice and the queue. A marker pushes itself in the
+same way. A marker at the queue head leaves in one cycle without using the
+store port.
 
 .. list-table:: Ports of ``gr_fine_store``
    :header-rows: 1
