@@ -8,7 +8,10 @@ converts the matched columns with a Wilkinson ADC, subtracts pedestals and
 suppresses empty channels, and sends framed events on a 32-bit uplink. It
 also measures each discriminator pulse's time over threshold, adds the
 energies into four trigger cells and sends their sums for every bunch, at a
-fixed latency, on a second 32-bit link. The train build keeps every column of a bunch train, converts them all after the
+fixed latency, on a second 32-bit link. It can stamp each hit with the time
+of its leading edge against its bunch, read from an interpolator in the
+analog half in units of 81.4 ps, in place of the Wilkinson time. The train
+build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
 This is release 1.0 with the trigger-primitive link added. Both tops are laid out at full size on ASAP7 with every
@@ -33,6 +36,9 @@ Continuous build (`gr_cont_top`):
                                                                        | ^
   o_tp_data <-- gr_tplink <-------------- result array <---------------+ |
                     +--------------- bunch count (Gray) -----------------+
+  gr_colmgr ------------------------- column messages --> gr_fine (hit times, stamp store) --> gr_wilk
+                                                            ^
+  i_fine_ready, i_fine_taps, i_fine_coarse_* ---------------+--> o_fine_sel, o_fine_clear, o_fine_count_*
                                           gr_xdom
 ```
 
@@ -94,6 +100,17 @@ Train build (`gr_train_top`):
   to 7 bits, and one word per bunch on `o_tp_data` at a latency of 38 to 63
   bunches, read from a tagged result array so that the latency is the same
   after every reset and a change acts at once.
+- Fine time stamps in the continuous build: `gr_fine` reads the 64 hit
+  registers and the bunch reference register of an interpolator (a DLL of
+  32 taps per core period) one per core cycle, decodes the taps with one
+  bubble tolerated at each transition, extends the latched coarse count,
+  places each hit in its bunch with a guard of one core period on both
+  sides of the bunch edge, and keeps the stamps of every column in a
+  2,048 × 12 RAM with valid bits and column owners. `FINE_CTRL.TIME_SRC`,
+  carried with each event, selects the stamp or the Wilkinson time. In
+  interpolator mode the time run is skipped and a column is drained only
+  after its bunch is complete. A missing stamp reads 0x800 and flags the
+  event, and lock losses and lost stamps are counted.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side. The events a soft reset loses are counted from the
@@ -162,6 +179,8 @@ at present.
 | Figure | Result | Target | Make target |
 |---|---|---|---|
 | Conversion time per column, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | --- | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
+| Fine time stamps, burst of 128 guard writes while the drain reads back to back (`gr_fine` alone) | edge to write at most 278 core cycles (an upper bound, taken at the completion of the later bunch), read age at most 209 cycles | about 320 and at most 480 (plan) | `make test-unit UNIT=fine RUNS=burst_guard` |
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
@@ -173,13 +192,13 @@ at present.
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +100.1 ps (a cell sum of `gr_tp`) | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,217.7 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 132,850 (30,411 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +233.7 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 53,712 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis | 610 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +201.3 ps (bunch count into the completion snapshot of `gr_fine`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,222.9 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 159,661 (36,126 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +471.6 ps (an accumulator of the pedestal statistics) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.8 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 53,833 (14,098 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build beyond the shared `TIME_SRC` bit of the core settings | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 590 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (2,902 of 2,902, after 23 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,085 of 1,085) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 129 of 129 reached | all | `make coverage` |
