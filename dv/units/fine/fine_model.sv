@@ -10,11 +10,19 @@ package fine_model_pkg;
   localparam int HIT_REGS = 64;
   localparam int GUARD = FINE_GUARD;
 
-  // Hits this close to a guard or range limit may go either way
-  localparam int LIMIT_MARGIN = 1;
+  localparam int BUNCH_UNITS = 307;
 
-  // A read this many cycles before a reset or a lock fall may lose its placement
+  // Allow this many cycles of queueing between a read and its placement
   localparam int PLACE_SPAN = 100;
+
+  // Edges latched up to this rising edge after the lock pin rises may be discarded
+  localparam int RELOCK_EDGES = 6;
+
+  // The same after a reset release, where the synchronized lock rises one edge earlier
+  localparam int RESET_RELOCK_EDGES = 5;
+
+  // Bunches judged around a hit, from three before its own
+  localparam int JUDGE_SPAN = 6;
 
   typedef enum int {
     SURE_NO,
@@ -167,10 +175,31 @@ package fine_model_pkg;
     function bit accepts(bit seen_valid, int seen_stamp);
       if (!seen_valid) return !valid;
       if (sure && !valid) return 1'b0;
-      foreach (stamps[i]) begin
-        if (seen_stamp >= stamps[i] - 1 && seen_stamp <= stamps[i] + 1) return 1'b1;
-      end
+      foreach (stamps[i]) if (seen_stamp == stamps[i]) return 1'b1;
       return 1'b0;
+    endfunction
+  endclass
+
+  // Bunches a hit takes, its count, and what its one settled choice shows
+  class fine_outcome;
+    longint first;
+    verdict_e takes[JUDGE_SPAN];
+    verdict_e counted;
+    longint main;
+    bit blind_only;
+    bit past_missing_taken;
+    bit past_missing_counted;
+    bit late;
+
+    function new(longint first);
+      this.first = first;
+      foreach (takes[i]) takes[i] = SURE_NO;
+      counted = SURE_NO;
+      main = -1;
+      blind_only = 1'b0;
+      past_missing_taken = 1'b0;
+      past_missing_counted = 1'b0;
+      late = 1'b0;
     endfunction
   endclass
 
@@ -217,12 +246,12 @@ package fine_model_pkg;
     bit locked_trace[$];
     int epoch_trace[$];
 
+
     // Interpolator lock pin and core reset, as driven
     longint lock_falls[$];
     longint lock_rises[$];
     longint reset_asserts[$];
     longint reset_releases[$];
-    longint locked_falls[$];
 
     function new(real phi, longint ref_skew, longint bunch_period, longint first_edge_ps);
       this.phi = phi;
@@ -273,96 +302,93 @@ package fine_model_pkg;
       return reset_releases[epoch-1];
     endfunction
 
-    // 0: all low, 1: all high, 2: mixed or not yet seen
-    function int locked_around(longint cycle);
-      int highs;
-      int lows;
-      highs = 0;
-      lows = 0;
-      for (longint c = cycle - 2; c <= cycle + 2; c++) begin
-        if (c < 0 || c >= locked_trace.size()) return 2;
-        if (locked_trace[c]) highs++;
-        else lows++;
-      end
-      if (lows == 0) return 1;
-      if (highs == 0) return 0;
-      return 2;
+    // Cycle whose rising edge is the first after an instant between two edges
+    function longint cycle_after(longint when);
+      return cycle_at(when) + 1;
     endfunction
 
-    function bit lock_low_over(longint from_ps, longint to_ps);
-      for (int i = 0; i < lock_falls.size(); i++) begin
-        longint rise;
-        rise = i < lock_rises.size() ? lock_rises[i] : 64'h7fff_ffff_ffff_ffff;
-        if (lock_falls[i] <= from_ps && rise > to_ps) return 1'b1;
-      end
-      return 1'b0;
+    // Instant at which the reset pin released the core before a first cycle out of reset
+    function longint release_ps(longint release_cycle);
+      return edge_time(release_cycle - 1) + 1;
     endfunction
 
-    // Edges latched near a lock change or across a reset, whose read may go either way
-    function bit suspect_latch(fine_edge e, longint read_cycle);
-      for (int i = 0; i < lock_falls.size(); i++) begin
-        longint rise;
-        rise = i < lock_rises.size() ? lock_rises[i] : 64'h7fff_ffff_ffff_ffff;
-        if (e.time_ps >= lock_falls[i] - 3 * PERIOD && e.time_ps <= rise + 3 * PERIOD) return 1'b1;
+    // Latest bunch whose count the core copy showed in a cycle
+    function longint copy_at(longint at_cycle);
+      int low;
+      int high;
+      low = 0;
+      high = bunches.size();
+      while (low < high) begin
+        int middle;
+        middle = (low + high) / 2;
+        if (bunches[middle].ts_cycle >= 0 && bunches[middle].ts_cycle <= at_cycle) low = middle + 1;
+        else high = middle;
       end
-      for (int i = 0; i < reset_releases.size(); i++) begin
-        if (e.time_ps < edge_time(reset_releases[i]) + 3 * PERIOD && read_cycle >= reset_releases[i])
-          return 1'b1;
-      end
-      return e.garbage;
+      return low - 1;
     endfunction
 
-    // Latest lock rise or reset release before an instant
-    function longint last_unlock(longint when);
-      longint latest;
-      latest = -1;
-      foreach (lock_rises[i]) if (lock_rises[i] <= when && lock_rises[i] > latest) latest = lock_rises[i];
-      foreach (reset_releases[i]) begin
-        if (edge_time(reset_releases[i]) <= when && edge_time(reset_releases[i]) > latest)
-          latest = edge_time(reset_releases[i]);
-      end
-      return latest;
-    endfunction
-
-    // Registers ready well inside a lock loss or a reset, which the discard pass must take
-    function bit must_discard(fine_edge e);
-      for (int i = 0; i < lock_falls.size(); i++) begin
-        longint rise;
-        rise = i < lock_rises.size() ? lock_rises[i] : 64'h7fff_ffff_ffff_ffff;
-        if (e.time_ps >= lock_falls[i] + 3 * PERIOD && e.ready_time < rise - PERIOD) return 1'b1;
-      end
-      foreach (reset_releases[i]) begin
-        if (e.read_cycle >= reset_releases[i] && e.ready_time < edge_time(reset_releases[i]) - 2 * PERIOD)
-          return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    // Whether a read was used, discarded, or may have been either
+    // Read of an edge against the lock windows and the resets
     function read_e classify(fine_edge e);
+      read_e result;
       longint k;
-      int around;
       k = e.read_cycle;
       if (k < 0) return READ_NONE;
-      if (must_discard(e)) return READ_DISCARDED;
-      around = locked_around(k);
-      if (around == 1) return suspect_latch(e, k) ? READ_UNSURE : READ_NORMAL;
-      if (around == 0) begin
-        if (lock_low_over(edge_time(k - 4), edge_time(k + 1))) return READ_DISCARDED;
-        if (e.ready_time < last_unlock(edge_time(k))) return READ_DISCARDED;
+      result = READ_NORMAL;
+
+      // Apply each lock loss: reads up to F are used, from F + 1 on discarded
+      for (int i = 0; i < lock_falls.size(); i++) begin
+        longint rise;
+        longint first_low;
+        rise = i < lock_rises.size() ? lock_rises[i] : 64'h3fff_ffff_ffff_ffff;
+        first_low = cycle_after(lock_falls[i]) + 1;
+        if (e.time_ps < rise) begin
+          if (e.time_ps >= lock_falls[i] || k > first_low + 1) return READ_DISCARDED;
+          if (k == first_low + 1) result = READ_UNSURE;
+        end else if (e.time_ps <= edge_time(cycle_after(rise) + RELOCK_EDGES - 1)) begin
+          result = READ_UNSURE;
+        end
       end
-      return READ_UNSURE;
+
+      // Apply each reset: the lock rises again at the second edge after the release
+      foreach (reset_releases[i]) begin
+        longint released;
+        released = release_ps(reset_releases[i]);
+        if (e.time_ps < released) begin
+          if (k >= reset_releases[i]) return READ_DISCARDED;
+        end else if (e.time_ps <= edge_time(reset_releases[i] + RESET_RELOCK_EDGES - 1)) begin
+          result = READ_UNSURE;
+        end
+      end
+      return result;
     endfunction
 
-    // A normal read whose placement a reset or a lock fall may cut off
-    function bit placement_cut(fine_edge e);
-      foreach (reset_asserts[i]) begin
-        if (reset_asserts[i] > e.read_cycle && reset_asserts[i] <= e.read_cycle + PLACE_SPAN)
-          return 1'b1;
+    // Latest cycle at which a read hit can be placed
+    function longint place_latest(fine_edge h);
+      longint wait_end;
+      wait_end = h.latch_cycle + FINE_PLACE_WAIT;
+      return (h.read_cycle > wait_end ? h.read_cycle : wait_end) + PLACE_SPAN;
+    endfunction
+
+    // Earliest cycle at which a read hit can be placed
+    function longint place_earliest(fine_edge h);
+      longint trigger;
+      trigger = h.latch_cycle + FINE_PLACE_WAIT;
+      for (longint b = bunch_of_time(h.time_ps); b < bunches.size() && b <= bunch_of_time(h.time_ps) + 3; b++) begin
+        fine_edge r;
+        if (b < 0) continue;
+        r = bunches[b].reference;
+        if (r.state == EDGE_LATCHED && r.read_cycle >= 0 && r.t_model > h.t_model + GUARD) begin
+          if (r.read_cycle + 1 < trigger) trigger = r.read_cycle + 1;
+          break;
+        end
       end
-      foreach (locked_falls[i]) begin
-        if (locked_falls[i] > e.read_cycle && locked_falls[i] <= e.read_cycle + PLACE_SPAN)
-          return 1'b1;
+      return trigger > h.read_cycle + 1 ? trigger : h.read_cycle + 1;
+    endfunction
+
+    // A used read whose placement a reset may cut off
+    function bit placement_cut(fine_edge h);
+      foreach (reset_asserts[i]) begin
+        if (reset_asserts[i] > h.read_cycle && reset_asserts[i] <= place_latest(h)) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -372,80 +398,159 @@ package fine_model_pkg;
       return bunches[index];
     endfunction
 
-    // Whether the reference of a bunch is in the history of an epoch
-    function verdict_e ref_usable(longint index, int epoch);
-      fine_bunch b;
-      fine_edge r;
-      read_e status;
-      b = bunch_at(index);
-      if (b == null) return SURE_NO;
-      r = b.reference;
-      if (r == null || r.state != EDGE_LATCHED) return SURE_NO;
-      status = classify(r);
-      if (status == READ_NONE) status = READ_NORMAL;
-      if (status == READ_DISCARDED) return SURE_NO;
-      if (status == READ_UNSURE) return UNSURE;
-      if (r.read_cycle >= 0 && epoch_of(r.read_cycle) != epoch) return SURE_NO;
-      if (!r.taps_valid) return SURE_NO;
-      if (b.ts_cycle < epoch_start(epoch) + 2) return UNSURE;
-      return SURE_YES;
-    endfunction
-
     function longint t_ref(longint index);
       return bunches[index].reference.t_model;
     endfunction
 
-    // Guard rule for one hit and one bunch, from the reference edges only
-    function verdict_e in_window(fine_edge h, longint m, int epoch);
-      verdict_e own;
-      verdict_e next;
-      verdict_e previous;
-      longint t;
-      longint offset;
-      own = ref_usable(m, epoch);
-      if (own == SURE_NO) return SURE_NO;
-      if (own == UNSURE) return UNSURE;
-      t = h.t_model;
-      if (t >= t_ref(m)) begin
-        next = ref_usable(m + 1, epoch);
-        if (next == SURE_YES) begin
-          offset = t - t_ref(m + 1);
-          if (offset <= GUARD - 1 - LIMIT_MARGIN) return SURE_YES;
-          if (offset >= GUARD + LIMIT_MARGIN) return SURE_NO;
-          return UNSURE;
-        end
-        offset = t - t_ref(m);
-        if (offset <= 260) return SURE_YES;
-        if (offset > FINE_STAMP_MAX + LIMIT_MARGIN) return SURE_NO;
-        return UNSURE;
-      end
-      offset = t_ref(m) - t;
-      if (offset > GUARD + LIMIT_MARGIN) return SURE_NO;
-      previous = ref_usable(m - 1, epoch);
-      if (previous != SURE_YES) return UNSURE;
-      if (offset >= GUARD) return UNSURE;
+    // Whether a hit read is used and placed
+    function verdict_e hit_used(fine_edge h);
+      read_e status;
+      if (h.state != EDGE_LATCHED || !h.taps_valid) return SURE_NO;
+      status = classify(h);
+      if (status == READ_NONE || status == READ_DISCARDED) return SURE_NO;
+      if (status == READ_UNSURE || placement_cut(h)) return UNSURE;
       return SURE_YES;
     endfunction
 
-    // Whether a hit is stored for a bunch
-    function verdict_e takes(fine_edge h, longint m);
-      read_e status;
-      int epoch;
-      verdict_e window;
+    // Whether a bunch has a paired reference in the lookup when a hit is placed
+    function verdict_e ref_present(longint index, int epoch, longint place_from, longint place_to);
       fine_bunch b;
-      if (h.state != EDGE_LATCHED) return SURE_NO;
-      status = classify(h);
-      if (status == READ_NONE) status = READ_NORMAL;
-      if (status == READ_DISCARDED) return SURE_NO;
-      b = bunches[m];
-      epoch = h.read_cycle >= 0 ? epoch_of(h.read_cycle) : b.msg_epoch;
-      if (epoch != b.msg_epoch) return status == READ_UNSURE ? UNSURE : SURE_NO;
-      window = in_window(h, m, epoch);
-      if (window == SURE_NO) return SURE_NO;
-      if (status == READ_UNSURE || window == UNSURE) return UNSURE;
-      if (!h.taps_valid) return SURE_NO;
-      if (h.read_cycle >= 0 && placement_cut(h)) return UNSURE;
-      return SURE_YES;
+      fine_edge r;
+      read_e status;
+      verdict_e result;
+      b = bunch_at(index);
+      if (b == null) return SURE_NO;
+      r = b.reference;
+      if (r.state != EDGE_LATCHED || !r.taps_valid) return SURE_NO;
+      status = classify(r);
+      if (status == READ_NONE || status == READ_DISCARDED) return SURE_NO;
+      if (epoch_of(r.read_cycle) != epoch || r.read_cycle > place_to) return SURE_NO;
+      if (index < copy_at(place_from) - (FINE_HIST - 1) || index > copy_at(place_to)) return SURE_NO;
+      result = status == READ_UNSURE ? UNSURE : SURE_YES;
+      if (b.ts_cycle < epoch_start(epoch) + 2 || r.read_cycle + 1 >= place_from) result = UNSURE;
+      if (index < copy_at(place_to) - (FINE_HIST - 1) || index > copy_at(place_from)) result = UNSURE;
+      return result;
+    endfunction
+
+    // Whether the column message of a bunch has arrived when a hit is placed
+    function verdict_e message_present(longint index, int epoch, longint place_from, longint place_to);
+      fine_bunch b;
+      b = bunch_at(index);
+      if (b == null || b.msg == MSG_NONE || b.msg_epoch != epoch || b.msg_cycle > place_to) return SURE_NO;
+      if (b.msg_cycle + 2 <= place_from) return SURE_YES;
+      return UNSURE;
+    endfunction
+
+    function verdict_e merge(verdict_e so_far, bit value, bit first);
+      verdict_e now;
+      now = value ? SURE_YES : SURE_NO;
+      if (first || so_far == now) return now;
+      return UNSURE;
+    endfunction
+
+    // Bunches a hit takes and whether it is counted, over every open choice
+    function fine_outcome judge(fine_edge h);
+      fine_outcome result;
+      verdict_e used;
+      verdict_e refs[JUDGE_SPAN];
+      verdict_e arrived[JUDGE_SPAN];
+      bit columns[JUDGE_SPAN];
+      longint stamps[JUDGE_SPAN];
+      int slots[$];
+      longint place_from;
+      longint place_to;
+      longint copy;
+      int epoch;
+      result = new(bunch_of_time(h.time_ps) - 3);
+      used = hit_used(h);
+      if (used == SURE_NO) return result;
+      epoch = epoch_of(h.read_cycle);
+      place_from = place_earliest(h);
+      place_to = place_latest(h);
+      for (int i = 0; i < JUDGE_SPAN; i++) begin
+        longint index;
+        index = result.first + i;
+        refs[i] = ref_present(index, epoch, place_from, place_to);
+        stamps[i] = refs[i] == SURE_NO ? 0 : h.t_model - t_ref(index);
+
+        // A reference more than a guard after the hit cannot matter
+        if (stamps[i] < -GUARD) refs[i] = SURE_NO;
+        arrived[i] = refs[i] == SURE_NO ? SURE_NO : message_present(index, epoch, place_from, place_to);
+        columns[i] = refs[i] != SURE_NO && bunches[index].msg == MSG_COLUMN;
+      end
+
+      // Collect the open choices
+      if (used == UNSURE) slots.push_back(0);
+      for (int i = 0; i < JUDGE_SPAN; i++) begin
+        if (refs[i] == UNSURE) slots.push_back(1 + i);
+        if (arrived[i] == UNSURE) slots.push_back(1 + JUDGE_SPAN + i);
+      end
+      if (slots.size() > 10) begin
+        result.counted = UNSURE;
+        for (int i = 0; i < JUDGE_SPAN; i++) if (refs[i] != SURE_NO) result.takes[i] = UNSURE;
+        return result;
+      end
+
+      // Apply the candidate steps in every choice
+      for (int choice = 0; choice < (1 << slots.size()); choice++) begin
+        bit placed;
+        bit has_ref[JUDGE_SPAN];
+        bit has_message[JUDGE_SPAN];
+        bit take[JUDGE_SPAN];
+        bit counted;
+        bit in_range;
+        int main;
+        placed = used == SURE_YES;
+        for (int i = 0; i < JUDGE_SPAN; i++) begin
+          has_ref[i] = refs[i] == SURE_YES;
+          has_message[i] = arrived[i] == SURE_YES;
+          take[i] = 1'b0;
+        end
+        foreach (slots[s]) begin
+          bit value;
+          value = choice[s];
+          if (slots[s] == 0) placed = value;
+          else if (slots[s] <= JUDGE_SPAN) has_ref[slots[s]-1] = value;
+          else has_message[slots[s]-1-JUDGE_SPAN] = value;
+        end
+        counted = 1'b0;
+        main = -1;
+        if (placed) begin
+          for (int i = JUDGE_SPAN - 1; i >= 0 && main < 0; i--) if (has_ref[i] && stamps[i] >= 0) main = i;
+          in_range = 1'b0;
+          for (int i = 0; i < JUDGE_SPAN; i++) begin
+            bit candidate;
+            candidate = main >= 0 && has_ref[i] &&
+                (i == main || (i == main - 1 && stamps[main] < GUARD) || (i == main + 1 && stamps[i] >= -GUARD));
+            if (candidate && has_message[i] && stamps[i] >= FINE_STAMP_MIN && stamps[i] <= FINE_STAMP_MAX) begin
+              in_range = 1'b1;
+              take[i] = columns[i];
+            end
+          end
+          counted = !in_range;
+        end
+        for (int i = 0; i < JUDGE_SPAN; i++) result.takes[i] = merge(result.takes[i], take[i], choice == 0);
+        result.counted = merge(result.counted, counted, choice == 0);
+        if (slots.size() == 0) begin
+          result.main = main < 0 ? -1 : result.first + main;
+          result.blind_only = placed && !counted;
+          for (int i = 0; i < JUDGE_SPAN; i++) if (take[i]) result.blind_only = 1'b0;
+          if (main >= 0 && main + 1 < JUDGE_SPAN && !has_ref[main+1] && stamps[main] >= BUNCH_UNITS) begin
+            if (counted) result.past_missing_counted = 1'b1;
+            else if (take[main]) result.past_missing_taken = 1'b1;
+          end
+        end
+      end
+      copy = copy_at(h.read_cycle);
+      result.late = result.counted == SURE_YES && bunch_of_time(h.time_ps) < copy - (FINE_HIST - 1);
+      return result;
+    endfunction
+
+    function verdict_e takes(fine_edge h, longint m);
+      fine_outcome outcome;
+      outcome = judge(h);
+      if (m < outcome.first || m >= outcome.first + JUDGE_SPAN) return SURE_NO;
+      return outcome.takes[m-outcome.first];
     endfunction
 
     // First index of a channel's hits at or after an instant
@@ -467,15 +572,18 @@ package fine_model_pkg;
       return first_edge_ps + index * bunch_period + ref_skew;
     endfunction
 
+    function longint bunch_of_time(longint when);
+      longint offset;
+      offset = when - first_edge_ps - ref_skew;
+      return offset < 0 ? -1 - (-offset - 1) / bunch_period : offset / bunch_period;
+    endfunction
+
     // Stored entry of a channel in the column of a bunch
     function fine_expect expect_entry(longint m, int channel, longint now_ps);
       fine_expect result;
-      verdict_e own;
       longint from_ps;
       longint to_ps;
       result = new();
-      own = ref_usable(m, bunches[m].msg_epoch);
-      if (own == SURE_NO) return result;
       from_ps = ref_edge_ps(m) - 2 * PERIOD;
       to_ps = ref_edge_ps(m + 1) + 2 * PERIOD;
       for (int i = first_hit(channel, from_ps); i < hits[channel].size(); i++) begin
@@ -483,9 +591,9 @@ package fine_model_pkg;
         verdict_e verdict;
         h = hits[channel][i];
         if (h.time_ps > to_ps || h.time_ps > now_ps) break;
-        verdict = own == UNSURE ? (h.state == EDGE_LATCHED ? UNSURE : SURE_NO) : takes(h, m);
+        verdict = takes(h, m);
         if (verdict == SURE_NO) continue;
-        result.stamps.push_back(int'(h.t_model - bunches[m].reference.t_model));
+        result.stamps.push_back(int'(h.t_model - t_ref(m)));
         result.sources.push_back(h);
         if (verdict == SURE_YES) begin
           result.valid = 1'b1;
@@ -498,32 +606,9 @@ package fine_model_pkg;
 
     // Whether a hit read adds to the no-bunch count
     function verdict_e no_bunch(fine_edge h);
-      read_e status;
-      int epoch;
-      longint nearest;
-      bit read_unsure;
-      bit window_unsure;
-      status = classify(h);
-      if (status == READ_DISCARDED || status == READ_NONE) return SURE_NO;
-      if (status == READ_NORMAL && !h.taps_valid) return SURE_NO;
-      read_unsure = status == READ_UNSURE || placement_cut(h);
-      window_unsure = 1'b0;
-      epoch = epoch_of(h.read_cycle);
-      nearest = (h.time_ps - first_edge_ps - ref_skew) / bunch_period;
-      for (longint b = nearest - 2; b <= nearest + 2; b++) begin
-        verdict_e window;
-        fine_bunch candidate;
-        candidate = bunch_at(b);
-        if (candidate == null) continue;
-
-        // Whether a hit next to a bunch without a reference belongs to a known neighbour is open
-        if (b >= nearest - 1 && b <= nearest + 1 && ref_usable(b, epoch) != SURE_YES) window_unsure = 1'b1;
-        if (candidate.msg == MSG_NONE || candidate.msg_epoch != epoch) continue;
-        window = in_window(h, b, epoch);
-        if (window == SURE_YES && !read_unsure) return SURE_NO;
-        if (window == UNSURE) window_unsure = 1'b1;
-      end
-      return read_unsure || window_unsure ? UNSURE : SURE_YES;
+      fine_outcome outcome;
+      outcome = judge(h);
+      return outcome.counted;
     endfunction
 
     function verdict_e bad_taps(fine_edge e);

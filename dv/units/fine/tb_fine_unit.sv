@@ -27,6 +27,9 @@ module tb_fine_unit;
   localparam int UNREAD_LIMIT = 600;
   localparam int PROTOCOL_DELAY = 4;
 
+  // Allow the write queue to empty at one write every second cycle, and the registered outputs
+  localparam int LAG_SLACK = 2 * FINE_WQ_DEPTH + 8;
+
   typedef struct {
     longint due;
     longint bunch;
@@ -124,8 +127,11 @@ module tb_fine_unit;
   int clear_edge_permille;
   bit reuse_lifo;
   bit sweep_bubbles;
+  bit burst_spread;
+  real skew_min;
   real skew_max;
   longint burst_bunches[$];
+  longint accept_near[$];
 
   // Interpolator state
   fine_model model;
@@ -232,7 +238,19 @@ module tb_fine_unit;
   int cover_second_in_bunch;
   int cover_owner_cleared;
   int cover_reference_late;
-  int cover_empty_discards;
+  int cover_read_after_fall;
+  int cover_discarded_after_fall;
+  int cover_stamp_after_fall;
+  int cover_relock_window;
+  int cover_stamp_after_relock;
+  int cover_reset_window;
+  int cover_stamp_after_reset;
+  int cover_blind_in_range;
+  int cover_past_missing_taken;
+  int cover_past_missing_counted;
+  int cover_late_hits;
+  int cover_lag_completions;
+  int worst_done_lag;
 
   // ---------------------------------------------------------------------------
   // Clock and device
@@ -293,7 +311,7 @@ module tb_fine_unit;
   endfunction
 
   function automatic longint bunch_of(fine_edge e);
-    return (e.time_ps - first_edge_ps - model.ref_skew) / bunch_period;
+    return model.bunch_of_time(e.time_ps);
   endfunction
 
   // Lock pin at an instant, from the recorded changes
@@ -311,6 +329,48 @@ module tb_fine_unit;
     if (lock_low_at(when)) return 1'b1;
     foreach (model.lock_rises[i]) begin
       if (model.lock_rises[i] <= when && when < model.lock_rises[i] + 2 * PERIOD) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Edge latched before a lock fall and read in the two cycles after it, before F
+  function automatic bit read_after_fall(fine_edge e);
+    foreach (model.lock_falls[i]) begin
+      longint fall_cycle;
+      fall_cycle = cycle_at(model.lock_falls[i]);
+      if (e.time_ps < model.lock_falls[i] && e.read_cycle > fall_cycle && e.read_cycle <= fall_cycle + 2)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Edge latched before a lock fall and read from F + 1 on
+  function automatic bit discarded_after_fall(fine_edge e);
+    foreach (model.lock_falls[i]) begin
+      if (e.time_ps < model.lock_falls[i] && e.read_cycle > cycle_at(model.lock_falls[i]) + 3) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Latch inside a window that may go either way, or in the two bunches after it
+  function automatic bit near_window(fine_edge e, longint first, longint last, bit after);
+    if (after) return e.time_ps > last && e.time_ps <= last + 2 * bunch_period;
+    return e.time_ps >= first && e.time_ps <= last;
+  endfunction
+
+  function automatic bit near_relock(fine_edge e, bit after);
+    foreach (model.lock_rises[i]) begin
+      if (near_window(e, model.lock_rises[i], edge_time(cycle_at(model.lock_rises[i]) + RELOCK_EDGES), after))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit near_release(fine_edge e, bit after);
+    foreach (model.reset_releases[i]) begin
+      if (near_window(e, model.release_ps(model.reset_releases[i]),
+                      edge_time(model.reset_releases[i] + RESET_RELOCK_EDGES - 1), after))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -365,6 +425,15 @@ module tb_fine_unit;
     return longint'($urandom_range(int'(bunch_period) - 1));
   endfunction
 
+  // Accept the bunches around a lock fall and after a relock, so that their stamps are drained
+  function automatic bit near_accept(longint index);
+    foreach (accept_near[i]) begin
+      if (model.ref_edge_ps(index) > accept_near[i] - 2 * bunch_period && model.ref_edge_ps(index) < accept_near[i] + bunch_period)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit is_burst(longint index);
     foreach (burst_bunches[i]) if (burst_bunches[i] == index) return 1'b1;
     return 1'b0;
@@ -374,9 +443,10 @@ module tb_fine_unit;
     longint base;
     base = model.ref_edge_ps(index);
     if (is_burst(index) || chance(burst_permille)) begin
-      // Put every edge within 30 units of the next reference
+      // Put every edge within 30 units of the next reference, or anywhere in the bunch
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        add_hit(ch, base + bunch_period + ps_of_units(real'($urandom_range(58_000)) / 1000.0 - 29.0));
+        if (burst_spread) add_hit(ch, base + longint'($urandom_range(int'(bunch_period) - 1)));
+        else add_hit(ch, base + bunch_period + ps_of_units(real'($urandom_range(58_000)) / 1000.0 - 29.0));
       end
       return;
     end
@@ -577,15 +647,11 @@ module tb_fine_unit;
     end
   endfunction
 
-  // Judge the reads once the lock state around them is known
+  // Judge the reads a few cycles late, after the ready lines have settled
   function automatic void judge_reads();
     while (read_checks.size() > 0 && read_checks[0].cycle + PROTOCOL_DELAY <= cycle) begin
       read_check_t check;
       check = read_checks.pop_front();
-      if (model.locked_around(check.cycle) != 1) begin
-        if (check.empty) cover_empty_discards++;
-        continue;
-      end
       if (check.empty) begin
         fail($sformatf("register %0d selected in cycle %0d while it held no edge", check.register,
                        check.cycle));
@@ -645,7 +711,7 @@ module tb_fine_unit;
       column = take_free_column();
       if (column >= 0) begin
         b.column = column;
-        b.accepted = is_burst(index) || is_burst(index - 1) || chance(accept_permille);
+        b.accepted = is_burst(index) || is_burst(index - 1) || near_accept(index) || chance(accept_permille);
         message.data.col = col_t'(column);
         message.data.valid = 1'b1;
       end
@@ -737,6 +803,11 @@ module tb_fine_unit;
       return;
     end
     if (!col_done[c]) begin
+      if (model.copy_at(cycle - LAG_SLACK) >= owner + FINE_DONE_LAG && !col_timeout_reported[c]) begin
+        fail($sformatf("column %0d of %s not complete %0d bunches behind the bunch count", c,
+                       bunch_name(owner), FINE_DONE_LAG));
+        col_timeout_reported[c] = 1'b1;
+      end
       if (bound != NEVER && cycle > bound + DONE_TIMEOUT && !col_timeout_reported[c]) begin
         fail($sformatf("column %0d of %s not complete %0d cycles after its point", c,
                        bunch_name(owner), DONE_TIMEOUT));
@@ -752,7 +823,12 @@ module tb_fine_unit;
       return;
     end
 
-    // Every register ready at the point must have been read
+    // Every register ready at the point must have been read, unless the bunch lag forced completion
+    if (model.copy_at(cycle) - owner > worst_done_lag) worst_done_lag = int'(model.copy_at(cycle) - owner);
+    if (model.copy_at(cycle) >= owner + FINE_DONE_LAG) begin
+      cover_lag_completions++;
+      return;
+    end
     for (int r = 0; r < CHANNELS; r++) begin
       if (reg_full[r] && reg_edge[r].ready_time < edge_time(bound - 2)) begin
         fail($sformatf("o_col_done[%0d] high for %s while register %0d, ready since %0d ps, is unread",
@@ -901,6 +977,9 @@ module tb_fine_unit;
       if (stamp < 0) cover_guard_before++;
       if (stamp >= span) cover_guard_after++;
       if (stamp < 0 || stamp >= span) cover_both_bunches++;
+      if (read_after_fall(source)) cover_stamp_after_fall++;
+      if (near_relock(source, 1'b1)) cover_stamp_after_relock++;
+      if (near_release(source, 1'b1)) cover_stamp_after_reset++;
       if (source.bubble >= 0) cover_bubble_position[source.bubble]++;
       if (source.bubble == -2) cover_double_bubble++;
     end
@@ -1019,7 +1098,6 @@ module tb_fine_unit;
       end
       check_locked();
     end
-    if (cycle > 0 && model.locked_trace[cycle-1] && !locked) model.locked_falls.push_back(cycle);
 
     for (int c = 0; c < COLUMNS; c++) begin
       if (!in_reset) check_done(c);
@@ -1034,6 +1112,12 @@ module tb_fine_unit;
     low_run = cycle >= 3;
     for (longint j = cycle - 3; j <= cycle && low_run; j++) if (lock_at_edge[j]) low_run = 1'b0;
     if (locked && low_run) fail("o_locked still high three cycles after the lock fell");
+    foreach (model.lock_rises[i]) begin
+      if (locked && cycle > cycle_at(model.lock_rises[i]) && cycle <= cycle_at(model.lock_rises[i]) + RELOCK_EDGES)
+        fail("o_locked high before cycle L + 5 after a rise of the lock");
+    end
+    if (locked && cycle >= release_cycle && cycle <= release_cycle + RESET_RELOCK_EDGES)
+      fail("o_locked high before cycle L + 5 after a reset");
     if (lock_at_edge[cycle]) begin
       if (locked_high_since < 0) locked_high_since = cycle;
     end else begin
@@ -1197,24 +1281,46 @@ module tb_fine_unit;
   endtask
 
   task automatic core_reset(int length);
+    longint released;
+    released = edge_time(cycle_at($time) + length) + 1;
+
+    // Latch some registers across the release and the discard window, and in the two bunches after it
+    if (hits_enabled) begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (chance(400)) add_hit(ch, released - 2 * PERIOD + $urandom_range(int'(7 * PERIOD)));
+        if (chance(400)) add_hit(ch, released + 6 * PERIOD + $urandom_range(int'(2 * bunch_period)));
+      end
+    end
     reset_request = length;
     wait_cycles(length + 3);
   endtask
 
-  // Drop the lock at a random instant of the coming cycle for about a number of cycles
+  // Drop the lock inside the twelfth cycle from now for about a number of cycles
   task automatic lock_drop(int length, bit counted);
+    longint fall;
     longint rise;
-    #($urandom_range(1, int'(PERIOD) - 2));
+    fall = edge_time(cycle_at($time) + 11) + $urandom_range(1, int'(PERIOD) - 2);
+    accept_near.push_back(fall);
+    rise = edge_time(cycle_at(fall) + length) + $urandom_range(1, int'(PERIOD) - 2);
+    accept_near.push_back(rise + 7 * PERIOD + bunch_period);
+
+    // Latch every register just before the fall, so that a few are read before F
+    for (int ch = 0; ch < CHANNELS; ch++) add_hit(ch, fall - $urandom_range(1, int'(2 * PERIOD)));
+
+    // Latch every register across the relock window, and again in the two bunches after it
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      add_hit(ch, rise - 2 * PERIOD + $urandom_range(int'(8 * PERIOD)));
+      add_hit(ch, rise + 7 * PERIOD + $urandom_range(int'(2 * bunch_period)));
+    end
+
+    $display("tb_fine_unit: lock low from cycle %0d to cycle %0d", cycle_at(fall), cycle_at(rise));
+    #(fall - $time);
     fine_lock = 1'b0;
     model.lock_falls.push_back($time);
     if (counted) begin
       lock_loss_expected++;
       cover_lock_losses++;
     end
-    rise = $time + longint'(length) * PERIOD + $urandom_range(int'(PERIOD) - 1);
-
-    // Latch every register in the cycles around the return of the lock
-    for (int ch = 0; ch < CHANNELS; ch++) add_hit(ch, rise - 3 * PERIOD + $urandom_range(int'(4 * PERIOD)));
     #(rise - $time);
     fine_lock = 1'b1;
     model.lock_rises.push_back($time);
@@ -1291,9 +1397,9 @@ module tb_fine_unit;
     clear_edge_permille = 0;
     reuse_lifo = 1'b0;
     sweep_bubbles = 1'b0;
-
-    // A bubble moves the phase by one unit, so it needs one unit of the skew margin
-    skew_max = 6.5;
+    burst_spread = 1'b0;
+    skew_min = 0.0;
+    skew_max = 6.0;
   endfunction
 
   function automatic void settings();
@@ -1303,9 +1409,9 @@ module tb_fine_unit;
         edge_permille = 1000;
         hit_permille = 40;
         burst_permille = 0;
-        bubble_permille = 0;
-        ref_bubble_permille = 0;
-        skew_max = 7.9;
+        bubble_permille = 200;
+        ref_bubble_permille = 200;
+        skew_min = 5.0;
         accept_permille = 200;
         share_permille = 250;
       end
@@ -1339,7 +1445,10 @@ module tb_fine_unit;
         double_gap_max = int'(6 * PERIOD);
         burst_permille = 0;
       end
-      "lock_loss": ;
+      "lock_loss": begin
+        accept_permille = 250;
+        share_permille = 250;
+      end
       "blind_bunches": begin
         blind_permille = 600;
         silent_permille = 60;
@@ -1368,6 +1477,15 @@ module tb_fine_unit;
       end
       "sreset": begin
         silent_permille = 20;
+        accept_permille = 250;
+        share_permille = 250;
+      end
+      "overload": begin
+        hit_bunches = 400;
+        burst_permille = 150;
+        burst_spread = 1'b1;
+        accept_permille = 300;
+        gap_permille = 0;
       end
       default: begin
         $display("FAIL: unknown test %s", test_name);
@@ -1392,7 +1510,7 @@ module tb_fine_unit;
     bunch_period = BUNCH_PERIOD - 100 + $urandom_range(200);
     first_edge_ps = 20 * PERIOD + $urandom_range(int'(BUNCH_PERIOD));
     ts_base = ts_t'($urandom);
-    model = new((real'($urandom_range(2000)) / 1000.0 - 1.0) * skew_max,
+    model = new(($urandom_range(1) ? 1.0 : -1.0) * (skew_min + real'($urandom_range(1000)) / 1000.0 * (skew_max - skew_min)),
                 longint'(ps_of_units(real'($urandom_range(46_000)) / 1000.0 - 23.0)), bunch_period,
                 first_edge_ps);
     $display("tb_fine_unit: test %s, DLL skew %0.2f units, reference skew %0d ps, bunch period %0d ps",
@@ -1444,6 +1562,7 @@ module tb_fine_unit;
     // Run the traffic of the test
     if (test_name == "lock_loss") begin
       wait_cycles(60);
+      #($urandom_range(1, int'(PERIOD) - 2));
       fine_lock = 1'b1;
       model.lock_rises.push_back($time);
     end
@@ -1536,6 +1655,21 @@ module tb_fine_unit;
       if (model.bunches[n].reference.state != EDGE_LATCHED || !model.bunches[n].reference.taps_valid)
         cover_no_reference++;
     end
+    foreach (model.reads[i]) begin
+      fine_edge h;
+      fine_outcome outcome;
+      h = model.reads[i];
+      if (h.register == FINE_REF) continue;
+      if (read_after_fall(h) && model.classify(h) == READ_NORMAL) cover_read_after_fall++;
+      if (discarded_after_fall(h)) cover_discarded_after_fall++;
+      if (near_relock(h, 1'b0)) cover_relock_window++;
+      if (near_release(h, 1'b0)) cover_reset_window++;
+      outcome = model.judge(h);
+      if (outcome.blind_only) cover_blind_in_range++;
+      if (outcome.past_missing_taken) cover_past_missing_taken++;
+      if (outcome.past_missing_counted) cover_past_missing_counted++;
+      if (outcome.late) cover_late_hits++;
+    end
     $display("%0d bunches, %0d hits, %0d latched, %0d reads, %0d stamps and %0d empty entries checked, %0d unsure",
              model.bunches.size(), hits_total, hits_latched, model.reads.size(), cover_stamps, cover_empty,
              cover_unsure);
@@ -1560,7 +1694,19 @@ module tb_fine_unit;
     show("read requests back to back", cover_back_to_back);
     show("read cycles lost to the writes", cover_lost_turns);
     show("reference selected one slot late", cover_reference_late);
-    show("discard reads of registers without an edge", cover_empty_discards);
+    show("hits with only blind candidates in range", cover_blind_in_range);
+    show("hits taken past a missing reference", cover_past_missing_taken);
+    show("hits counted past a missing reference", cover_past_missing_counted);
+    show("hits read normally after the lock fell", cover_read_after_fall);
+    show("hits discarded after the lock fell", cover_discarded_after_fall);
+    show("stamps of hits read after the lock fell", cover_stamp_after_fall);
+    show("edges latched in the relock window", cover_relock_window);
+    show("stamps of edges latched after the relock window", cover_stamp_after_relock);
+    show("edges latched in the window after a reset", cover_reset_window);
+    show("stamps of edges latched after the reset window", cover_stamp_after_reset);
+    show("hits counted 32 bunches late", cover_late_hits);
+    show("columns completed by the bunch lag", cover_lag_completions);
+    $display("worst completion lag %0d bunches", worst_done_lag);
     case (test_name)
       "random": begin
         require("stamps in the guard before the edge", cover_guard_before);
@@ -1594,10 +1740,18 @@ module tb_fine_unit;
         require("edges lost while full", cover_lost_full);
         require("second edge of a channel in a bunch", cover_second_in_bunch);
       end
-      "lock_loss": require("lock losses", cover_lock_losses);
+      "lock_loss": begin
+        require("lock losses", cover_lock_losses);
+        require("hits read normally after the lock fell", cover_read_after_fall);
+        require("hits discarded after the lock fell", cover_discarded_after_fall);
+        require("stamps of hits read after the lock fell", cover_stamp_after_fall);
+        require("edges latched in the relock window", cover_relock_window);
+        require("stamps of edges latched after the relock window", cover_stamp_after_relock);
+      end
       "blind_bunches": begin
         require("blind bunches", cover_blind);
         require("bunches without a message", cover_no_message);
+        require("hits with only blind candidates in range", cover_blind_in_range);
       end
       "column_reuse": require("columns reopened before their bunch was complete", cover_reopen_early);
       "bubbles": begin
@@ -1605,12 +1759,21 @@ module tb_fine_unit;
         require("double bubbles", cover_double_bubble);
         require("bad tap patterns read", cover_bad_reads);
         require("bunches without a reference", cover_no_reference);
+        require("hits taken past a missing reference", cover_past_missing_taken);
+        require("hits counted past a missing reference", cover_past_missing_counted);
       end
       "sreset": begin
         require("core soft resets", cover_soft_resets);
         require("requests in the first cycle after a reset", cover_first_request);
         require("messages in the first cycle after a reset", cover_first_message);
         require("columns emptied by a reset", cover_owner_cleared);
+        require("edges latched in the window after a reset", cover_reset_window);
+        require("stamps of edges latched after the reset window", cover_stamp_after_reset);
+      end
+      "overload": begin
+        require("edges lost while full", cover_lost_full);
+        require("read cycles lost to the writes", cover_lost_turns);
+        $display("figure completion_lag: %0d", worst_done_lag);
       end
       default: ;
     endcase
