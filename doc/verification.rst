@@ -1040,6 +1040,66 @@ Limits
   count before it adds the new losses and clips the sum.
 
 
+Fine time stamp unit
+--------------------
+
+The unit testbench of ``gr_fine`` (``dv/units/fine``) plays the interpolator
+of the analog half, with its DLL skew, bubbles, ready lines, clears and lost
+edges, and sends the column messages and stamp reads of the core. A model in
+SystemVerilog (``fine_model.sv``) decodes each tap pattern and gives every
+hit its time, the bunches it takes and whether it is counted in
+``CNT_FINE_NO_BUNCH``. Where the specification leaves the outcome open, the
+model follows every choice and accepts only what one of them gives: a read
+in the cycle that may be ``F + 1`` after a lock fall, an edge latched from a
+lock rise to the sixth rising core edge after it (the fifth after a core
+soft reset), a placement that a reset may cut off, and a candidate whose
+reference or message may arrive after the placement. Stamps are compared
+exactly. The DLL skew stays within the limit of 6 units in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``random``, ``random_state``
+     - 800 bunches of random hits with bubbles, bad patterns, blind and
+       silent bunches and bursts, the second from a random start state
+     - passes
+   * - ``edge_both_sides``
+     - every hit within 40 units of a reference, a DLL skew of 5 to 6
+       units and bubbles on hits and references
+     - passes
+   * - ``burst_guard``
+     - a burst on every channel inside the guard in three bunches
+     - passes
+   * - ``clear_edge``, ``full_reg``
+     - edges at the end of a clear, and second edges on full registers
+     - passes
+   * - ``lock_loss``
+     - four lock losses of 4 to 300 cycles, with an edge on every channel
+       just before each fall, across the relock window and in the two
+       bunches after it
+     - passes
+   * - ``blind_bunches``, ``column_reuse``, ``bubbles``
+     - blind and silent bunches, columns reopened early, and a sweep of the
+       bubble position with missing references
+     - passes
+   * - ``sreset``
+     - four core soft resets with edges across the release and after the
+       discard window
+     - passes
+   * - ``overload``
+     - bursts on every channel in 15 % of 400 bunches, about twice the load
+       limit, with drains back to back
+     - fails, completion lags the bunch count by up to 53 bunches
+
+The overload run checks that every written stamp is right, that no
+assertion fires, and that every column is complete within the write-queue
+drain (24 cycles) of the bunch count reaching its bunch plus 48.
+
+
 Formal proofs
 -------------
 
