@@ -192,9 +192,9 @@ at present.
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +201.3 ps (bunch count into the completion snapshot of `gr_fine`) | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,222.9 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 159,661 (36,126 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +86.8 ps (placement test of the hit-queue head in `gr_fine`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,181.8 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 159,628 (36,126 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
 | Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +471.6 ps (an accumulator of the pedestal statistics) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.8 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 53,833 (14,098 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build beyond the shared `TIME_SRC` bit of the core settings | --- | `make synth SYNTH_TOP=gr_train_top` |
