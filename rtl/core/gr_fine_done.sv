@@ -50,6 +50,14 @@ module gr_fine_done
   logic drained;
   logic request_free;
   logic request;
+  logic skip;
+
+  ts_t done_next_r;
+  logic open_ahead;
+  ts_t done_age;
+  logic marker_due;
+  logic late;
+  logic complete;
 
   logic req_r;
   ts_t req_ts_r;
@@ -95,12 +103,14 @@ module gr_fine_done
     end
   end
 
-  // Complete an overdue bunch without its snapshot. Its late hits are looked up after the bunch
-  // has left the history, so they count as no bunch instead of writing into a finished column.
+  // Complete an overdue bunch without its snapshot or a marker. Its late hits are looked up after
+  // the bunch has left the history, so they count as no bunch instead of writing into a finished
+  // column, and its last stamps were placed at least 16 bunches ago and have left the write queue.
   assign overdue = !bunch_age[WRAP_BIT] && (bunch_age >= ts_t'(FINE_DONE_LAG));
-  assign drained = tracking_r && ((snapshot_r == '0) || overdue);
+  assign drained = tracking_r && (snapshot_r == '0) && !overdue;
   assign request_free = !req_r || i_marker_ack;
   assign request = drained && request_free;
+  assign skip = tracking_r && overdue && !open_ahead;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,7 +122,7 @@ module gr_fine_done
       if (point) begin
         tracking_r <= 1'b1;
         snapshot_r <= i_pending & ~sel_mask;
-      end else if (request) begin
+      end else if (request || skip) begin
         tracking_r <= 1'b0;
       end else begin
         snapshot_r <= snapshot_r & i_pending & ~sel_mask;
@@ -124,7 +134,7 @@ module gr_fine_done
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       bunch_r <= i_core_ts - ts_t'(1);
-    end else if (request) begin
+    end else if (request || skip) begin
       bunch_r <= bunch_r + ts_t'(1);
     end
   end
@@ -154,17 +164,35 @@ module gr_fine_done
   // ---------------------------------------------------------------------------
   // Completed bunches
 
+  // Complete the oldest open bunch on its marker or once it is overdue. A marker that returns
+  // after its bunch was completed overdue is dropped. The tracked bunch itself is completed
+  // overdue only from its point on, so that it is skipped in the same cycle.
+  assign open_ahead = (done_next_r != bunch_r);
+  assign done_age = i_core_ts - done_next_r;
+  assign marker_due = i_marker_valid && (i_marker_ts == done_next_r);
+  assign late = started_r && !done_age[WRAP_BIT] && (done_age >= ts_t'(FINE_DONE_LAG))
+      && (open_ahead || tracking_r);
+  assign complete = marker_due || late;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
-    end else begin
-      done_valid_r <= i_marker_valid;
+    if (!started_r) begin
+      done_next_r <= i_core_ts - ts_t'(1);
+    end else if (complete) begin
+      done_next_r <= done_next_r + ts_t'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_marker_valid) begin
-      done_ts_r <= i_marker_ts;
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= complete;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (complete) begin
+      done_ts_r <= done_next_r;
     end
   end
 
@@ -184,6 +212,11 @@ module gr_fine_done
 
   logic returned_r;
   ts_t  returned_ts_r;
+  ts_t  marker_step;
+  ts_t  marker_behind;
+
+  assign marker_step   = i_marker_ts - returned_ts_r;
+  assign marker_behind = done_next_r - i_marker_ts;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,10 +242,20 @@ module gr_fine_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> !bunch_age[WRAP_BIT])
   else $error("gr_fine_done: completion of bunch %0d fell half the count behind", bunch_r);
 
+  a_done_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> (!done_age[WRAP_BIT]
+      && (done_age <= ts_t'(FINE_DONE_LAG))))
+  else $error("gr_fine_done: bunch %0d open %0d bunches behind the count", done_next_r, done_age);
+
+  // Markers skip the bunches that were completed overdue
   a_markers_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_marker_valid && returned_r) |-> (
-      i_marker_ts == returned_ts_r + ts_t'(1)))
+      marker_step != '0 && !marker_step[WRAP_BIT]))
   else $error("gr_fine_done: marker of bunch %0d out of order", i_marker_ts);
+
+  a_marker_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_marker_valid |-> !marker_behind[WRAP_BIT])
+  else $error("gr_fine_done: marker of bunch %0d ahead of completion", i_marker_ts);
 `endif
 
 endmodule
