@@ -259,6 +259,23 @@ at present.
   wrap, the status registers read in every train phase, and the statistics
   mask above the 36 channels. The fault counters and the lost-train count
   are read back through I2C.
+- The fine time stamps are tested at three levels. The `gr_fine` unit
+  testbench (`dv/units/fine`) plays the interpolator at exact edge times,
+  with DLL skew, bubbles, clears, full registers and lock losses, and
+  checks every stamp exactly against its own model, the completion of every
+  column and the counters, also under a load above the specified limit. The
+  `wilk` runs `interp_*` check the charge-only conversion, the wait for
+  completion (the case of DR-44), the stamp reads with lost port turns and
+  the 0x800 code. The continuous top runs `fine_*` replay stimulus with edge
+  times at sub-nanosecond resolution through an interpolator model and
+  compare every channel word with the Python model, the stamp within one
+  unit: random traffic with accepts, hits within a core period of a bunch
+  edge on both sides, a burst on every channel inside the guard, edges just
+  after a clear and on a full register, lock loss and relock, `TIME_SRC`
+  changed both ways with events in flight, latency 1 with back-to-back
+  drains, each soft reset alone, `i_rst_n` in traffic, a random start state
+  and the trigger-primitive link enabled as well. Every run ends by reading
+  the new counters.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -284,6 +301,18 @@ at present.
   waived with its reason. CI runs all of them.
 
 ## Known issues
+
+- The fine time stamps have no mutant rows and no formal proof yet, and
+  `make loss` does not yet run with the interpolator selected, so the
+  results table has no loss figure for them.
+- With the fine time stamps, completion of a bunch can lag the bunch count
+  by up to 48 bunches at loads within the specified limit (`fine/column_reuse`,
+  where one column is completed by that bound). In interpolator mode with a
+  short latency a conversion then waits for it.
+- A bunch whose reference edge is missing makes the next bunch lose its
+  hits in the guard before its own edge (specified, `dv/units/fine`).
+- The `gr_fine` unit model takes the 32 DLL taps as exactly equal, while the
+  specification allows them to differ by one unit.
 
 - A leading edge in the tagging window just after a rising bunch edge is
   always tagged with its own bunch in simulation, because the RTL has no
