@@ -9,6 +9,7 @@ import os
 import sys
 import zlib
 
+from gr_fine_model import COUNTER_ADDRESS as FINE_COUNTERS, NO_STAMP, FineError, FineModel, write_fine
 from gr_tp_model import SETTINGS_COUNT as TP_SETTINGS, TARGET_TP, TpError, TpModel, parse_tot
 
 BUNCH_NS = 25.0
@@ -70,6 +71,7 @@ FLAG_BITS = [
     "config_change",
     "ped_stale",
     "bcid_unknown",
+    "no_stamp",
 ]
 FLAG = {name: 1 << index for index, name in enumerate(FLAG_BITS)}
 
@@ -104,10 +106,11 @@ REGISTERS = [
     ("IND_DATA", 0x32, 8, 64, 0, "RW"),
     ("IND_CMD", 0x3A, 1, 2, 0, "W1S"),
     ("IND_STATUS", 0x3B, 1, 3, 0, "RO"),
+    ("FINE_CTRL", 0x3C, 1, 1, 0, "RW"),
     ("BCID", 0x40, 2, 12, 0, "RO"),
     ("EVENT_COUNT", 0x42, 3, 24, 0, "RO"),
     ("ORBIT", 0x45, 2, 16, 0, "RO"),
-    ("STATUS", 0x47, 1, 5, 0, "RO"),
+    ("STATUS", 0x47, 1, 6, 0, "RO"),
     ("FREE_COLUMNS", 0x48, 1, 6, 0, "RO"),
     ("AQ_LEVEL", 0x49, 1, 5, 0, "RO"),
     ("TRAIN_PHASE", 0x4A, 1, 3, 0, "RO"),
@@ -127,6 +130,10 @@ REGISTERS = [
     ("CNT_DROPPED_HITS", 0x6C, 2, 16, 0, "WC"),
     ("CNT_TP_LOST", 0x6E, 2, 16, 0, "WC"),
     ("CNT_TP_MISSING", 0x70, 2, 16, 0, "WC"),
+    ("CNT_FINE_BAD_TAPS", 0x72, 2, 16, 0, "WC"),
+    ("CNT_FINE_NO_STAMP", 0x74, 2, 16, 0, "WC"),
+    ("CNT_FINE_NO_BUNCH", 0x76, 2, 16, 0, "WC"),
+    ("CNT_FINE_LOCK_LOSS", 0x78, 2, 16, 0, "WC"),
 ]
 REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
 REG_AT = {}
@@ -349,6 +356,13 @@ class StimulusError(Exception):
     pass
 
 
+def picoseconds(text):
+    """A time field in ns as ps, which the interpolator model needs whole."""
+    value = float(text) * 1000.0
+    rounded = int(round(value))
+    return rounded if abs(value - rounded) < 1e-6 else value
+
+
 def i2c_write_span(nbytes):
     return I2C_BIT_BUNCHES * (9 * (nbytes + 2) + 4)
 
@@ -382,6 +396,13 @@ class Stimulus:
         self.warnings = []
         self.tp_pulses = []
         self.tp_last_fall = {}
+        self.fine_clocks = None
+        self.fine_pulses = []
+        self.fine_tots = []
+        self.fine_lock = []
+        self.fine_reference_flips = {}
+        self.fine_skews = []
+        self.fine = None
 
     def add_pulse(self, bunch, offset, width, channel, line_number):
         start = bunch * BUNCH_NS + offset
@@ -443,8 +464,27 @@ class Stimulus:
             if not 0 <= channel < CHANNELS:
                 raise ValueError("channel out of range")
             self.add_pulse(bunch, float(args[1]), float(args[2]), channel, line_number)
+            flips = int(args[3], 16) if len(args) > 3 else 0
+            self.fine_pulses.append((bunch, channel, picoseconds(args[1]), flips, line_number))
         elif key == "tot":
             parse_tot(self, bunch, args, line_number)
+            low = int(args[3]) if len(args) > 3 else 1
+            count = int(args[4]) if len(args) > 4 else 1
+            flips = int(args[5], 16) if len(args) > 5 else 0
+            self.fine_tots.append((bunch, int(args[0]), picoseconds(args[1]), int(args[2]), low, count, flips,
+                                   line_number))
+        elif key == "clocks":
+            if bunch != 0 or self.fine_clocks is not None:
+                raise ValueError("one clocks line, in bunch 0")
+            self.fine_clocks = tuple(int(value) for value in args[:5])
+            if len(self.fine_clocks) != 5:
+                raise ValueError("clocks needs five fields")
+        elif key == "lock":
+            self.fine_lock.append((bunch, picoseconds(args[0]), int(args[1]) & 1))
+        elif key == "refflip":
+            self.fine_reference_flips[bunch] = int(args[0], 16)
+        elif key == "skew":
+            self.fine_skews.append((bunch, int(args[0])))
         elif key == "ext":
             self.add_pulse(bunch, float(args[0]), float(args[1]), None, line_number)
         elif key == "gain":
@@ -481,6 +521,15 @@ class Stimulus:
             self.drain = int(args[0])
         else:
             raise StimulusError(f"line {line_number}: unknown keyword '{key}'")
+
+    def fine_model(self):
+        """The interpolator model of this stimulus, built once for both runs."""
+        if self.fine is None:
+            try:
+                self.fine = FineModel(self)
+            except FineError as error:
+                raise StimulusError(f"fine time stamps: {error}")
+        return self.fine
 
     def stored(self, bunch, channel):
         values = self.amem.get(bunch)
@@ -521,6 +570,7 @@ class Event:
         "column_words",
         "window",
         "sent",
+        "fine_items",
     )
 
     def __init__(self, evnum, accept, target, bcid, flags, columns, cfg, kind="event"):
@@ -536,6 +586,7 @@ class Event:
         self.column_words = []
         self.window = None
         self.sent = None
+        self.fine_items = []
 
 
 class Timing:
@@ -750,6 +801,7 @@ class Model:
             "ped_sup": (self.get_reg("PED_CTRL") >> 2) & 3,
             "trunc": min(511, max(4, self.get_reg("TRUNC_LIMIT"))),
             "derand_hw": self.get_reg("DERAND_HW"),
+            "time_src": self.get_reg("FINE_CTRL") & 1,
         }
 
     def count_core(self, name):
@@ -849,6 +901,9 @@ class Model:
             charge.append(convert(q, dq, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
             times.append(convert(t, dt, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
         channels = CHANNELS - bin(cfg["ch_mask"]).count("1")
+        if cfg["time_src"]:
+            # The charge run alone, and a drain that port turns can stretch to twice its length
+            return column_cycles([charge], cfg["res"], cfg["ramp_reset"], cfg["ramp_settle"], 2 * channels)
         return column_cycles([charge, times], cfg["res"], cfg["ramp_reset"], cfg["ramp_settle"], channels)
 
     # Phase boundaries and resets
@@ -1180,6 +1235,7 @@ class Model:
         res = cfg["res"]
         body = []
         flags = event.flags
+        event.fine_items = []
         for column in event.columns:
             channel_words = []
             faults = set()
@@ -1189,6 +1245,13 @@ class Model:
                 q, dq, t, dt = self.stim.stored(column.bunch, channel)
                 charge, charge_flag = convert(q, dq, res)
                 time_code, time_flag = convert(t, dt, res)
+                item = None
+                if cfg["time_src"]:
+                    hit = (column.hit >> channel) & 1
+                    options = self.stim.fine_model().options(column.bunch, channel) if hit else [NO_STAMP]
+                    time_code, time_flag = options[0], ""
+                    item = [column.bunch, channel, hit, options, None]
+                    event.fine_items.append(item)
                 for flag in (charge_flag, time_flag):
                     if flag:
                         flags |= FLAG["conv_" + flag]
@@ -1216,7 +1279,7 @@ class Model:
                         written = (max(0, 16 * charge - ped) + 8) >> 4
                     if suppress and 16 * charge <= thr:
                         continue
-                channel_words.append((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code)
+                channel_words.append(((channel << 26) | (hit << 25) | (gain << 24) | (written << 12) | time_code, item))
             self.count_core("columns")
             for fault in faults:
                 self.count(COLUMN_FAULT_COUNTERS[fault])
@@ -1224,8 +1287,8 @@ class Model:
                 self.end_statistics(event.accept)
             offset = (event.target - column.bunch) % TS_MOD
             body.append(["column", column, offset])
-            for word in channel_words:
-                body.append(["channel", word])
+            for word, item in channel_words:
+                body.append(["channel", word, item])
         limit = cfg["trunc"] - 4
         if len(body) > limit:
             body = body[:limit]
@@ -1242,13 +1305,17 @@ class Model:
                 column, offset = item[1], item[2]
                 words.append((0xC << 28) | (column.col << 16) | (offset << 8))
             else:
+                if item[2] is not None:
+                    item[2][4] = len(words)
                 words.append(item[1])
                 words[column_index] += 1
                 hits += (item[1] >> 25) & 1
             column_words[position] += 1
         count = len(words) + 2
         error = 1 if flags & (FLAG["conv_timeout"] | FLAG["conv_stuck"]) else 0
-        words[0] = (0xA << 28) | ((res - 8) << 24) | event.evnum
+        if any(hit and options[0] == NO_STAMP for _bunch, _channel, hit, options, _word in event.fine_items):
+            flags |= FLAG["no_stamp"]
+        words[0] = (0xA << 28) | (cfg["time_src"] << 27) | ((res - 8) << 24) | event.evnum
         words[1] = (event.bcid << 20) | (flags << 9) | count
         words.append(
             (0xE << 28)
@@ -1489,6 +1556,92 @@ def count_soft_reset_losses(ideal):
     ideal.unknown_counters = unknown
 
 
+# Fine time stamps
+
+
+def fine_fields(fine, event, bunch, channel, options):
+    """Time fields of a hit channel once the core soft resets are taken into account.
+
+    A core soft reset clears every stamp, and on leaving it the block discards what its registers hold, so a
+    column converted after the reset keeps only the stamps of edges latched after its STOP on the pins. An
+    event of the reset's window may be converted on either side of it.
+    """
+    for pins, end in fine.core_resets:
+        if bunch > end + 1:
+            continue
+        after = fine.options(bunch, channel, pins * BUNCH_NS * 1000)
+        window = event.window
+        if window is not None and window["kind"] == "core" and window["stop"] == pins:
+            options = options + [field for field in after if field not in options]
+        elif event.accept > end + 1:
+            options = after
+    return options
+
+
+def finish_fine(ideal, estimate):
+    """Settle the time fields, the no_stamp flag and the CRC of each frame, and the interpolator counters."""
+    fine = ideal.stim.fine_model()
+    bit = FLAG["no_stamp"] << 9
+    alternatives = {}
+    headers = {}
+    no_stamp = [0, 0]
+    for index, event in enumerate(ideal.events):
+        if not event.fine_items:
+            continue
+        certain = maybe = primary = False
+        uncertain_frame = event.window is not None
+        for item in event.fine_items:
+            bunch, channel, hit, options, word = item
+            if not hit:
+                continue
+            options = fine_fields(fine, event, bunch, channel, options)
+            item[3] = options
+            if word is not None:
+                event.words[word] = event.words[word] & ~0xFFF | options[0]
+                if len(options) > 1:
+                    alternatives[(index, word)] = options
+            certain |= options == [NO_STAMP]
+            maybe |= NO_STAMP in options
+            primary |= options[0] == NO_STAMP
+            no_stamp[0] += options == [NO_STAMP] and not uncertain_frame
+            no_stamp[1] += NO_STAMP in options
+        words = event.words
+        words[1] = words[1] | bit if primary else words[1] & ~bit
+        event.flags = event.flags | FLAG["no_stamp"] if primary else event.flags & ~FLAG["no_stamp"]
+        words[-1] = frame_crc(words[:-1])
+        if maybe and not certain:
+            headers[index] = [words[1], words[1] ^ bit]
+
+    # Counters, compared at a read after the traffic and never cleared by a write
+    bounds = fine.counter_bounds(no_stamp)
+    counters = []
+    activity = max([event.accept for event in ideal.events] + [0])
+    activity = max([activity] + [event.sent[1] for event in estimate.events if event.sent and event.sent[1]])
+    for start, stop, address, nbytes, _value in ideal.stim.writes:
+        if any(address <= counter + offset < address + nbytes for counter in FINE_COUNTERS.values() for offset in (0, 1)):
+            raise StimulusError(f"bunch {start}: a write to an interpolator counter is not modelled")
+    patched = []
+    for start, address, nbytes, value, mask in ideal.read_results:
+        for name, counter in FINE_COUNTERS.items():
+            inside = [address <= counter + offset < address + nbytes for offset in (0, 1)]
+            if not any(inside):
+                continue
+            if not all(inside):
+                raise StimulusError(f"bunch {start}: a read covers one byte of {name}")
+            if start < activity + 100:
+                raise StimulusError(f"bunch {start}: {name} is read before the last frame has been sent")
+            counters.append((start, counter, *bounds[name]))
+            for offset in (0, 1):
+                position = counter + offset - address
+                mask &= ~(0xFF << (8 * position))
+                value &= ~(0xFF << (8 * position))
+        patched.append((start, address, nbytes, value, mask))
+    ideal.read_results = patched
+    for name in bounds:
+        ideal.counters[name] = bounds[name][0]
+    ideal.fine_outputs = (alternatives, headers, counters, bounds)
+
+
 def masked_words(words):
     """Frame words without the column numbers and the CRC, which depend on conversion timing."""
     masked = list(words[:2])
@@ -1619,7 +1772,15 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
             handle.write(f"note estimate: {note}\n")
         for line in ideal.tp.summary():
             handle.write(line + "\n")
+        for line in ideal.stim.fine_model().summary():
+            handle.write(line + "\n")
+        alternatives, headers, counters, bounds = ideal.fine_outputs
+        for name, (low, high) in bounds.items():
+            handle.write(f"fine counter {name} {low} to {high}\n")
+        handle.write(f"fine alternative_fields {len(alternatives)}\n")
+        handle.write(f"fine alternative_headers {len(headers)}\n")
     ideal.tp.write(directory)
+    write_fine(directory, ideal.stim.fine_model().clocks, alternatives, headers, counters)
 
 
 def run_model(stim_path, stream_depth=4):
@@ -1633,7 +1794,9 @@ def run_model(stim_path, stream_depth=4):
     estimate = Model(stim, ideal=False, stream_depth=stream_depth)
     estimate.run()
     resolve_soft_resets(ideal, estimate)
-    return ideal, estimate, compare_runs(ideal, estimate)
+    comparison = compare_runs(ideal, estimate)
+    finish_fine(ideal, estimate)
+    return ideal, estimate, comparison
 
 
 def main(argv=None):

@@ -77,12 +77,28 @@ class StimWriter:
             code ^= 1 << bit
         self.add(bunch, f"fcmd {code:02x}")
 
-    def pulse(self, bunch, channel, offset=PULSE_OFFSET, width=PULSE_WIDTH):
-        self.add(bunch, f"disc {channel} {number(offset)} {number(width)}")
+    def pulse(self, bunch, channel, offset=PULSE_OFFSET, width=PULSE_WIDTH, flips=0):
+        tail = f" {flips:08x}" if flips else ""
+        self.add(bunch, f"disc {channel} {number(offset)} {number(width)}{tail}")
 
-    def tot(self, bunch, channel, offset, high, low=1, pulses=1):
-        tail = f" {low} {pulses}" if pulses > 1 else ""
+    def tot(self, bunch, channel, offset, high, low=1, pulses=1, flips=0):
+        tail = f" {low} {pulses}" if pulses > 1 or flips else ""
+        if flips:
+            tail += f" {flips:08x}"
         self.add(bunch, f"tot {channel} {number(offset)} {high}{tail}")
+
+    def clocks(self, core_phase, dll_phase, skew, core=2604, bunch=25000):
+        """Clock phases in ps that the interpolator cases fix: core edge after bunch 0, DLL and reference skews."""
+        self.add(0, f"clocks {bunch} {core} {core_phase} {dll_phase} {skew}")
+
+    def lock(self, bunch, offset, level):
+        self.add(bunch, f"lock {number(offset)} {level}")
+
+    def reference_flips(self, bunch, flips):
+        self.add(bunch, f"refflip {flips:08x}")
+
+    def skew(self, bunch, value):
+        self.add(bunch, f"skew {value}")
 
     def ext(self, bunch, offset=PULSE_OFFSET, width=PULSE_WIDTH):
         self.add(bunch, f"ext {number(offset)} {number(width)}")
@@ -212,12 +228,19 @@ class Scenario:
         """FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE in one read."""
         return self.writer.read(bunch, "FREE_COLUMNS", 3)
 
-    def epilogue(self, after=None, resolution=None, status=False, stop_run=False):
-        """Counter reads once the uplink is quiet, the status registers if asked, then the end line."""
+    def epilogue(self, after=None, resolution=None, status=False, stop_run=False, quiet=None):
+        """Counter reads once the uplink is quiet, the status registers if asked, then the end line.
+
+        The interpolator cases give their own quiet time and read the interpolator counters too.
+        """
         resolution = resolution or self.resolution
-        quiet = self.last_activity + 2000 + self.columns * column_bunches(resolution)
+        fine = quiet is not None
+        if not fine:
+            quiet = self.last_activity + 2000 + self.columns * column_bunches(resolution)
         start = max(quiet, after or 0, self.cursor)
         stop = self.writer.read(start, "CNT_FCMD_SEC", 34)
+        if fine:
+            stop = self.writer.read(stop + 20, "CNT_FINE_BAD_TAPS", 8)
         stop = self.writer.read(stop + 20, "EVENT_COUNT", 5)
         if status:
             stop = self.status_read(stop + 20)
