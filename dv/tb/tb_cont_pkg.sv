@@ -25,6 +25,15 @@ package tb_cont_pkg;
   localparam int FLAG_OVERFLOW = 10;
   localparam int FLAG_SOFT_RESET = 15;
   localparam int FLAG_BCID_UNKNOWN = 18;
+  localparam int FLAG_NO_STAMP = 19;
+
+  // Interpolator time fields
+  localparam int TIME_SRC_BIT = 27;
+  localparam logic [11:0] NO_STAMP = 12'h800;
+  localparam int STAMP_TOLERANCE = 1;
+  localparam int BUNCH_UNITS = 308;
+  localparam int FINE_REGS = 65;
+  localparam int FINE_REF = 64;
 
   // Charge and time stored in one channel, each with its comparator delay
   typedef struct {
@@ -91,6 +100,145 @@ package tb_cont_pkg;
     string text = "";
     for (int index = bytes.size() - 1; index >= 0; index--) text = {text, $sformatf("%02x", bytes[index])};
     return text;
+  endfunction
+
+  // Time fields and header words of fine.txt besides the model's own, and the counter bounds at each read
+  logic [11:0] fine_fields[longint][$];
+  logic [31:0] fine_headers[int][$];
+  int fine_counter_start[$];
+  int fine_counter_address[$];
+  int fine_counter_low[$];
+  int fine_counter_high[$];
+  bit fine_counter_checked[$];
+
+  // Stamps compared, for the cover points
+  int fine_stamps_exact = 0;
+  int fine_stamps_near = 0;
+  int fine_stamps_before = 0;
+  int fine_stamps_beyond = 0;
+  int fine_open_fields = 0;
+  int fine_source_rises = 0;
+  int fine_source_falls = 0;
+  int fine_last_frame = -1;
+  logic fine_last_source = 1'b0;
+
+  function automatic longint fine_key(int frame, int word);
+    return longint'(frame) * 1024 + longint'(word);
+  endfunction
+
+  // Read fine.txt of one case; every line must parse
+  function automatic int fine_load(string directory);
+    int file = $fopen({directory, "/fine.txt"}, "r");
+    string line;
+    string key;
+    int frame;
+    int word;
+    int count;
+    int found;
+    logic [31:0] values[4];
+    int number = 0;
+    if (file == 0) return -1;
+    while ($fgets(line, file) != 0) begin
+      number++;
+      if ($sscanf(line, "%s", key) != 1 || key[0] == "#" || key == "clocks") continue;
+      if (key == "time") begin
+        found = $sscanf(line, "time %d %d %d %h %h %h %h", frame, word, count, values[0], values[1], values[2],
+                        values[3]);
+        if (found != 3 + count || count < 2) return -number - 1;
+        for (int index = 0; index < count; index++) fine_fields[fine_key(frame, word)].push_back(values[index][11:0]);
+      end else if (key == "header") begin
+        found = $sscanf(line, "header %d %d %h %h %h %h", frame, count, values[0], values[1], values[2], values[3]);
+        if (found != 2 + count || count < 2) return -number - 1;
+        for (int index = 0; index < count; index++) fine_headers[frame].push_back(values[index]);
+      end else if (key == "counter") begin
+        int low;
+        int high;
+        if ($sscanf(line, "counter %d %h %d %d", frame, word, low, high) != 4) return -number - 1;
+        fine_counter_start.push_back(frame);
+        fine_counter_address.push_back(word);
+        fine_counter_low.push_back(low);
+        fine_counter_high.push_back(high);
+        fine_counter_checked.push_back(1'b0);
+      end else begin
+        return -number - 1;
+      end
+    end
+    $fclose(file);
+    return fine_fields.size();
+  endfunction
+
+  // A received time field against one accepted field: a stamp within one unit, 0x800 exactly
+  function automatic bit stamp_matches(logic [11:0] want, logic [11:0] seen);
+    int difference = int'(signed'(seen)) - int'(signed'(want));
+    if (want == NO_STAMP || seen == NO_STAMP) return seen == want;
+    return difference <= STAMP_TOLERANCE && difference >= -STAMP_TOLERANCE;
+  endfunction
+
+  // Time field of a channel word: a Wilkinson code within the tolerance, or one of the accepted stamp fields
+  function automatic bit time_field_ok(int frame, int word, logic [31:0] header0, logic [11:0] want,
+                                       logic [11:0] seen, int tolerance);
+    logic [11:0] accepted[$];
+    int difference = int'(seen) - int'(want);
+    if (frame > fine_last_frame) begin
+      if (fine_last_frame >= 0 && header0[TIME_SRC_BIT] && !fine_last_source) fine_source_rises++;
+      if (fine_last_frame >= 0 && !header0[TIME_SRC_BIT] && fine_last_source) fine_source_falls++;
+      fine_last_frame = frame;
+      fine_last_source = header0[TIME_SRC_BIT];
+    end
+    if (!header0[TIME_SRC_BIT]) return difference <= tolerance && difference >= -tolerance;
+    accepted.push_back(want);
+    if (fine_fields.exists(fine_key(frame, word))) begin
+      accepted = fine_fields[fine_key(frame, word)];
+      fine_open_fields++;
+    end
+    foreach (accepted[index]) begin
+      if (!stamp_matches(accepted[index], seen)) continue;
+      if (seen != NO_STAMP) begin
+        if (seen == accepted[index]) fine_stamps_exact++;
+        else fine_stamps_near++;
+        if (signed'(seen) < 0) fine_stamps_before++;
+        if (signed'(seen) >= BUNCH_UNITS) fine_stamps_beyond++;
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Header 1 under a mask: the model's word or one of the words fine.txt accepts
+  function automatic bit header_ok(int frame, logic [31:0] want, logic [31:0] seen, logic [31:0] mask);
+    logic [31:0] accepted[$];
+    if (((seen ^ want) & mask) === '0) return 1'b1;
+    if (!fine_headers.exists(frame)) return 1'b0;
+    accepted = fine_headers[frame];
+    foreach (accepted[index]) if (((seen ^ accepted[index]) & mask) === '0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Check the counters of fine.txt that a completed read covers; returns the number of errors
+  function automatic int fine_check_read(int start, logic [7:0] address, int count, logic [511:0] value);
+    int failures = 0;
+    foreach (fine_counter_start[index]) begin
+      int offset = fine_counter_address[index] - int'(address);
+      int seen;
+      if (fine_counter_start[index] != start || offset < 0 || offset + 2 > count) continue;
+      seen = int'(value[8*offset+:16]);
+      fine_counter_checked[index] = 1'b1;
+      if (seen < fine_counter_low[index] || seen > fine_counter_high[index]) begin
+        failures++;
+        $display("ERROR %0t: counter at %02x reads %0d, the model allows %0d to %0d", $realtime,
+                 fine_counter_address[index], seen, fine_counter_low[index], fine_counter_high[index]);
+      end else begin
+        $display("%0t: counter at %02x reads %0d, within %0d to %0d", $realtime, fine_counter_address[index], seen,
+                 fine_counter_low[index], fine_counter_high[index]);
+      end
+    end
+    return failures;
+  endfunction
+
+  // Forget the time-source history after the stimulus is replayed
+  function automatic void fine_restart();
+    fine_last_frame = -1;
+    foreach (fine_counter_checked[index]) fine_counter_checked[index] = 1'b0;
   endfunction
 
   // Trim a line read with $fgets

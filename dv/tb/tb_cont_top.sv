@@ -49,6 +49,18 @@ module tb_cont_top;
   logic up_throttle;
   logic [31:0] tp_data;
   logic busy;
+`ifdef GR_FINE
+  logic [FINE_REGS-1:0] fine_ready;
+  logic [6:0] fine_sel;
+  logic fine_clear;
+  logic [6:0] fine_clear_sel;
+  logic [31:0] fine_taps;
+  logic [8:0] fine_coarse_rise;
+  logic [8:0] fine_coarse_fall;
+  logic [8:0] fine_count_rise;
+  logic [8:0] fine_count_fall;
+  logic fine_lock;
+`endif
 
   // Between the memory and the comparators
   real cell_value[CHANNELS];
@@ -62,6 +74,7 @@ module tb_cont_top;
   int i2c_errors;
   int rx_errors;
   int tp_errors;
+  int fine_errors = 0;
   int frames;
   int accepts;
   int resyncs;
@@ -102,6 +115,15 @@ module tb_cont_top;
   int drain = 0;
   bit lossy_stimulus = 1'b0;
 
+  // Clock phases of an interpolator case in ps: core period, first core edge after bunch 0 starts, DLL skew and
+  // reference skew
+  bit clocks_given = 1'b0;
+  int clock_core_ps = 2604;
+  int clock_core_phase_ps = 0;
+  int clock_dll_ps = 0;
+  int clock_skew_ps = 0;
+  longint core_first_rise_ps = 0;
+
   always #(BUNCH_PERIOD / 2) clk_bx = ~clk_bx;
 
   initial begin
@@ -109,6 +131,13 @@ module tb_cont_top;
     int ppm;
     if ($value$plusargs("core_ppm=%d", ppm)) core_period = core_period * (1.0 + ppm * 1.0e-6);
     phase = $urandom_range(2603);
+    if (read_clocks()) begin
+      if ($test$plusargs("core_ppm")) $fatal(1, "an interpolator case fixes the core period, drop +core_ppm");
+      core_period = clock_core_ps * 1.0e-3;
+      phase = core_start_ps();
+    end
+    core_first_rise_ps = longint'(phase) + longint'(core_period * 500.0);
+    configure_interpolator();
     #(phase * 1ps);
     forever #(core_period / 2) clk_core = ~clk_core;
   end
@@ -157,6 +186,18 @@ module tb_cont_top;
       .o_up_data    (up_data),
       .i_up_throttle(up_throttle),
       .o_tp_data    (tp_data),
+`ifdef GR_FINE
+      .i_fine_ready (fine_ready),
+      .o_fine_sel   (fine_sel),
+      .o_fine_clear (fine_clear),
+      .o_fine_clear_sel(fine_clear_sel),
+      .i_fine_taps  (fine_taps),
+      .i_fine_coarse_rise(fine_coarse_rise),
+      .i_fine_coarse_fall(fine_coarse_fall),
+      .o_fine_count_rise(fine_count_rise),
+      .o_fine_count_fall(fine_count_fall),
+      .i_fine_lock  (fine_lock),
+`endif
       .o_busy       (busy)
   );
 
@@ -243,13 +284,173 @@ module tb_cont_top;
       .o_errors   (tp_errors)
   );
 
+`ifdef GR_FINE
+  tb_fine u_fine (
+      .i_clk_core        (clk_core),
+      .i_clk_bx          (clk_bx),
+      .i_rst_n           (rst_n),
+      .i_checks_on       (checks_on),
+      .i_bunch           (bunch),
+      .i_disc            (disc),
+      .i_col_sel_en      (col_sel_en),
+      .i_running         (run_level),
+      .i_rd_col_en       (rd_col_en),
+      .i_read_bunch      (read_bunch),
+      .i_fine_sel        (fine_sel),
+      .i_fine_clear      (fine_clear),
+      .i_fine_clear_sel  (fine_clear_sel),
+      .i_fine_count_rise (fine_count_rise),
+      .i_fine_count_fall (fine_count_fall),
+      .o_fine_ready      (fine_ready),
+      .o_fine_taps       (fine_taps),
+      .o_fine_coarse_rise(fine_coarse_rise),
+      .o_fine_coarse_fall(fine_coarse_fall),
+      .o_fine_lock       (fine_lock),
+      .o_errors          (fine_errors)
+  );
+`endif
+
   function automatic void error(string text);
     errors++;
     $display("ERROR %0t bunch %0d: %s", $realtime, bunch, text);
   endfunction
 
+  // Interpolator
+
+  function automatic longint now_ps();
+    return longint'($realtime * 1000.0);
+  endfunction
+
+  // Take the clock phases from the clocks line of the stimulus, before the core clock starts
+  function automatic bit read_clocks();
+    string name;
+    string path;
+    string text;
+    string key;
+    int file;
+    int at;
+    int bunch_ps;
+    if (!$value$plusargs("case=%s", name)) return 1'b0;
+    path = {"dv/tests/cases/", name, ".stim"};
+    void'($value$plusargs("stim=%s", path));
+    file = $fopen(path, "r");
+    if (file == 0) return 1'b0;
+    while ($fgets(text, file) != 0) begin
+      if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
+      if ($sscanf(text, "%d %s", at, key) != 2 || at > 0) break;
+      if (key != "clocks") continue;
+      if ($sscanf(text, "%d %s %d %d %d %d %d", at, key, bunch_ps, clock_core_ps, clock_core_phase_ps, clock_dll_ps,
+                  clock_skew_ps) != 7 || bunch_ps != int'(BUNCH_PERIOD / 1ps) || clock_core_ps % 2 != 0)
+        $fatal(1, "%s: clocks line '%s' is not for this testbench", path, chomp(text));
+      clocks_given = 1'b1;
+    end
+    $fclose(file);
+    return clocks_given;
+  endfunction
+
+  // Delay before the first core clock toggle that puts a rising edge the stimulus phase after the edge that
+  // starts bunch 0, which comes RESET_BUNCHES + 1 rising bunch edges after time 0
+  function automatic int core_start_ps();
+    longint bunch_zero = longint'(BUNCH_PERIOD / 1ps) / 2 + longint'(RESET_BUNCHES) * longint'(BUNCH_PERIOD / 1ps);
+    longint start = bunch_zero + clock_core_phase_ps - clock_core_ps / 2;
+    return int'((start % clock_core_ps + clock_core_ps) % clock_core_ps);
+  endfunction
+
+  // Phase of the core clock at a time: from there to the next rising edge
+  function automatic int core_phase_at(longint time_ps);
+    longint core_ps = longint'(core_period * 1000.0);
+    return int'(((core_first_rise_ps - time_ps) % core_ps + core_ps) % core_ps);
+  endfunction
+
+  function automatic void configure_interpolator();
+`ifdef GR_FINE
+    if (!clocks_given) begin
+      clock_dll_ps = $urandom_range(560, 0) - 280;
+      clock_skew_ps = $urandom_range(3700, 0) - 1850;
+    end
+    u_fine.configure(int'(core_period * 1000.0), clock_dll_ps, clock_skew_ps);
+`endif
+  endfunction
+
+  // Check that bunch 0 starts the stimulus phase before a rising core edge
+  always @(bunch) begin
+    if (bunch == 0 && clocks_given && core_phase_at(now_ps()) != clock_core_phase_ps)
+      error($sformatf("bunch 0 starts %0d ps before a rising core edge, the stimulus gives %0d ps",
+                      core_phase_at(now_ps()), clock_core_phase_ps));
+  end
+
+  // Wait after i_rst_n in traffic until the replayed bunch 0 has the core phase of the stimulus again
+  task automatic align_replay_clock();
+    int waited = 0;
+    if (!clocks_given) return;
+    while (core_phase_at(now_ps() + longint'(BUNCH_PERIOD / 1ps)) != clock_core_phase_ps) begin
+      @(posedge clk_bx);
+      bunch++;
+      waited++;
+    end
+    $display("%0t: %0d bunches more for the core clock phase of the stimulus", $realtime, waited);
+`ifdef GR_FINE
+    u_fine.restart();
+`endif
+  endtask
+
+  // Bubbles of a pulse's leading edge
+  function automatic void edge_flips(int channel, realtime delay, logic [31:0] flips);
+`ifdef GR_FINE
+    u_fine.set_flips(channel, now_ps() + longint'(delay / 1ps), flips);
+`else
+    error($sformatf("%s:%0d: bubbles need the interpolator pins", stimulus_path, line_number));
+`endif
+  endfunction
+
+  // Lock, reference bubbles and skew lines
+  task automatic interpolator_line(string key);
+    int level;
+    real offset;
+    logic [31:0] value;
+    int skew;
+    case (key)
+      "clocks": if (line_bunch != 0) error($sformatf("%s:%0d: clocks line after bunch 0", stimulus_path, line_number));
+`ifdef GR_FINE
+      "lock": begin
+        void'($sscanf(line, "%d %s %f %d", line_bunch, line_key, offset, level));
+        u_fine.set_lock(BUNCH_PERIOD / 2 + offset * 1ns, level[0]);
+      end
+      "refflip": begin
+        void'($sscanf(line, "%d %s %h", line_bunch, line_key, value));
+        u_fine.set_reference_flips(value);
+      end
+      "skew": begin
+        void'($sscanf(line, "%d %s %d", line_bunch, line_key, skew));
+        u_fine.set_skew(skew);
+      end
+`endif
+      default: error($sformatf("%s:%0d: '%s' needs the interpolator pins", stimulus_path, line_number, key));
+    endcase
+  endtask
+
+  // Counters of the interpolator at each completed read
+  int fine_reads_seen = 0;
+  always @(negedge clk_bx) begin
+    if (u_i2c.reads_done != fine_reads_seen) begin
+      fine_reads_seen = u_i2c.reads_done;
+      errors += fine_check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
+                                u_i2c.last_read_value[511:0]);
+    end
+  end
+
+  function automatic void finish_interpolator();
+    foreach (fine_counter_checked[index])
+      if (!fine_counter_checked[index])
+        error($sformatf("the counter read at bunch %0d, address %02x, never completed", fine_counter_start[index],
+                        fine_counter_address[index]));
+`ifdef GR_FINE
+    u_fine.finish();
+`endif
+  endfunction
+
   function automatic int total_errors();
-    return errors + amem_errors + cmp_errors + i2c_errors + rx_errors + tp_errors;
+    return errors + amem_errors + cmp_errors + i2c_errors + rx_errors + tp_errors + fine_errors;
   endfunction
 
   // Stimulus reader
@@ -376,18 +577,26 @@ module tb_cont_top;
           have_code = 1'b1;
         end
         "disc": begin
-          void'($sscanf(line, "%d %s %d %f %f", line_bunch, line_key, channel, offset, width));
+          logic [31:0] flips;
+          flips = '0;
+          void'($sscanf(line, "%d %s %d %f %f %h", line_bunch, line_key, channel, offset, width, flips));
           u_disc.pulse(channel, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
+          if (flips != '0) edge_flips(channel, BUNCH_PERIOD / 2 + offset * 1ns, flips);
         end
         "tot": begin
           int high;
           int low;
           int pulses;
+          logic [31:0] flips;
           low = 1;
           pulses = 1;
-          void'($sscanf(line, "%d %s %d %f %d %d %d", line_bunch, line_key, channel, offset, high, low, pulses));
+          flips = '0;
+          void'($sscanf(line, "%d %s %d %f %d %d %d %h", line_bunch, line_key, channel, offset, high, low, pulses,
+                        flips));
           u_disc.tot(channel, BUNCH_PERIOD / 2 + offset * 1ns, high, low, pulses, core_period * TOT_PHASE * 1ns);
+          if (flips != '0) edge_flips(channel, BUNCH_PERIOD / 2 + offset * 1ns, flips);
         end
+        "clocks", "lock", "refflip", "skew": interpolator_line(line_key);
         "ext": begin
           void'($sscanf(line, "%d %s %f %f", line_bunch, line_key, offset, width));
           u_disc.pulse(-1, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
@@ -454,6 +663,7 @@ module tb_cont_top;
     if (erased != '1) error($sformatf("columns %08x not erased during i_rst_n", ~erased));
     u_rx.restart();
     u_tp_rx.restart();
+    fine_restart();
     u_amem.restart();
     u_fcmd.restart();
     u_i2c.restart();
@@ -477,6 +687,7 @@ module tb_cont_top;
       @(posedge clk_bx);
       bunch++;
     end
+    align_replay_clock();
     $display("%0t: stimulus replayed from bunch 0", $realtime);
     open_stimulus();
     bunch = -1;
@@ -538,6 +749,11 @@ module tb_cont_top;
                                                                                 stimulus_path) < 0
         || u_tp_rx.load(model_path) < 0) begin
       $display("FAIL: cont_top %s: cannot read columns.txt, reads.txt or tp.txt in %s", case_name, model_path);
+      $fatal(1, "no model outputs");
+    end
+    count = fine_load(model_path);
+    if (count < 0) begin
+      $display("FAIL: cont_top %s: cannot read line %0d of fine.txt in %s", case_name, -count - 1, model_path);
       $fatal(1, "no model outputs");
     end
     u_i2c.target = {3'b101, chip_id[3:0]};
@@ -611,6 +827,7 @@ module tb_cont_top;
     $display("tb_cont_top: %0d I2C writes, %0d reads, %0d bunches", u_i2c.writes_done, u_i2c.reads_done,
              bunches_run);
     u_tp_rx.finish();
+    finish_interpolator();
     foreach (u_cmp.resolutions_seen[resolution])
       $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
                resolution);

@@ -217,14 +217,14 @@ module tb_uplink_rx
     int first = frame_first_word[frame];
     int length = frame_length[frame];
     int column = frame_first_column[frame];
-    int resolution = int'(expected_words[first][27:24]) + 8;
+    int resolution = int'(expected_words[first][26:24]) + 8;
     int tolerance = 1 << (CODE_BITS - resolution);
     int index = 2;
     codes_ok = 1'b1;
     reason = "";
     if (body_end < 0) body_end = length - 2;
     if (received[0] !== expected_words[first]) return 0;
-    if (((received[1] ^ expected_words[first+1]) & header_mask) !== '0) return 1;
+    if (!header_ok(frame, expected_words[first+1], received[1], header_mask)) return 1;
     if (received.size() != length) begin
       reason = "frame length differs";
       return 1;
@@ -258,10 +258,10 @@ module tb_uplink_rx
         time_difference = int'(seen[11:0]) - int'(want[11:0]);
         if (seen[31:24] !== want[31:24]) return index;
         if (charge_difference > tolerance || charge_difference < -tolerance
-            || time_difference > tolerance || time_difference < -tolerance) begin
+            || !time_field_ok(frame, index, expected_words[first], want[11:0], seen[11:0], tolerance)) begin
           codes_ok = 1'b0;
-          reason = $sformatf("code off by more than %0d (charge %0d, time %0d)", tolerance, charge_difference,
-                             time_difference);
+          reason = $sformatf("code off by more than %0d (charge %0d, time %0d), or a stamp off by more than %0d",
+                             tolerance, charge_difference, time_difference, STAMP_TOLERANCE);
           return index;
         end
         index++;
@@ -290,7 +290,7 @@ module tb_uplink_rx
     if (!window_of.exists(frame)) return 0;
     for (int next = frame; window_of.exists(next) || closed_by.exists(next); next++) begin
       int first = frame_first_word[next];
-      if (received[0] === expected_words[first] && ((received[1] ^ expected_words[first+1]) & header_mask) === '0)
+      if (received[0] === expected_words[first] && header_ok(next, expected_words[first+1], received[1], header_mask))
         return next - frame;
       if (closed_by.exists(next)) break;
     end

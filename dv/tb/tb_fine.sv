@@ -1,0 +1,467 @@
+// Interpolator of the analog half
+
+module tb_fine
+  import tb_cont_pkg::*;
+(
+    input  logic                 i_clk_core,
+    input  logic                 i_clk_bx,
+    input  logic                 i_rst_n,
+    input  logic                 i_checks_on,
+    input  int                   i_bunch,
+    input  logic [ CHANNELS-1:0] i_disc,
+    input  logic                 i_col_sel_en,
+    input  logic                 i_running,
+    input  logic                 i_rd_col_en,
+    input  int                   i_read_bunch,
+    input  logic [          6:0] i_fine_sel,
+    input  logic                 i_fine_clear,
+    input  logic [          6:0] i_fine_clear_sel,
+    input  logic [          8:0] i_fine_count_rise,
+    input  logic [          8:0] i_fine_count_fall,
+    output logic [FINE_REGS-1:0] o_fine_ready,
+    output logic [         31:0] o_fine_taps,
+    output logic [          8:0] o_fine_coarse_rise,
+    output logic [          8:0] o_fine_coarse_fall,
+    output logic                 o_fine_lock,
+    output int                   o_errors
+);
+
+  localparam int TAPS = 32;
+  localparam int COUNT_MOD = 512;
+  localparam int DETAILED_REPORTS = 10;
+
+  // Analog timing in ps
+  localparam int SELECT_TO_DATA_MAX = 1800;
+  localparam int DATA_HOLD = 150;
+  localparam int READY_MIN = 200;
+  localparam int READY_MAX = 1000;
+  localparam int CLEAR_TO_READY_MAX = 1000;
+  localparam int LATCH_AFTER_CLEAR = 300;
+
+  // Core cycles
+  localparam int HOLDOFF = 5;
+  localparam int AGE_LIMIT = 512;
+  localparam int DRIFT_CYCLES = 8;
+  localparam int PASS_CYCLES = 100;
+
+  // Clocks: the core period, the DLL's tap 0 against the count registers and the reference skew, in ps
+  int core_ps = 2604;
+  int dll_ps = 0;
+  int skew_ps = 0;
+  longint last_rise_ps = 0;
+
+  // Registers: 0 to 63 the hit registers, 64 the reference
+  bit latched[FINE_REGS];
+  longint latch_ps[FINE_REGS];
+  int latch_bunch[FINE_REGS];
+  logic [31:0] held_taps[FINE_REGS];
+  logic [8:0] held_rise[FINE_REGS];
+  logic [8:0] held_fall[FINE_REGS];
+  longint blocked_until[FINE_REGS];
+  longint clear_start[FINE_REGS];
+  longint ready_low_ps[FINE_REGS];
+  int ready_id[FINE_REGS];
+  longint last_clear_cycle[FINE_REGS];
+  int age[FINE_REGS];
+  bit age_reported[FINE_REGS];
+
+  // Bubbles for the coming edges of each channel and the next reference edge
+  longint flip_time[CHANNELS][$];
+  logic [31:0] flip_mask[CHANNELS][$];
+  logic [31:0] reference_flips = '0;
+  longint next_reference_ps = 0;
+  longint last_reference_ps = -1_000_000;
+
+  // Lock and the windows in which the block reads without keeping
+  longint lock_fall_ps = -1;
+  bit lock_level = 1'b1;
+  longint pass_until_cycle = 0;
+
+  // Pins sampled after each rising core edge
+  longint cycle = 0;
+  logic [6:0] previous_sel = '0;
+  int previous_count = -1;
+  int zero_counts = 0;
+  bit core_reset = 1'b1;
+  int rst_cycles = 0;
+  int data_sel = -1;
+  int data_id = 0;
+
+  // Bunch starts, for the columns of the conversions
+  longint bunch_start[int];
+  int guard_hits[longint];
+
+  // Counts and cover points
+  int latches = 0;
+  int reads = 0;
+  int empty_reads = 0;
+  int cover_full_reg = 0;
+  int cover_edge_in_clear = 0;
+  int cover_clear_edge = 0;
+  int cover_ready_low_unseen = 0;
+  int cover_burst_guard = 0;
+  int cover_lock_loss = 0;
+  int cover_ready_at_reset_exit = 0;
+  int cover_edge_at_reset_exit = 0;
+  int cover_drain_wait = 0;
+  int cover_hit_without_column = 0;
+  longint reset_exit_ps = -1_000_000;
+
+  initial begin
+    o_fine_ready = '0;
+    o_fine_taps = '0;
+    o_fine_coarse_rise = '0;
+    o_fine_coarse_fall = '0;
+    o_fine_lock = 1'b1;
+    o_errors = 0;
+    foreach (latched[register]) begin
+      latched[register] = 1'b0;
+      blocked_until[register] = 0;
+      last_clear_cycle[register] = -HOLDOFF;
+      ready_low_ps[register] = -1;
+      held_taps[register] = 32'hFFFE_0001;
+      held_rise[register] = '0;
+      held_fall[register] = '0;
+    end
+  end
+
+  function automatic longint now_ps();
+    return longint'($realtime * 1000.0);
+  endfunction
+
+  function automatic void error(string text);
+    o_errors++;
+    if (o_errors <= DETAILED_REPORTS) $display("ERROR %0t bunch %0d: interpolator: %s", $realtime, i_bunch, text);
+    else if (o_errors == DETAILED_REPORTS + 1) $display("ERROR %0t: interpolator: further errors counted only", $realtime);
+  endfunction
+
+  // Set the clock phases of the case; a run without them takes random skews within the specified bounds
+  function automatic void configure(int core_period_ps, int dll_skew_ps, int reference_skew_ps);
+    core_ps = core_period_ps;
+    dll_ps = dll_skew_ps;
+    skew_ps = reference_skew_ps;
+    $display("tb_fine: core period %0d ps, DLL skew %0d ps, reference skew %0d ps", core_ps, dll_ps, skew_ps);
+  endfunction
+
+  function automatic void set_skew(int value);
+    skew_ps = value;
+  endfunction
+
+  function automatic void set_reference_flips(logic [31:0] flips);
+    reference_flips = flips;
+  endfunction
+
+  // Bubbles of the edge that a channel's pulse will start at or shortly after a time
+  function automatic void set_flips(int channel, longint time_ps, logic [31:0] flips);
+    flip_time[channel].push_back(time_ps);
+    flip_mask[channel].push_back(flips);
+  endfunction
+
+  function automatic logic [31:0] take_flips(int channel, longint time_ps);
+    logic [31:0] flips = '0;
+    while (flip_time[channel].size() > 0 && flip_time[channel][0] <= time_ps) begin
+      if (time_ps - flip_time[channel][0] < 4 * core_ps) flips = flip_mask[channel][0];
+      void'(flip_time[channel].pop_front());
+      void'(flip_mask[channel].pop_front());
+    end
+    return flips;
+  endfunction
+
+  // Drive the lock pin after a delay
+  task automatic set_lock(realtime delay, logic level);
+    fork
+      begin
+        #(delay);
+        if (!level && o_fine_lock && i_rst_n) cover_lock_loss++;
+        if (!level && o_fine_lock) lock_fall_ps = now_ps();
+        o_fine_lock = level;
+        lock_level = level;
+        $display("%0t bunch %0d: i_fine_lock %0b", $realtime, i_bunch, level);
+      end
+    join_none
+  endtask
+
+  // Taps of the DLL at a time: clean for the phase, or for a random phase while the DLL drifts
+  function automatic logic [31:0] dll_taps(longint time_ps, logic [31:0] flips);
+    longint since_rise = ((time_ps - last_rise_ps - longint'(dll_ps)) % core_ps + core_ps) % core_ps;
+    int phase = int'((TAPS * since_rise) / core_ps);
+    logic [31:0] taps = '0;
+    logic [31:0] moved = '0;
+    if (!lock_level && time_ps >= lock_fall_ps + DRIFT_CYCLES * core_ps) phase = $urandom_range(TAPS - 1);
+    for (int tap = 0; tap < TAPS; tap++) if ((phase - tap + TAPS) % TAPS < TAPS / 2) taps[tap] = 1'b1;
+    for (int offset = 0; offset < TAPS; offset++) moved[(phase+offset)%TAPS] = flips[offset];
+    return taps ^ moved;
+  endfunction
+
+  // Latch a register at an edge unless it is full, being cleared or within 0.3 ns after its clear
+  function automatic void latch(int register, logic [31:0] flips);
+    longint time_ps = now_ps();
+    if (latched[register]) begin
+      if (register < FINE_REF) cover_full_reg++;
+      return;
+    end
+    if (time_ps < blocked_until[register]) begin
+      if (register < FINE_REF) cover_edge_in_clear++;
+      return;
+    end
+    if (register < FINE_REF && time_ps < blocked_until[register] + core_ps) cover_clear_edge++;
+    latched[register] = 1'b1;
+    latches++;
+    latch_ps[register] = time_ps;
+    latch_bunch[register] = i_bunch;
+    age[register] = 0;
+    age_reported[register] = 1'b0;
+    held_taps[register] = dll_taps(time_ps, flips);
+    held_rise[register] = i_fine_count_rise;
+    held_fall[register] = i_fine_count_fall;
+    ready_id[register]++;
+    if (register < FINE_REF) count_hit(time_ps);
+    fork
+      raise_ready(register, ready_id[register]);
+    join_none
+  endfunction
+
+  // Raise a ready line 0.2 ns to 1 ns after its latch
+  task automatic raise_ready(int register, int id);
+    #($urandom_range(READY_MAX, READY_MIN) * 1ps);
+    if (id != ready_id[register]) return;
+    if (ready_low_ps[register] >= 0 && last_rise_ps <= ready_low_ps[register]) cover_ready_low_unseen++;
+    o_fine_ready[register] = 1'b1;
+    if (data_sel == register) drive_data(register);
+  endtask
+
+  // Cover points of a hit edge
+  function automatic void count_hit(longint time_ps);
+    longint reference = -1;
+    if (time_ps - last_reference_ps < core_ps) reference = last_reference_ps;
+    else if (next_reference_ps - time_ps < core_ps) reference = next_reference_ps;
+    if (reference >= 0) begin
+      guard_hits[reference] = guard_hits.exists(reference) ? guard_hits[reference] + 1 : 1;
+      if (guard_hits[reference] == CHANNELS) cover_burst_guard++;
+    end
+    if (i_running && !i_col_sel_en) cover_hit_without_column++;
+    if (time_ps - reset_exit_ps <= core_ps) cover_edge_at_reset_exit++;
+  endfunction
+
+  // Clear a register in the cycle that starts at an edge, with its ready line falling within 1 ns
+  function automatic void clear(int register, longint edge_ps);
+    if (latched[register] && latch_ps[register] >= edge_ps) begin
+      latched[register] = 1'b0;
+      cover_edge_in_clear++;
+    end
+    latched[register] = 1'b0;
+    blocked_until[register] = edge_ps + core_ps + LATCH_AFTER_CLEAR;
+    clear_start[register] = edge_ps;
+    ready_id[register]++;
+    fork
+      drop_ready(register, ready_id[register]);
+    join_none
+  endfunction
+
+  task automatic drop_ready(int register, int id);
+    #($urandom_range(CLEAR_TO_READY_MAX - 1, 0) * 1ps);
+    if (id != ready_id[register]) return;
+    o_fine_ready[register] = 1'b0;
+    ready_low_ps[register] = now_ps();
+  endtask
+
+  // Drive the held data of a register, the last latched values for an empty one
+  function automatic void drive_data(int register);
+    o_fine_taps = held_taps[register];
+    o_fine_coarse_rise = held_rise[register];
+    o_fine_coarse_fall = held_fall[register];
+  endfunction
+
+  // Unknown data from the hold time to a random select-to-data delay, then the selected register
+  task automatic select_data(int register, int id);
+    int delay = $urandom_range(SELECT_TO_DATA_MAX, DATA_HOLD);
+    #((DATA_HOLD - 1) * 1ps);
+    if (id != data_id) return;
+    o_fine_taps = 'x;
+    o_fine_coarse_rise = 'x;
+    o_fine_coarse_fall = 'x;
+    #((delay - DATA_HOLD) * 1ps);
+    if (id != data_id) return;
+    data_sel = register;
+    if (register <= FINE_REF) drive_data(register);
+  endtask
+
+  // Whether the block may read a register without keeping it: lock low, or a discard pass after a relock or reset
+  function automatic bit discarding();
+    return !lock_level || cycle < pass_until_cycle;
+  endfunction
+
+  // Reference register at the rising bunch edge plus the skew, scheduled half a bunch ahead
+  always @(negedge i_clk_bx) begin
+    logic [31:0] flips;
+    int delay;
+    #1ps;
+    flips = reference_flips;
+    reference_flips = '0;
+    delay = int'(BUNCH_PERIOD / 1ps) / 2 - 1 + skew_ps;
+    next_reference_ps = now_ps() + delay;
+    fork
+      begin
+        #(delay * 1ps);
+        last_reference_ps = now_ps();
+        latch(FINE_REF, flips);
+      end
+    join_none
+  end
+
+  // Hit registers at the leading edges of the discriminators
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_hit
+    always @(posedge i_disc[channel]) latch(channel, take_flips(channel, now_ps()));
+  end
+
+  always @(i_bunch) bunch_start[i_bunch] = now_ps();
+
+  // Core cycle: the pins that the block drives during the cycle that starts at this edge
+  always @(posedge i_clk_core) begin
+    longint edge_ps;
+    logic [6:0] sel;
+    logic clear_now;
+    logic [6:0] clear_sel;
+    int count;
+    edge_ps = now_ps();
+    last_rise_ps = edge_ps;
+    #1ps;
+    cycle++;
+    sel = i_fine_sel;
+    clear_now = i_fine_clear;
+    clear_sel = i_fine_clear_sel;
+    rst_cycles = i_rst_n ? rst_cycles + 1 : 0;
+
+    // Detect the core reset from the count, which stays 0 while the core is in reset
+    count = $isunknown(i_fine_count_rise) ? -1 : int'(gray_to_binary(i_fine_count_rise));
+    zero_counts = count == 0 ? zero_counts + 1 : 0;
+    if (zero_counts >= 2 && !core_reset) begin
+      core_reset = 1'b1;
+      $display("%0t bunch %0d: interpolator count held at 0, core in reset", $realtime, i_bunch);
+    end
+    if (core_reset && count > 0) begin
+      core_reset = 1'b0;
+      reset_exit_ps = edge_ps;
+      pass_until_cycle = cycle + PASS_CYCLES;
+      foreach (latched[register]) if (latched[register]) cover_ready_at_reset_exit++;
+      $display("%0t bunch %0d: interpolator count running, core out of reset", $realtime, i_bunch);
+    end
+    if (!lock_level) pass_until_cycle = cycle + PASS_CYCLES;
+
+    // Pin protocol
+    if (i_checks_on && rst_cycles > 16) begin
+      if ($isunknown({sel, clear_now, clear_sel, i_fine_count_rise})) error("unknown interpolator select, clear or count");
+      else begin
+        if (sel > FINE_REF) error($sformatf("o_fine_sel selects register %0d", sel));
+        if (!core_reset && previous_count >= 0 && count != (previous_count + 1) % COUNT_MOD && count != 0)
+          error($sformatf("o_fine_count_rise steps from %0d to %0d", previous_count, count));
+        if (clear_now) check_clear(clear_sel, edge_ps);
+      end
+    end
+    previous_count = count;
+
+    // Clear, then the data of this cycle's select
+    if (clear_now === 1'b1 && clear_sel <= FINE_REF) begin
+      reads++;
+      clear(int'(clear_sel), edge_ps);
+      last_clear_cycle[clear_sel] = cycle;
+    end
+    previous_sel = sel;
+    data_id++;
+    fork
+      select_data($isunknown(sel) ? FINE_REGS : int'(sel), data_id);
+    join_none
+
+    // Read age of every held register while the core runs
+    if (!core_reset) begin
+      foreach (latched[register]) begin
+        if (!latched[register]) continue;
+        age[register]++;
+        if (age[register] > AGE_LIMIT && !age_reported[register] && i_checks_on) begin
+          age_reported[register] = 1'b1;
+          error($sformatf("register %0d latched at %0d ps not read within %0d core cycles", register,
+                          latch_ps[register], AGE_LIMIT));
+        end
+      end
+    end
+  end
+
+  // A clear follows the select of the previous cycle, once per read, outside the hold-off
+  function automatic void check_clear(logic [6:0] register, longint edge_ps);
+    if (register != previous_sel)
+      error($sformatf("o_fine_clear_sel %0d does not trail o_fine_sel %0d of the previous cycle", register,
+                      previous_sel));
+    if (register > FINE_REF) begin
+      error($sformatf("o_fine_clear_sel clears register %0d", register));
+      return;
+    end
+    if (cycle - last_clear_cycle[register] < HOLDOFF)
+      error($sformatf("register %0d cleared again %0d cycles after its last clear, within the hold-off", register,
+                      cycle - last_clear_cycle[register]));
+    if (latched[register] && latch_ps[register] < edge_ps && o_fine_ready[register]) return;
+    empty_reads++;
+    if (!discarding())
+      error($sformatf("register %0d read and cleared %s", register,
+                      latched[register] ? "before its latched data was stable" : "without a latched edge"));
+  endfunction
+
+  // The fall count is the rise count taken at the falling edge
+  always @(negedge i_clk_core) begin
+    #1ps;
+    if (i_checks_on && rst_cycles > 16 && i_fine_count_fall !== i_fine_count_rise)
+      error($sformatf("o_fine_count_fall %03x differs from o_fine_count_rise %03x", i_fine_count_fall,
+                      i_fine_count_rise));
+  end
+
+  // A conversion whose charge run ends while a register of its bunch still waits must hold its drain
+  always @(negedge i_rd_col_en) begin
+    bit waiting;
+    waiting = 1'b0;
+    if (i_read_bunch >= 0) begin
+      for (int register = 0; register < FINE_REF; register++)
+        if (latched[register] && latch_bunch[register] == i_read_bunch) waiting = 1'b1;
+      if (bunch_start.exists(i_read_bunch + 2) && now_ps() < bunch_start[i_read_bunch+2] + skew_ps + 2 * core_ps)
+        waiting = 1'b1;
+      if (!bunch_start.exists(i_read_bunch + 2)) waiting = 1'b1;
+    end
+    if (waiting) cover_drain_wait++;
+  end
+
+  function automatic logic [8:0] gray_to_binary(logic [8:0] code);
+    logic [8:0] value = '0;
+    for (int position = 8; position >= 0; position--)
+      value[position] = code[position] ^ (position < 8 ? value[position+1] : 1'b0);
+    return value;
+  endfunction
+
+  // Forget the bunch starts after the stimulus is replayed
+  function automatic void restart();
+    bunch_start.delete();
+    guard_hits.delete();
+  endfunction
+
+  function automatic void finish();
+    $display("tb_fine: %0d latches, %0d reads and clears, %0d of them discarding reads of empty registers", latches,
+             reads, empty_reads);
+    $display("tb_fine: stamps %0d exact, %0d within one unit, %0d time fields with alternatives", fine_stamps_exact,
+             fine_stamps_near, fine_open_fields);
+  endfunction
+
+  final begin
+    $display("  cover fine_full_reg: %0d", cover_full_reg);
+    $display("  cover fine_edge_in_clear: %0d", cover_edge_in_clear);
+    $display("  cover fine_clear_edge: %0d", cover_clear_edge);
+    $display("  cover fine_ready_low_unseen: %0d", cover_ready_low_unseen);
+    $display("  cover fine_burst_guard: %0d", cover_burst_guard);
+    $display("  cover fine_lock_loss: %0d", cover_lock_loss);
+    $display("  cover fine_ready_at_reset_exit: %0d", cover_ready_at_reset_exit);
+    $display("  cover fine_edge_at_reset_exit: %0d", cover_edge_at_reset_exit);
+    $display("  cover fine_latency1_drain_wait: %0d", cover_drain_wait);
+    $display("  cover fine_hit_without_column: %0d", cover_hit_without_column);
+    $display("  cover fine_stamp_before_reference: %0d", fine_stamps_before);
+    $display("  cover fine_stamp_after_next_reference: %0d", fine_stamps_beyond);
+    $display("  cover fine_time_src_both_ways: %0d",
+             fine_source_rises < fine_source_falls ? fine_source_rises : fine_source_falls);
+  end
+
+endmodule
