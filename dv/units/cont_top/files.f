@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++define+GR_FINE
 -f rtl/gr_cont_top.f
 dv/tb/tb_cont_pkg.sv
 dv/tb/tb_fcmd.sv
