@@ -11,7 +11,7 @@ from gen_cases import check  # noqa: E402
 from gen_tp_cases import Pulses  # noqa: E402
 from gr_fine_model import BUNCH_PS, CORE_PS, GUARD, NO_STAMP, TAPS, signed_stamp  # noqa: E402
 from gr_model import CHANNELS, HANDSHAKE_BUNCHES, run_model, write_outputs  # noqa: E402
-from gr_stim import STOP_DETECT_BUNCHES, Scenario, i2c_write_stop  # noqa: E402
+from gr_stim import I2C_BUS_FREE_BUNCHES, STOP_DETECT_BUNCHES, Scenario, i2c_write_stop  # noqa: E402
 from gr_tp_model import edges_clear  # noqa: E402
 
 CASES = {}
@@ -381,17 +381,28 @@ def soft_reset_traffic(scenario, bits):
         accepts += 1
     writer.write(quiet, "SOFT_RESET", bits, span=span)
 
-    # Two pulses a bunch through the handshake, clear of the guards, so some register is ready when each
-    # domain leaves its reset
-    spread = pins - 2
-    channels = interpolator.free_channels(spread, 2 * (first + 1 - spread))
-    for index, channel in enumerate(channels):
-        offset = index * BUNCH_PS // 2 + 6000 + rng.randint(0, 400) - (index % 2) * 1500
-        interpolator.pulse(spread, channel, offset, 1500)
+    # Two pulses a bunch through the handshake, clear of the guards, so that the bunches without a column
+    # message have hits. For the core, a pulse every 4 ns from 9 to 17 bunches after the STOP instead, where
+    # the handshake can end, so some edge meets the first core cycle out of reset.
+    if bits & 1:
+        spread = pins - 2
+        channels = interpolator.free_channels(spread, 2 * (first + 1 - spread))
+        for index, channel in enumerate(channels):
+            offset = index * BUNCH_PS // 2 + 6000 + rng.randint(0, 400) - (index % 2) * 1500
+            interpolator.pulse(spread, channel, offset, 1500)
+    else:
+        channels = interpolator.free_channels(pins + 9, 48)
+        for index, channel in enumerate(channels):
+            offset = 1500 + 4000 * (index % 6) + rng.randint(0, 300)
+            interpolator.pulse(pins + 9 + index // 6, channel, offset, 1500)
 
-    # An accept and hits in the first bunch the handshake allows, and traffic after it
+    # An accept and hits in the first bunch the handshake allows, FINE_CTRL written and read back as soon as
+    # the bus is free, and traffic after it
     interpolator.hit(first, interpolator.free_channels(first, 2))
     scenario.accept(first + latency)
+    bus_free = quiet + i2c_write_stop(1) + I2C_BUS_FREE_BUNCHES + 8
+    stop = writer.write(bus_free, "FINE_CTRL", 1)
+    scenario.cursor = writer.read(stop + 100, "FINE_CTRL") + 100
     accepts += 1 + interpolator.traffic(first + 3, first + 900, latency)
     interpolator.epilogue()
     return {"frames": accepts}

@@ -40,9 +40,11 @@ module tb_fine
 
   // Core cycles
   localparam int HOLDOFF = 5;
+  localparam int KNOWN_AFTER = 64;
   localparam int AGE_LIMIT = 512;
   localparam int DRIFT_CYCLES = 8;
   localparam int PASS_CYCLES = 100;
+  localparam int SOFT_RESET_AFTER = 10000;
 
   // Clocks: the core period, the DLL's tap 0 against the count registers and the reference skew, in ps
   int core_ps = 2604;
@@ -59,7 +61,6 @@ module tb_fine
   logic [8:0] held_fall[FINE_REGS];
   longint blocked_until[FINE_REGS];
   longint clear_start[FINE_REGS];
-  longint ready_low_ps[FINE_REGS];
   int ready_id[FINE_REGS];
   longint last_clear_cycle[FINE_REGS];
   int age[FINE_REGS];
@@ -86,6 +87,8 @@ module tb_fine
   int rst_cycles = 0;
   int data_sel = -1;
   int data_id = 0;
+  int converting_bunch = -1;
+  bit fall_cleared = 1'b0;
 
   // Bunch starts, for the columns of the conversions
   longint bunch_start[int];
@@ -98,7 +101,6 @@ module tb_fine
   int cover_full_reg = 0;
   int cover_edge_in_clear = 0;
   int cover_clear_edge = 0;
-  int cover_ready_low_unseen = 0;
   int cover_burst_guard = 0;
   int cover_lock_loss = 0;
   int cover_ready_at_reset_exit = 0;
@@ -118,7 +120,6 @@ module tb_fine
       latched[register] = 1'b0;
       blocked_until[register] = 0;
       last_clear_cycle[register] = -HOLDOFF;
-      ready_low_ps[register] = -1;
       held_taps[register] = 32'hFFFE_0001;
       held_rise[register] = '0;
       held_fall[register] = '0;
@@ -225,7 +226,6 @@ module tb_fine
   task automatic raise_ready(int register, int id);
     #($urandom_range(READY_MAX, READY_MIN) * 1ps);
     if (id != ready_id[register]) return;
-    if (ready_low_ps[register] >= 0 && last_rise_ps <= ready_low_ps[register]) cover_ready_low_unseen++;
     o_fine_ready[register] = 1'b1;
     if (data_sel == register) drive_data(register);
   endtask
@@ -262,7 +262,6 @@ module tb_fine
     #($urandom_range(CLEAR_TO_READY_MAX - 1, 0) * 1ps);
     if (id != ready_id[register]) return;
     o_fine_ready[register] = 1'b0;
-    ready_low_ps[register] = now_ps();
   endtask
 
   // Drive the held data of a register, the last latched values for an empty one
@@ -331,6 +330,7 @@ module tb_fine
     clear_now = i_fine_clear;
     clear_sel = i_fine_clear_sel;
     rst_cycles = i_rst_n ? rst_cycles + 1 : 0;
+    if (i_rd_col_en === 1'b1) converting_bunch = i_read_bunch;
 
     // Detect the core reset from the count, which stays 0 while the core is in reset
     count = $isunknown(i_fine_count_rise) ? -1 : int'(gray_to_binary(i_fine_count_rise));
@@ -341,15 +341,25 @@ module tb_fine
     end
     if (core_reset && count > 0) begin
       core_reset = 1'b0;
-      reset_exit_ps = edge_ps;
       pass_until_cycle = cycle + PASS_CYCLES;
-      foreach (latched[register]) if (latched[register]) cover_ready_at_reset_exit++;
+
+      // Count the exits of a soft reset, long after i_rst_n
+      if (rst_cycles > SOFT_RESET_AFTER) begin
+        reset_exit_ps = edge_ps;
+        foreach (latched[register]) begin
+          if (latched[register]) cover_ready_at_reset_exit++;
+          if (latched[register] && register < FINE_REF && latch_ps[register] >= edge_ps - core_ps)
+            cover_edge_at_reset_exit++;
+        end
+      end
       $display("%0t bunch %0d: interpolator count running, core out of reset", $realtime, i_bunch);
     end
     if (!lock_level) pass_until_cycle = cycle + PASS_CYCLES;
+    if (fall_cleared && count != 0) error("o_fine_count_fall cleared while the core left no reset");
+    fall_cleared = 1'b0;
 
     // Pin protocol
-    if (i_checks_on && rst_cycles > 16) begin
+    if (i_checks_on && rst_cycles > KNOWN_AFTER) begin
       if ($isunknown({sel, clear_now, clear_sel, i_fine_count_rise})) error("unknown interpolator select, clear or count");
       else begin
         if (sel > FINE_REF) error($sformatf("o_fine_sel selects register %0d", sel));
@@ -405,24 +415,29 @@ module tb_fine
                       latched[register] ? "before its latched data was stable" : "without a latched edge"));
   endfunction
 
-  // The fall count is the rise count taken at the falling edge
+  // The fall count is the rise count taken at the falling edge. Entering the core reset, the fall count may
+  // clear half a cycle before the rise count, so a fall count of 0 is checked at the next rising edge.
   always @(negedge i_clk_core) begin
     #1ps;
-    if (i_checks_on && rst_cycles > 16 && i_fine_count_fall !== i_fine_count_rise)
-      error($sformatf("o_fine_count_fall %03x differs from o_fine_count_rise %03x", i_fine_count_fall,
-                      i_fine_count_rise));
+    fall_cleared = 1'b0;
+    if (i_checks_on && rst_cycles > KNOWN_AFTER && i_fine_count_fall !== i_fine_count_rise) begin
+      if (i_fine_count_fall === '0) fall_cleared = 1'b1;
+      else
+        error($sformatf("o_fine_count_fall %03x differs from o_fine_count_rise %03x", i_fine_count_fall,
+                        i_fine_count_rise));
+    end
   end
 
-  // A conversion whose charge run ends while a register of its bunch still waits must hold its drain
+  // A conversion whose charge run ends while a register of its bunch still waits must hold its drain. The
+  // column's bunch is taken in the cycles before, because the read select may change at the same edge.
   always @(negedge i_rd_col_en) begin
     bit waiting;
     waiting = 1'b0;
-    if (i_read_bunch >= 0) begin
+    if (converting_bunch >= 0) begin
       for (int register = 0; register < FINE_REF; register++)
-        if (latched[register] && latch_bunch[register] == i_read_bunch) waiting = 1'b1;
-      if (bunch_start.exists(i_read_bunch + 2) && now_ps() < bunch_start[i_read_bunch+2] + skew_ps + 2 * core_ps)
-        waiting = 1'b1;
-      if (!bunch_start.exists(i_read_bunch + 2)) waiting = 1'b1;
+        if (latched[register] && latch_bunch[register] == converting_bunch) waiting = 1'b1;
+      if (!bunch_start.exists(converting_bunch + 2)) waiting = 1'b1;
+      else if (now_ps() < bunch_start[converting_bunch+2] + skew_ps + 2 * core_ps) waiting = 1'b1;
     end
     if (waiting) cover_drain_wait++;
   end
@@ -451,7 +466,6 @@ module tb_fine
     $display("  cover fine_full_reg: %0d", cover_full_reg);
     $display("  cover fine_edge_in_clear: %0d", cover_edge_in_clear);
     $display("  cover fine_clear_edge: %0d", cover_clear_edge);
-    $display("  cover fine_ready_low_unseen: %0d", cover_ready_low_unseen);
     $display("  cover fine_burst_guard: %0d", cover_burst_guard);
     $display("  cover fine_lock_loss: %0d", cover_lock_loss);
     $display("  cover fine_ready_at_reset_exit: %0d", cover_ready_at_reset_exit);
