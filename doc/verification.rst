@@ -21,6 +21,7 @@ check each one against its intent, run from the repository root:
 
    python3 dv/model/gen_cases.py --out dv/tests/cases --model-out build/model
    python3 dv/model/gen_tp_cases.py --out dv/tests/cases --model-out build/model
+   python3 dv/model/gen_fine_cases.py --out dv/tests/cases --model-out build/model
    python3 dv/model/gen_loss.py --bunches 50000 --out dv/tests/cases/loss_short.stim --model-out build/model/loss_short
    python3 dv/model/gen_loss.py --out build/model/loss_long.stim --model-out build/model/loss_long
 
@@ -307,6 +308,9 @@ Model outputs
      - the trigger-primitive words: ``group`` and ``counter`` lines, then
        one line per link bunch whose word is not the idle word (see
        `Comparing trigger-primitive words`_)
+   * - ``fine.txt``
+     - the time fields, headers and interpolator counter bounds that the
+       model leaves open (see `Fine time stamps at the top`_)
    * - ``check.txt``
      - ``key value`` lines: ``frames``, ``words``, ``lossy``,
        ``predicted_lost``, ``end``, ``drain``, ``truncated`` (the final
@@ -993,6 +997,299 @@ Limits
   pending lost count and the order of its steps are not in that table. The
   model takes a limit of 65,535 and, at each edge, takes one pulse from the
   count before it adds the new losses and clips the sum.
+
+
+Fine time stamps at the top
+---------------------------
+
+The interpolator runs drive ``gr_cont_top`` with the interpolator selected
+and compare every channel word, header and interpolator counter with the
+model. The analog half is modelled by ``tb_fine``, and the stamps come from
+``dv/model/gr_fine_model.py``, which ``gr_model.py`` uses for every event
+whose CONFIG entry sets ``TIME_SRC``. Generate the cases with
+``gen_fine_cases.py`` (see `Running the model`_) and run them with
+``make test-unit UNIT=cont_top RUNS=fine_random,fine_edge``.
+
+Interpolator model
+~~~~~~~~~~~~~~~~~~
+
+``tb_fine`` holds the 64 hit registers and the reference register. A hit
+register latches at the rising edge of its ``i_disc`` bit, and the reference
+register at each rising bunch edge plus the reference skew. A register
+latches the 32 taps of a DLL of equal taps, locked to the core clock with
+tap 0 offset by the DLL skew, and both count pins as they stand at the
+edge. It raises its ready line 0.2 to 1.0 ns later, ignores edges while it
+is full, during its clear cycle and for 0.3 ns after it, and drops its
+ready line within 1.0 ns of the edge that starts the clear cycle. The data
+of the register selected in a cycle is unknown from 0.15 ns after the edge
+to a random delay of at most 1.8 ns, and then holds the register's latched
+values. Every delay is drawn per event with ``$urandom`` inside its limit.
+While ``i_fine_lock`` is low the DLL drifts: from eight core cycles after
+the fall to the rise, each latch takes the clean pattern of a random phase.
+
+The testbench starts the core clock so that its first rising edge after
+the start of bunch 0 comes at the phase the stimulus gives, and checks it.
+After ``i_rst_n`` in traffic it waits up to 651 bunches (the period of the
+two clocks' phase at 25 ns and 2.604 ns) before it replays the stimulus, so
+the replay sees the same phase.
+
+.. list-table:: Pin checks of ``tb_fine``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - clear follows the select
+     - ``o_fine_clear_sel`` differs from the ``o_fine_sel`` of the previous
+       cycle, or selects a register above 64
+   * - one clear per read
+     - a register is cleared again within five cycles (the hold-off), or a
+       clear hits a register whose data was not stable at the sampling
+       edge, outside the lock-low time and 100 cycles after a relock or a
+       reset
+   * - read age
+     - a register stays latched for more than 512 core cycles while the core
+       runs
+   * - counts
+     - ``o_fine_count_rise`` does not step by one in binary (it may go to 0
+       for a reset), or ``o_fine_count_fall`` differs from it after a
+       falling edge, except when it clears half a cycle before a reset
+   * - known pins
+     - the select, clear or count is unknown 64 core cycles after
+       ``i_rst_n``
+
+Stimulus lines
+~~~~~~~~~~~~~~
+
+The interpolator cases give every offset in whole picoseconds and add the
+lines below. A file without a ``clocks`` line keeps a random core phase, and
+``tb_fine`` then draws its skews within the specified bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Keyword
+     - Fields
+     - Meaning
+   * - ``clocks``
+     - ``%d %d %d %d %d``
+     - bunch period, core period, time from the start of bunch 0 to the
+       next rising core edge, DLL skew of tap 0 and reference skew, all in
+       ps. Bunch 0 only.
+   * - ``lock``
+     - ``%f %d``
+     - offset, level: ``i_fine_lock`` from the offset on
+   * - ``refflip``
+     - ``%h``
+     - taps flipped in the reference latch of this bunch
+   * - ``skew``
+     - ``%d``
+     - reference skew in ps from the edge that starts this bunch
+   * - ``disc``, ``tot``
+     - a last ``%h`` field
+     - taps flipped in the latch of the pulse's leading edge (the first
+       pulse of a ``tot`` line)
+
+A flip mask has bit ``j`` set to flip tap ``p + j`` (modulo 32) of the clean
+pattern of phase ``p``. The generator draws a bubble next to either
+transition or both for six edges in ten, and some reference bubbles:
+``p - 1`` and ``p + 2`` move the decoded phase by one unit, ``p - 2``,
+``p + 3``, ``p - 17`` and ``p - 14`` leave it. Mask ``60`` gives a pattern
+with no valid transition. Because the stimulus carries the bubbles, the
+model predicts the decoded phase exactly.
+
+Expected stamps
+~~~~~~~~~~~~~~~
+
+For each latch the model builds the taps and counts from the clock phases,
+decodes them with the majority filter, chooses and extends the count and
+forms ``T = 32 N + p``, exactly as specified. It pairs each reference with
+its bunch, gives every hit the bunches of the two-sided guard and writes
+the first stamp of each channel and bunch. A channel word of an event in
+interpolator mode carries the stamp of its channel in its column's bunch
+when the hit bit is set, and 0x800 otherwise. ``no_stamp`` and
+``CNT_FINE_NO_STAMP`` follow from the words, the suppressed and truncated
+channels included.
+
+The receiver compares a stamp within one unit, and 0x800 exactly. Where a
+timing that the specification bounds but does not fix decides the outcome,
+the model accepts the stamp or 0x800, and nothing else:
+
+* an edge that may arrive before or after the clear of its register, which
+  is read within 24 core cycles when at most four other edges come within
+  40 cycles before and 16 after it, and otherwise within 480;
+* an edge from 480 cycles before the lock falls to eight cycles after the
+  fall, or from eight cycles before the lock rises to 80 cycles after it,
+  and a hit whose bunches border a reference latched then (an edge in
+  between has no stamp);
+* an edge from 480 cycles before the STOP on the pins of a core soft reset
+  to 104 cycles after the latest end of its handshake, for a column
+  converted after the reset only when the edge came after that STOP (an
+  earlier one has no stamp), and every hit of an event in the reset's
+  window;
+* a hit whose bunch may have lost its column message to a bunch soft reset
+  (two bunches before the STOP to one after the latest end of the
+  handshake).
+
+An edge less than two core periods and 0.5 ns (5.7 ns) after the latch of
+its register is certainly ignored, because the clear cycle cannot start
+before the ready line has passed the synchronizer, and the earlier stamp
+stays. ``fine.txt``
+lists each open field as ``time frame word count fields``, each header 1
+whose ``no_stamp`` is open as ``header frame count words``, and the bounds
+of the four counters at each read as ``counter start address low high``.
+The reads in ``reads.txt`` leave those counter bytes out. The model fails
+a case that reads the counters before its last frame is sent, clears them,
+or holds two edges of one channel whose latches both depend on timing.
+
+Cases
+~~~~~
+
+Every case converts at 8 bits with ``TIME_SRC`` set at the run start,
+keeps each channel quiet for 55 bunches after a hit so that its register is
+read before the next edge, and spaces its accepts so that the uplink keeps
+up. Each one ends by reading the counters,
+``CNT_FINE_BAD_TAPS`` to ``CNT_FINE_LOCK_LOSS`` among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 18 12
+
+   * - Run
+     - What it covers
+     - Case and plusargs
+     - Status
+   * - ``fine_random``
+     - random hits and accepts at latency 12 with bubbles, two hits and one
+       reference with a pattern of no valid transition, an external trigger
+       (hit channels with no edge) and the reference skew changing sign
+     - ``fine_random``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_edge``
+     - 160 hits within one core period of a bunch edge on either side,
+       accepted with window 1, under a reference skew of about 1.7 ns and
+       then its opposite, so stamps fall before their reference and past
+       the next one
+     - ``fine_edge``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_burst``
+     - eight bursts of an edge on every channel within the guard of one
+       reference edge (128 writes each), split between two columns
+     - ``fine_burst``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_clear_edge``
+     - a burst on every channel, then a second edge on each channel two to
+       nine bunches later, around its register's clear, eight times
+     - ``fine_clear_edge``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_full_reg``
+     - a second pulse 1 ns after the first falls, while the register holds
+       the first edge, on 1 to 3 channels in 40 events
+     - ``fine_full_reg``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_lock``
+     - the lock low for 300 bunches and for 20 bunches in traffic
+     - ``fine_lock``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_time_src``
+     - ``TIME_SRC`` written 0, 1, 0 and 1, each taken at a RESYNC with
+       accepts just before it
+     - ``fine_time_src``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_latency1``
+     - latency 1, ramp reset 2 and settle 1, a calibration pulse on every
+       channel (or on 60, between two single-hit columns) with charges of 2
+       to 7 codes, every 360 bunches
+     - ``fine_latency1``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_sreset_bunch``, ``fine_sreset_core``
+     - each soft reset alone in traffic at latency 40, with an accept and
+       hits in the first bunch after the handshake and ``FINE_CTRL`` written
+       and read as soon as the bus is free; for the bunch, two pulses a
+       bunch through the handshake; for the core, a column pending across
+       the reset and a pulse every 4 ns from 9 to 17 bunches after the STOP,
+       so that an edge meets the first core cycle out of reset
+     - ``fine_sreset_bunch``, ``fine_sreset_core``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_reset``
+     - ``i_rst_n`` in the random traffic, then the whole case again
+     - ``fine_random``, ``+reset_at``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_random_state``
+     - the random traffic from a random register state
+     - ``fine_random``, ``+random_state``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_tp``
+     - pulses of exact TOT with the trigger-primitive link enabled, every
+       link word and stamp checked
+     - ``fine_tp``
+     - passes, ``make test-unit UNIT=cont_top``
+
+Cover points
+~~~~~~~~~~~~
+
+``tb_fine`` prints these at the end of every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Counted when
+     - Reached by
+   * - ``fine_full_reg``
+     - a hit edge arrives while its register is full
+     - ``fine_full_reg``, ``fine_clear_edge``
+   * - ``fine_edge_in_clear``
+     - a hit edge arrives during its register's clear cycle or within
+       0.3 ns after it
+     - ``fine_clear_edge``
+   * - ``fine_clear_edge``
+     - a hit register latches within one core period of the earliest time
+       after its clear
+     - ``fine_clear_edge``
+   * - ``fine_burst_guard``
+     - every hit register latches within one core period of one reference
+       edge
+     - ``fine_burst``
+   * - ``fine_lock_loss``
+     - the lock falls after ``i_rst_n``
+     - ``fine_lock``
+   * - ``fine_ready_at_reset_exit``
+     - a register holds an edge when the count starts again after a soft
+       reset of the core
+     - ``fine_sreset_core``
+   * - ``fine_edge_at_reset_exit``
+     - a hit edge comes within one core period of that restart
+     - ``fine_sreset_core``
+   * - ``fine_latency1_drain_wait``
+     - a charge run ends while a register of its column's bunch is full or
+       before the reference of two bunches later is due
+     - ``fine_latency1``
+   * - ``fine_hit_without_column``
+     - a hit edge comes in a bunch with no column open while running
+     - ``fine_sreset_bunch``
+   * - ``fine_stamp_before_reference``
+     - a stamp below 0 is received and matches
+     - ``fine_edge``
+   * - ``fine_stamp_after_next_reference``
+     - a stamp of 308 or more is received and matches
+     - ``fine_edge``, ``fine_burst``
+   * - ``fine_time_src_both_ways``
+     - the time source of a frame differs from the one before, counted as
+       the lesser of the two directions
+     - ``fine_time_src``
+
+Model self-tests
+~~~~~~~~~~~~~~~~
+
+``test_fine_model.py`` checks the clean patterns of the specification,
+every bubble next to each transition, patterns with no valid transition,
+the Gray codes, the count choice, exact times for DLL skews up to 7.9
+units, the count extension up to an age of 480 and its alias at 512, the
+guard and range over a whole bunch, a full register, an edge near a clear,
+and header 0 bit 27, ``no_stamp`` and the counters of a short case.
 
 
 Formal proofs
