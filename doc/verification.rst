@@ -334,7 +334,8 @@ header marker and the word count. For each frame:
   other bits must be equal;
 * in a channel word the channel, hit and gain bits must be equal, and the
   charge and time codes must each be within ``2^(12 - R)`` of the model's
-  (``R`` from header 0);
+  (``R`` from header 0 bits 26:24), except that a time field in
+  interpolator mode is compared as under `Expected stamps`_;
 * the CRC word must equal zlib's CRC-32 of the words received from header 0
   through the end-of-event word, not the model's CRC, which may differ in
   the column numbers and the last bit of a code.

@@ -505,12 +505,14 @@ def fine_check(name, expect, ideal, estimate, comparison):
         elif len(alternatives) < wanted["open"]:
             errors.append(f"{len(alternatives)} time fields left open, expected at least {wanted['open']}")
     if "ignored" in wanted and fine.totals["edges ignored while full"] < wanted["ignored"]:
-        errors.append(f"{fine.totals['edges ignored while full']} edges meet a full register, expected {wanted['ignored']}")
+        ignored = fine.totals["edges ignored while full"]
+        errors.append(f"{ignored} edges meet a full register, expected {wanted['ignored']}")
     if wanted.get("negative") and not any(stamp < 0 for stamp in stamps):
         errors.append("no stamp before its reference edge")
     if wanted.get("beyond") and not any(stamp >= 308 for stamp in stamps):
         errors.append("no stamp beyond the next reference edge")
-    if expect.get("time_sources") == "both" and not ({(a, b) for a, b in zip(sources, sources[1:])} >= {(0, 1), (1, 0)}):
+    changes = set(zip(sources, sources[1:]))
+    if expect.get("time_sources") == "both" and not changes >= {(0, 1), (1, 0)}:
         errors.append("the time source does not change both ways between frames")
     if stamps and not min(stamps) >= -GUARD:
         errors.append(f"stamp {min(stamps)} below the range")

@@ -13,7 +13,6 @@ STAMP_MIN = -GUARD
 STAMP_MAX = 339
 NO_STAMP = 0x800
 STAMP_MASK = 0xFFF
-REFERENCE = 64
 CHANNELS = 64
 
 # Valid filtered patterns hold this many ones
@@ -40,15 +39,12 @@ LIGHT_READ = 24
 LOCK_DRIFT = 8
 PASS_CYCLES = 80
 
-# Bunches from the STOP on the pins to the latest end of a soft-reset handshake
-RESET_END = 8 + 12
-
 # Core cycles after the reset exit within which the first references may be discarded
 REFERENCE_PAIR_CYCLES = 24
 
-COUNTER_NAMES = ["CNT_FINE_BAD_TAPS", "CNT_FINE_NO_STAMP", "CNT_FINE_NO_BUNCH", "CNT_FINE_LOCK_LOSS"]
 COUNTER_ADDRESS = {"CNT_FINE_BAD_TAPS": 0x72, "CNT_FINE_NO_STAMP": 0x74, "CNT_FINE_NO_BUNCH": 0x76,
                    "CNT_FINE_LOCK_LOSS": 0x78}
+COUNTER_NAMES = list(COUNTER_ADDRESS)
 COUNTER_LIMIT = 0xFFFF
 
 # Latch outcomes of an edge
@@ -298,7 +294,7 @@ class FineModel:
         self.all_times = sorted(edge.time for edges in self.edges for edge in edges)
 
     def collect_windows(self):
-        from gr_model import REG, i2c_write_stop
+        from gr_model import HANDSHAKE_BUNCHES, REG, STOP_DETECT_BUNCHES, i2c_write_stop
 
         clocks = self.clocks
         drift = clocks.cycles(LOCK_DRIFT)
@@ -327,7 +323,7 @@ class FineModel:
                 continue
             bits = (value >> (8 * (address - first))) & 3
             pins = start + i2c_write_stop(nbytes)
-            end = max(stop, pins + 8) + 12
+            end = max(stop, pins + STOP_DETECT_BUNCHES) + HANDSHAKE_BUNCHES
             # The block may read normally up to any bunch of the handshake, so no read is certainly lost
             if bits & 2:
                 self.core_resets.append((pins, end))
@@ -530,7 +526,8 @@ class FineModel:
         if not self.active():
             return lines
         clocks = self.clocks
-        lines.append(f"fine clocks core {clocks.core_ps} ps phase {clocks.core_phase_ps} ps dll {clocks.dll_phase_ps} ps "
+        lines.append(f"fine clocks core {clocks.core_ps} ps phase {clocks.core_phase_ps} ps "
+                     f"dll {clocks.dll_phase_ps} ps "
                      f"skew {clocks.skew_ps} ps")
         outcomes = collections.Counter(edge.outcome for edges in self.edges for edge in edges)
         for name in (LATCHED, MAYBE, IGNORED, DISCARDED):

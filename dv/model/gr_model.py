@@ -1618,7 +1618,8 @@ def finish_fine(ideal, estimate):
     activity = max([event.accept for event in ideal.events] + [0])
     activity = max([activity] + [event.sent[1] for event in estimate.events if event.sent and event.sent[1]])
     for start, stop, address, nbytes, _value in ideal.stim.writes:
-        if any(address <= counter + offset < address + nbytes for counter in FINE_COUNTERS.values() for offset in (0, 1)):
+        if any(address <= counter + offset < address + nbytes for counter in FINE_COUNTERS.values()
+               for offset in (0, 1)):
             raise StimulusError(f"bunch {start}: a write to an interpolator counter is not modelled")
     patched = []
     for start, address, nbytes, value, mask in ideal.read_results:

@@ -102,6 +102,9 @@ package tb_cont_pkg;
     return text;
   endfunction
 
+  // Four fields that make every conversion of a fine.txt line succeed
+  localparam string FIELD_PADDING = " 0 0 0 0";
+
   // Time fields and header words of fine.txt besides the model's own, and the counter bounds at each read
   logic [11:0] fine_fields[longint][$];
   logic [31:0] fine_headers[int][$];
@@ -141,19 +144,24 @@ package tb_cont_pkg;
     while ($fgets(line, file) != 0) begin
       number++;
       if ($sscanf(line, "%s", key) != 1 || key[0] == "#" || key == "clocks") continue;
-      if (key == "time") begin
-        found = $sscanf(line, "time %d %d %d %h %h %h %h", frame, word, count, values[0], values[1], values[2],
-                        values[3]);
-        if (found != 3 + count || count < 2) return -number - 1;
-        for (int index = 0; index < count; index++) fine_fields[fine_key(frame, word)].push_back(values[index][11:0]);
-      end else if (key == "header") begin
-        found = $sscanf(line, "header %d %d %h %h %h %h", frame, count, values[0], values[1], values[2], values[3]);
-        if (found != 2 + count || count < 2) return -number - 1;
-        for (int index = 0; index < count; index++) fine_headers[frame].push_back(values[index]);
+      if (key == "time" || key == "header") begin
+        // Pad the line, because $sscanf may answer end of input for the conversions left over
+        word = -1;
+        if (key == "time")
+          found = $sscanf({chomp(line), FIELD_PADDING}, "%s %d %d %d %h %h %h %h", key, frame, word, count, values[0],
+                          values[1], values[2], values[3]) - 4;
+        else
+          found = $sscanf({chomp(line), FIELD_PADDING}, "%s %d %d %h %h %h %h", key, frame, count, values[0], values[1],
+                          values[2], values[3]) - 3;
+        if (found != 4 || count < 2 || count > 4) return -number - 1;
+        for (int index = 0; index < count; index++) begin
+          if (key == "time") fine_fields[fine_key(frame, word)].push_back(values[index][11:0]);
+          else fine_headers[frame].push_back(values[index]);
+        end
       end else if (key == "counter") begin
         int low;
         int high;
-        if ($sscanf(line, "counter %d %h %d %d", frame, word, low, high) != 4) return -number - 1;
+        if ($sscanf(line, "%s %d %h %d %d", key, frame, word, low, high) != 5) return -number - 1;
         fine_counter_start.push_back(frame);
         fine_counter_address.push_back(word);
         fine_counter_low.push_back(low);

@@ -133,7 +133,8 @@ module tb_fine
   function automatic void error(string text);
     o_errors++;
     if (o_errors <= DETAILED_REPORTS) $display("ERROR %0t bunch %0d: interpolator: %s", $realtime, i_bunch, text);
-    else if (o_errors == DETAILED_REPORTS + 1) $display("ERROR %0t: interpolator: further errors counted only", $realtime);
+    else if (o_errors == DETAILED_REPORTS + 1)
+      $display("ERROR %0t: interpolator: further errors counted only", $realtime);
   endfunction
 
   // Set the clock phases of the case; a run without them takes random skews within the specified bounds
@@ -360,7 +361,8 @@ module tb_fine
 
     // Pin protocol
     if (i_checks_on && rst_cycles > KNOWN_AFTER) begin
-      if ($isunknown({sel, clear_now, clear_sel, i_fine_count_rise})) error("unknown interpolator select, clear or count");
+      if ($isunknown({sel, clear_now, clear_sel, i_fine_count_rise}))
+        error("unknown interpolator select, clear or count");
       else begin
         if (sel > FINE_REF) error($sformatf("o_fine_sel selects register %0d", sel));
         if (!core_reset && previous_count >= 0 && count != (previous_count + 1) % COUNT_MOD && count != 0)
