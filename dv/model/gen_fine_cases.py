@@ -182,7 +182,7 @@ def case_fine_random(scenario):
     writer.skew(bunch, -interpolator.skew)
     accepts += interpolator.traffic(bunch + 10, bunch + 1500, latency)
     interpolator.epilogue()
-    return {"frames": accepts + 3, "fine": {"bad_taps": (3, 3), "no_stamp_frames": (2, 3)}}
+    return {"frames": accepts + 3, "fine": {"bad_taps": (3, 3), "no_stamp_frames": (2, 3), "no_bunch": 2}}
 
 
 @case(seed=61)

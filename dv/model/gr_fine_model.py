@@ -479,10 +479,24 @@ class FineModel:
                 if first <= edge.bunches[0] <= last:
                     self.gap_hits[index][edge.bunches[0]] += 1
         if all(state == "no" for state in states):
-            self.no_bunch[0] += read and references
+            self.no_bunch[0] += read and not self.reachable(edge, ("yes", "maybe"))
             self.no_bunch[1] += 1
         elif not references or "yes" not in states:
             self.no_bunch[1] += 1
+
+    def reachable(self, edge, states):
+        """Whether a bunch next to an edge's candidates, known as one of states, takes it within the range.
+
+        A hit whose own reference edge was lost may still fall within the range of a neighbour, and is then
+        not counted as finding no bunch.
+        """
+        for bunch in range(edge.bunches[0] - 1, edge.bunches[-1] + 2):
+            reference = self.references.get(bunch, (None, DISCARDED))[0]
+            if reference is None or self.known(bunch) not in states:
+                continue
+            if STAMP_MIN <= edge.value - reference <= STAMP_MAX:
+                return True
+        return False
 
     def options(self, bunch, channel, after=None):
         """Accepted time fields of a hit channel of a column: the first stamp written, or 0x800.

@@ -191,6 +191,24 @@ class PlacementTest(unittest.TestCase):
         self.assertEqual(bounds["CNT_FINE_NO_STAMP"], (0, 1))
 
 
+    def test_lost_reference(self):
+        print("test: a hit whose reference edge was lost finds no bunch unless a neighbour takes it in range")
+        scenario = fine_scenario(skew=0)
+        bunch = scenario.cursor
+        scenario.writer.reference_flips(bunch, BAD_PATTERN)
+        hit(scenario, bunch, 1, 12000)
+        hit(scenario, bunch, 2, 1200)
+        scenario.accept(bunch + 10)
+        scenario.epilogue(quiet=scenario.last_activity + 1000)
+        ideal = model_of(scenario)
+        fields = channel_fields(ideal.events[0])
+        self.assertEqual(fields[(bunch, 1)], [NO_STAMP])
+        self.assertEqual(fields[(bunch, 2)], [NO_STAMP])
+        bounds = ideal.fine_outputs[3]
+        self.assertEqual(bounds["CNT_FINE_NO_BUNCH"], (1, 2))
+        self.assertEqual(bounds["CNT_FINE_BAD_TAPS"], (1, 1))
+
+
 class FrameTest(unittest.TestCase):
     def test_time_source_and_flag(self):
         print("test: header 0 bit 27, the stamp in the time field, no_stamp and the counters")
