@@ -1111,7 +1111,9 @@ the first stamp of each channel and bunch. A channel word of an event in
 interpolator mode carries the stamp of its channel in its column's bunch
 when the hit bit is set, and 0x800 otherwise. ``no_stamp`` and
 ``CNT_FINE_NO_STAMP`` follow from the words, the suppressed and truncated
-channels included.
+channels included. A read hit counts in ``CNT_FINE_NO_BUNCH`` when no known
+bunch next to it takes it within -32 to 339, as for a hit whose own
+reference edge was lost.
 
 The receiver compares a stamp within one unit, and 0x800 exactly. Where a
 timing that the specification bounds but does not fix decides the outcome,
@@ -1290,7 +1292,8 @@ every bubble next to each transition, patterns with no valid transition,
 the Gray codes, the count choice, exact times for DLL skews up to 7.9
 units, the count extension up to an age of 480 and its alias at 512, the
 guard and range over a whole bunch, a full register, an edge near a clear,
-and header 0 bit 27, ``no_stamp`` and the counters of a short case.
+a lost reference edge, and header 0 bit 27, ``no_stamp`` and the counters of
+a short case.
 
 
 Formal proofs
