@@ -1138,11 +1138,13 @@ the model accepts the stamp or 0x800, and nothing else:
 An edge less than two core periods and 0.5 ns (5.7 ns) after the latch of
 its register is certainly ignored, because the clear cycle cannot start
 before the ready line has passed the synchronizer, and the earlier stamp
-stays. ``fine.txt``
-lists each open field as ``time frame word count fields``, each header 1
-whose ``no_stamp`` is open as ``header frame count words``, and the bounds
-of the four counters at each read as ``counter start address low high``.
-The reads in ``reads.txt`` leave those counter bytes out. The model fails
+stays.
+
+``fine.txt`` lists each open field as ``time frame word count fields``,
+each header 1 whose ``no_stamp`` is open as ``header frame count words``,
+and the bounds of the four counters at each read as
+``counter start address low high``. The reads in ``reads.txt`` leave those
+counter bytes out. The model fails
 a case that reads the counters before its last frame is sent, clears them,
 or holds two edges of one channel whose latches both depend on timing.
 
