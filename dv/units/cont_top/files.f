@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++define+GR_FINE
 -f rtl/gr_cont_top.f
 dv/tb/tb_cont_pkg.sv
 dv/tb/tb_fcmd.sv
@@ -8,5 +9,6 @@ dv/tb/tb_cmp.sv
 dv/tb/tb_i2c_master.sv
 dv/tb/tb_uplink_rx.sv
 dv/tb/tb_tp_rx.sv
+dv/tb/tb_fine.sv
 dv/tb/tb_cont_top.sv
 dv/tb/tb_cover_cont.sv
