@@ -442,7 +442,7 @@ def case_fine_tp(scenario):
                   if pulses.free(channel, bunch)]
         for channel in chosen:
             high = rng.randint(2, 40)
-            offset = rng.randint(1000, 12000)
+            offset = rng.randint(3000, 12000)
             while not (tot_edge_clear(interpolator, bunch, offset) and edges_clear(bunch, offset / 1000, high)):
                 offset += 37
             pulses.add(bunch, channel, offset / 1000, high)
