@@ -14,10 +14,14 @@ analog half in units of 81.4 ps, in place of the Wilkinson time. The train
 build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
-This is release 1.0 with the trigger-primitive link added. Both tops are laid out at full size on ASAP7 with every
-net routed, no router DRC violation and no negative setup or hold slack at
-the slow and fast corners, and each routed netlist is proved equal to its
-RTL.
+This is release 1.0 with the trigger-primitive link and the fine time
+stamps added. With the trigger-primitive link, both tops were laid out at
+full size on ASAP7 with every net routed, no router DRC violation and no
+negative setup or hold slack at the slow and fast corners, and each routed
+netlist was proved equal to its RTL. With the fine time stamps, the layout
+of `gr_cont_top` routes every net with no DRC violation and is proved equal
+to its RTL, but misses hold at the fast corner by 1.8 ps on one bit of
+`o_tp_data` (see Known issues).
 
 Continuous build (`gr_cont_top`):
 
@@ -207,17 +211,22 @@ at present.
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 21 of 21 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_cont_top` at full size with the fine time stamps: cells without fill, area of cells and macros, utilization | 178,800 cells, 29,057 µm², 42.4 % | --- | `make pnr` (outside CI) |
+| Routed nets and router DRC violations of that layout | every net routed (174,394), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of that layout, WC then BC, core clock setup / hold, bunch clock setup / hold | WC +701.5 / +40.8 ps, +2,202.6 / +49.7 ps; BC +791.5 / +10.9 ps, +2,417.0 / −1.8 ps (hold of `o_tp_data[21]`, a miss) | 0 or more | `make pnr` |
+| Hold buffers of that layout: to outputs / core registers and RAMs / bunch registers / from inputs | 6,191 (3.5 % of the cells): 5,592 / 240 / 1 / 358 | --- | `make pnr` |
+| Routed netlist of that layout against its RTL | proved equal (192 s) | proved | `make pnr` |
+| Layout of `gr_cont_top` at full size before the fine time stamps, same figures | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` |
 | Layout of `gr_train_top` at full size, same figures | 60,394 cells, 10,320 µm², 42.3 % | --- | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
+| Hold buffers of `gr_cont_top` before the fine time stamps, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
 | Hold buffers of `gr_train_top`, same figures | 2,469 (4.1 % of the cells): 2,258 / 211 / 0 / 0 | --- | `make pnr` |
-| Routed nets and router DRC violations, each top | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
+| Routed nets and router DRC violations, each top before the fine time stamps | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` before the fine time stamps at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,297.5 / +14.0 ps, +2,400.3 / +7.5 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,156.9 / +44.7 ps, +2,285.9 / +55.7 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,367.6 / +13.3 ps, +2,455.1 / +19.3 ps | 0 or more | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
+| Routed netlist of each top against its RTL before the fine time stamps, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values before the fine time stamps: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -305,6 +314,13 @@ at present.
 - The fine time stamps have no mutant rows and no formal proof yet, and
   `make loss` does not yet run with the interpolator selected, so the
   results table has no loss figure for them.
+- The layout of `gr_cont_top` with the fine time stamps misses hold at the
+  fast corner on the bunch-clock output `o_tp_data`, which must hold for
+  1 ns after the edge: −1.8 ps on bit 21 with the hold repair margin of
+  10 ps, and −2.6 ps on bit 25 with a margin of 20 ps (`make pnr`, two
+  attempts). It was laid out before the last change to the completion
+  logic of `gr_fine`. `gr_train_top` and `make gates` were not run again
+  with the fine time stamps.
 - With the fine time stamps, completion of a bunch can lag the bunch count
   by up to 48 bunches at loads within the specified limit (`fine/column_reuse`,
   where one column is completed by that bound). In interpolator mode with a
