@@ -448,8 +448,8 @@ the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
        channels go out as 0x800.
      - A column is drained only when ``gr_fine`` reports its bunch
        complete, and the results wait in the capture banks meanwhile.
-     - ``cont_top/fine_latency1``, ``cont_top/fine_burst``, ``fine/*``
-       (planned)
+     - ``cont_top/fine_latency1``, ``cont_top/fine_burst``,
+       ``wilk/interp_dr44``, ``fine/burst_guard``
    * - DR-45
      - high
      - The reference register latches the bunch edge 1 ns before the
@@ -459,8 +459,8 @@ the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
      - A two-sided guard of 32 units: a hit within the guard on either side
        of a reference edge is written for both bunches, and stamps span -32
        to 339.
-     - ``cont_top/fine_edge``, ``cont_top/fine_random``, ``fine/*``
-       (planned)
+     - ``cont_top/fine_edge``, ``cont_top/fine_random``,
+       ``fine/edge_both_sides``
    * - DR-46
      - high
      - A register is cleared and a new edge latches 1 ns later, so its
@@ -469,7 +469,7 @@ the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
      - A hold-off of five cycles after each select, after which a high
        ready line is a new edge, and the clear and latch timing specified.
      - ``cont_top/fine_clear_edge``, ``cont_top/fine_full_reg``,
-       ``fine/*`` (planned)
+       ``fine/clear_edge``, ``fine/full_reg``
    * - DR-47
      - high
      - One read per cycle with the clear tied to the current select: the
@@ -479,7 +479,7 @@ the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
        register is always sampled before it is cleared and reads and
        clears pipeline at one per cycle.
      - ``cont_top/fine_random``, ``cont_top/fine_burst``,
-       ``cont_top/fine_clear_edge``, ``fine/*`` (planned)
+       ``cont_top/fine_clear_edge``, ``fine/random``
    * - DR-48
      - medium
      - A burst of 64 channels inside the guard makes 128 writes. With
@@ -492,12 +492,12 @@ the unit testbench ``dv/units/fine`` runs ``gr_fine`` alone.
        age asserted at most 480, a 32-bunch history, and the budgets
        restated (burst read within about 75 cycles, edge to write below
        about 320).
-     - ``cont_top/fine_burst``, ``cont_top/fine_latency1``, ``fine/*``
-       (planned)
+     - ``cont_top/fine_burst``, ``cont_top/fine_latency1``,
+       ``fine/burst_guard``, ``fine/overload``
 
 The review found the 12-bit field wide enough for the two-sided range.
 
-.. list-table:: Planned runs of the fine time stamps
+.. list-table:: Runs of the fine time stamps
    :header-rows: 1
    :widths: 25 75
 
