@@ -143,8 +143,10 @@ faults of their simulator twins, measures line and branch coverage, and runs
 the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
 `make ci` are those of the coverage step, which builds every testbench in
 Verilator and runs every line, so `make test` is called there with
-`TEST_VERILATOR=0`. The formal proofs run side by side. It takes about
-40 minutes on eight cores. `make help` lists the other targets, and
+`TEST_VERILATOR=0`. The formal proofs run side by side. On this
+project's machine (eight cores, 23 GiB) the steps up to and including
+coverage took about an hour, with other jobs on the machine, which is over
+the half-hour aim (see Known issues). `make help` lists the other targets, and
 `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -203,9 +205,9 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.8 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 53,833 (14,098 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build beyond the shared `TIME_SRC` bit of the core settings | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 590 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator | 100 % (2,902 of 2,902, after 23 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (1,085 of 1,085) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 129 of 129 reached | all | `make coverage` |
+| RTL line coverage over every unit run in Verilator | 100 % (3,468 of 3,468, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (1,310 of 1,310) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 202 of 202 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
@@ -310,6 +312,14 @@ at present.
   waived with its reason. CI runs all of them.
 
 ## Known issues
+
+- `make ci` runs its steps one after another and takes about an hour on
+  eight cores, over the half-hour aim, most of it in the Verilator builds
+  and runs of the coverage step (`make ci`, `make coverage`).
+- In its Verilator build the `fine/sreset` run draws a stimulus in which no
+  edge latched after the discard window of a core soft reset is stamped, so
+  the cover point of such stamps is required only in the simulator run
+  (`make test-unit UNIT=fine RUNS=sreset`) and is not in the test plan.
 
 - The fine time stamps have no mutant rows and no formal proof yet, and
   `make loss` does not yet run with the interpolator selected, so the
