@@ -34,6 +34,8 @@ module gr_cfg_regs
   localparam int CTRL_W = 3;
   localparam int DEPTH_MIN = 4;
   localparam int TRUNC_MIN = 4;
+  localparam int TIME_SRC_W = $bits(time_src_e);
+  localparam int CORE_SHADOW_W = (BUILD == BUILD_CONT) ? CORE_CFG_W : CORE_CFG_W - TIME_SRC_W;
 
   // Fields held in the register file
   localparam int F_CTRL = 0;
@@ -168,6 +170,7 @@ module gr_cfg_regs
   logic [7:0] tp_rd_data;
   time_src_e time_src;
   logic [7:0] fine_rd_data;
+  logic [CORE_SHADOW_W-1:0] core_shadow_q;
 
   // Register file, one triplicated register per field
   for (genvar field = 0; field < FIELDS; field++) begin : g_field
@@ -298,15 +301,18 @@ module gr_cfg_regs
       .o_q    (bx_shadow)
   );
 
+  // Leave TIME_SRC, the lowest core field, out of the train build's copies.
+  // It is fixed there, and the kept copies would otherwise hold three
+  // constant flops that the logic behind them cannot fold.
   gr_cfg_tmr #(
-      .WIDTH      ($bits(core_cfg_t)),
-      .RESET_VALUE(CORE_CFG_RESET)
+      .WIDTH      (CORE_SHADOW_W),
+      .RESET_VALUE(CORE_CFG_RESET[CORE_CFG_W-1-:CORE_SHADOW_W])
   ) u_core_shadow (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (load),
-      .i_d    (core_next),
-      .o_q    (core_shadow)
+      .i_d    (core_next[CORE_CFG_W-1-:CORE_SHADOW_W]),
+      .o_q    (core_shadow_q)
   );
 
   // Apply CTRL only outside a transaction, so it acts after the STOP
@@ -429,10 +435,15 @@ module gr_cfg_regs
     );
 
     assign time_src = time_src_e'(field);
+    assign core_shadow = core_shadow_q;
     assign fine_rd_data = (i_rd_addr == GR_REG_FINE_CTRL) ? 8'(field) << FINE_CTRL_TIME_SRC : '0;
   end else begin : g_no_fine_ctrl
+    logic unused_time_src;
+
     assign time_src = TIME_SRC_WILK;
     assign fine_rd_data = '0;
+    assign core_shadow = {core_shadow_q, TIME_SRC_WILK};
+    assign unused_time_src = core_next.time_src;
   end
 
   assign o_bx_cfg   = bx_shadow;
