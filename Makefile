@@ -93,7 +93,7 @@ require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
   stats-k10 train-full synth tmr-check gates pnr equiv coverage formal formal-faults versions clean \
-  loss mutants-eqy
+  loss loss-one conv-time mutants-eqy
 
 help:
 	@echo "make ci                      lint, test, elab, formal, formal-faults, coverage and the mutants of MUTANT_UNITS"
@@ -105,7 +105,8 @@ help:
 	@echo "make model                   Murphi models"
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
-	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
+	@echo "make loss                    continuous loss target over 2 million bunches, both time sources (outside CI)"
+	@echo "make conv-time               column conversion time at 8 to 12 bits, Wilkinson and interpolator"
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
 	@echo "make train-full              full-memory train conversion and readout targets (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
@@ -267,24 +268,56 @@ mutants-eqy:
 # Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
 # 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost.
 # Every hit has a TOT and the trigger-primitive link runs, so no closure may be
-# lost and every link word must match the model.
+# lost and every link word must match the model. The run is made once for each
+# time source in LOSS_TIME_SRC, one after the other. With the interpolator every
+# hit channel word must carry its stamp within one unit of the model.
 LOSS_DIR := $(BUILD)/loss
+LOSS_TIME_SRC ?= wilkinson interp
+LOSS_BUNCHES ?= 2000000
+LOSS_CASE_wilkinson := loss_long
+LOSS_CASE_interp := loss_long_interp
+LOSS_SEED_wilkinson := 20
+LOSS_SEED_interp := 21
 loss:
-	@mkdir -p $(LOSS_DIR)/model
-	$(PYTHON) dv/model/gen_loss.py --out $(LOSS_DIR)/model/loss_long.stim \
-	  --model-out $(LOSS_DIR)/model/loss_long --max-lost-fraction 0.001
-	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(LOSS_DIR)/sim 20 +case=loss_long \
-	  +stim=$(LOSS_DIR)/model/loss_long.stim +model_dir=$(LOSS_DIR)/model +loss_target=0.001 \
-	  | tee $(LOSS_DIR)/loss.log
-	@grep -q "PASS" $(LOSS_DIR)/loss.log && ! grep -q "FAIL" $(LOSS_DIR)/loss.log
-	@accepts=$$(sed -n 's/^tb_cont_top: \([0-9]*\) frames, [0-9]* words, \([0-9]*\) lost .*/\2 of \1/p' $(LOSS_DIR)/loss.log); \
-	link=$$(sed -n 's/^tb_tp_rx: CNT_TP_LOST \([0-9]*\) at the last read, [0-9]* words with a lost closure, \([0-9]*\) mismatching words$$/\1 \2/p' \
-	  $(LOSS_DIR)/loss.log); \
-	set -- $$link; \
-	if [ -z "$$accepts" ] || [ $$# -ne 2 ]; then echo "FAIL: make loss (figures missing from $(LOSS_DIR)/loss.log)"; exit 1; fi; \
-	echo "loss: accepts lost $$accepts, closures lost $$1, mismatching link words $$2"; \
-	if [ "$$1" != 0 ] || [ "$$2" != 0 ]; then echo "FAIL: make loss (closures lost or link words differ)"; exit 1; fi; \
-	echo "PASS: make loss"
+	@failed=""; \
+	for source in $(LOSS_TIME_SRC); do \
+	  case $$source in wilkinson|interp) ;; *) echo "FAIL: make loss (unknown time source $$source)"; exit 1;; esac; \
+	  echo "loss: time source $$source, log $(LOSS_DIR)/$$source/loss.log"; \
+	  $(MAKE) --no-print-directory loss-one LOSS_ONE=$$source || failed="$$failed $$source"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL: make loss (missed:$$failed)"; exit 1; fi; \
+	echo "PASS: make loss ($(strip $(LOSS_TIME_SRC)))"
+
+loss-one:
+	@mkdir -p $(LOSS_DIR)/$(LOSS_ONE)/model
+	@echo "loss $(LOSS_ONE): generating $(LOSS_BUNCHES) bunches and running the model"
+	$(PYTHON) dv/model/gen_loss.py --bunches $(LOSS_BUNCHES) --time-src $(LOSS_ONE) \
+	  --out $(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)).stim \
+	  --model-out $(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)) --max-lost-fraction 0.001
+	@echo "loss $(LOSS_ONE): simulating"
+	@status=0; \
+	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(LOSS_DIR)/sim $(LOSS_SEED_$(LOSS_ONE)) \
+	  +case=$(LOSS_CASE_$(LOSS_ONE)) +stim=$(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)).stim \
+	  +model_dir=$(LOSS_DIR)/$(LOSS_ONE)/model +loss_target=0.001 | tee $(LOSS_DIR)/$(LOSS_ONE)/loss.log || status=$$?; \
+	$(PYTHON) scripts/loss_figures.py $(LOSS_DIR)/$(LOSS_ONE)/loss.log --time-src $(LOSS_ONE) --limit 0.001; \
+	if [ $$status -ne 0 ]; then echo "FAIL: loss $(LOSS_ONE) (simulator exit $$status)"; exit 1; fi
+
+# Column conversion time at the top: five columns back to back in each block,
+# 8 to 12 bits, each resolution with the Wilkinson time and then with the
+# interpolator, every comparator left to time out (outside CI)
+CONV_TIME_DIR := $(BUILD)/conv_time
+conv-time:
+	@mkdir -p $(CONV_TIME_DIR)/model
+	@echo "conv-time: generating the stimulus and running the model"
+	$(PYTHON) dv/model/gen_conv_time.py --out $(CONV_TIME_DIR)/conv_time.stim \
+	  --model-out $(CONV_TIME_DIR)/model/conv_time
+	@echo "conv-time: simulating"
+	@status=0; \
+	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(CONV_TIME_DIR)/sim 80 +case=conv_time \
+	  +stim=$(CONV_TIME_DIR)/conv_time.stim +model_dir=$(CONV_TIME_DIR)/model +conv_time \
+	  | tee $(CONV_TIME_DIR)/conv_time.log || status=$$?; \
+	$(PYTHON) scripts/conv_time.py $(CONV_TIME_DIR)/conv_time.log $(CONV_TIME_DIR)/model/conv_time/plan.txt; \
+	if [ $$status -ne 0 ]; then echo "FAIL: conv-time (simulator exit $$status)"; exit 1; fi
 
 # Pedestal statistics over 1,024 events (K = 10) at the top, read back
 # through the indirect window and checked against NumPy (outside CI)

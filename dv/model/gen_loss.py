@@ -10,8 +10,10 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from gen_fine_cases import SPACING, Interpolator, tot_edge_clear  # noqa: E402
+from gr_fine_model import NO_STAMP  # noqa: E402
 from gr_model import run_model, write_outputs  # noqa: E402
-from gr_stim import Scenario  # noqa: E402
+from gr_stim import Scenario, column_bunches  # noqa: E402
 from gr_tp_model import BUNCH_NS, CORE_NS, TOT_PHASE, edges_clear  # noqa: E402
 
 LATENCY = 128
@@ -27,6 +29,11 @@ TOT_OFFSETS = (2.0, 16.0)
 
 # A pulse falls at least this long before the bunch that precedes the channel's next hit
 FALL_MARGIN_NS = 1.0
+
+# Columns whose conversion the quiet time before the counter reads allows for
+QUIET_COLUMNS = 40
+
+TIME_SOURCES = ("wilkinson", "interp")
 
 
 def enable_link(scenario):
@@ -50,8 +57,12 @@ def fall_ns(bunch, offset, high):
     return bunch * BUNCH_NS + offset + (TOT_PHASE + high + 1) * CORE_NS
 
 
-def pulse_shape(rng, bunch, next_hit):
-    """Offset and core cycles high of one hit, falling before the bunch ahead of the channel's next hit."""
+def pulse_shape(rng, bunch, next_hit, interpolator=None):
+    """Offset and core cycles high of one hit, falling before the bunch ahead of the channel's next hit.
+
+    With the interpolator the offset also keeps off a rising core edge, so that the pulse starts at the core
+    edge the model takes.
+    """
     limit = (next_hit - 1) * BUNCH_NS - FALL_MARGIN_NS
     high = random_high(rng)
     span = TOT_OFFSETS[1] - TOT_OFFSETS[0]
@@ -59,29 +70,43 @@ def pulse_shape(rng, bunch, next_hit):
         offset = round(rng.uniform(*TOT_OFFSETS), 1)
         for shift in range(int((TOT_OFFSETS[1] - TOT_OFFSETS[0]) * 2) + 1):
             candidate = round(TOT_OFFSETS[0] + (offset - TOT_OFFSETS[0] + 0.5 * shift) % span, 1)
+            if interpolator and not tot_edge_clear(interpolator, bunch, round(candidate * 1000)):
+                continue
             if fall_ns(bunch, candidate, high) < limit and edges_clear(bunch, candidate, high):
                 return candidate, high
         high = max(1, high // 2)
 
 
-def generate(bunches, seed, command):
-    scenario = Scenario(f"loss target, {bunches} bunches", command, seed, resolution=RESOLUTION)
+def generate(bunches, seed, command, time_source="wilkinson"):
+    title = f"loss target, {bunches} bunches" + (", interpolator time" if time_source == "interp" else "")
+    scenario = Scenario(title, command, seed, resolution=RESOLUTION)
     rng = scenario.rng
     writer = scenario.writer
-    scenario.cursor = scenario.prologue([("LATENCY", LATENCY), ("RESOLUTION", RESOLUTION)], mode="lossy")
+    settings = [("LATENCY", LATENCY), ("RESOLUTION", RESOLUTION)]
+
+    # Clock phases of the interpolator and TIME_SRC set from the start
+    interpolator = None
+    if time_source == "interp":
+        interpolator = Interpolator(scenario)
+        settings.append(("FINE_CTRL", 1))
+    scenario.cursor = scenario.prologue(settings, mode="lossy")
     start = enable_link(scenario)
 
-    # Hits in one bunch of ten, never on a channel of the previous bunch, with stored values
+    # Hits in one bunch of ten, never on a channel of the previous bunch, with stored values. With the
+    # interpolator a channel also stays quiet for SPACING bunches, so its register is read before its next edge.
     hits = []
     previous = set()
+    quiet_until = {}
     for bunch in range(start, start + bunches - LATENCY):
         if rng.random() >= HIT_FRACTION:
             previous = set()
             continue
         count = 1 if rng.random() < 0.7 else 2
-        channels = rng.sample([channel for channel in range(64) if channel not in previous], count)
+        busy = previous if interpolator is None else {channel for channel, until in quiet_until.items() if until > bunch}
+        channels = rng.sample([channel for channel in range(64) if channel not in busy], count)
         for channel in channels:
             writer.amem(bunch, channel, rng.randint(600, 3300), rng.randint(100, 3000))
+            quiet_until[channel] = bunch + SPACING
         hits.append((bunch, channels))
         previous = set(channels)
 
@@ -105,15 +130,45 @@ def generate(bunches, seed, command):
     pulses = []
     for bunch, channels in reversed(hits):
         for channel in channels:
-            offset, high = pulse_shape(shapes, bunch, next_hit.get(channel, math.inf))
+            offset, high = pulse_shape(shapes, bunch, next_hit.get(channel, math.inf), interpolator)
             pulses.append((bunch, channel, offset, high))
             next_hit[channel] = bunch
     for bunch, channel, offset, high in reversed(pulses):
-        writer.tot(bunch, channel, offset, high)
+        flips = interpolator.bubbles() if interpolator else 0
+        writer.tot(bunch, channel, offset, high, flips=flips)
     scenario.last_activity = start + bunches
-    scenario.columns = min(scenario.columns, 40)
-    scenario.epilogue()
+    scenario.columns = min(scenario.columns, QUIET_COLUMNS)
+
+    # The interpolator counters are read as well, after the same quiet time
+    quiet = None
+    if interpolator:
+        quiet = scenario.last_activity + 2000 + scenario.columns * column_bunches(RESOLUTION)
+    scenario.epilogue(quiet=quiet)
     return scenario, accepts, len(hits), len(pulses)
+
+
+def stamps_certain(ideal):
+    """Every hit channel word of every event carries one stamp that the model knows for certain."""
+    sources = sum((event.words[0] >> 27) & 1 for event in ideal.events)
+    words = [options for event in ideal.events for _bunch, _channel, hit, options, word in event.fine_items
+             if hit and word is not None]
+    stamped = sum(1 for options in words if options[0] != NO_STAMP)
+    certain = sum(1 for options in words if len(options) == 1 and options[0] != NO_STAMP)
+    _alternatives, _headers, counters, bounds = ideal.fine_outputs
+    print(f"gen_loss: model {sources} of {len(ideal.events)} frames with the interpolator, {len(words)} hit channel "
+          f"words, {stamped} with a stamp, {certain} of them certain")
+    for name, (low, high) in bounds.items():
+        print(f"gen_loss: model {name} {low} to {high}")
+    failures = []
+    if sources != len(ideal.events):
+        failures.append(f"{len(ideal.events) - sources} frames with the Wilkinson time")
+    if not words or certain != len(words):
+        failures.append(f"{len(words) - certain} hit channel words without a certain stamp")
+    if not counters:
+        failures.append("the interpolator counters are never read")
+    for failure in failures:
+        print(f"FAIL: gen_loss: {failure}")
+    return not failures
 
 
 def main():
@@ -123,12 +178,15 @@ def main():
     parser.add_argument("--out", required=True, help="stimulus file")
     parser.add_argument("--model-out", help="also run the model into this folder")
     parser.add_argument("--max-lost-fraction", type=float, default=0.001, help="loss limit written to check.txt")
+    parser.add_argument("--time-src", choices=TIME_SOURCES, default="wilkinson", help="time source of every event")
     args = parser.parse_args()
 
     command = f"dv/model/gen_loss.py --bunches {args.bunches} --seed {args.seed}"
-    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}")
+    if args.time_src != "wilkinson":
+        command += f" --time-src {args.time_src}"
+    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}, time source {args.time_src}")
     began = time.time()
-    scenario, accepts, hits, pulses = generate(args.bunches, args.seed, command)
+    scenario, accepts, hits, pulses = generate(args.bunches, args.seed, command, args.time_src)
     size = scenario.writer.save(args.out)
     print(f"gen_loss: {hits} hit bunches, {pulses} pulses, {accepts} accepts, {size} bytes in {args.out} "
           f"({time.time() - began:.1f} s)")
@@ -152,6 +210,8 @@ def main():
         failed = True
     if totals["lost_high"] or any("tot pulse edge" in warning for warning in ideal.stim.warnings):
         print("FAIL: gen_loss: the stimulus may lose a closure or places a pulse edge near a bunch edge")
+        failed = True
+    if args.time_src == "interp" and not stamps_certain(ideal):
         failed = True
     if failed:
         return 1

@@ -810,6 +810,104 @@ module tb_cont_top;
     finish_run();
   end
 
+  // Stamps of the loss runs
+
+  // Every channel word of an interpolator frame is counted here against the model, past the first word that
+  // differs, so the run reports how many stamps are wrong and not only which frame
+  int loss_frames_interp = 0;
+  int loss_hit_words = 0;
+  int loss_stamped = 0;
+  int loss_hit_no_stamp = 0;
+  int loss_stamps_off = 0;
+  int loss_other_words = 0;
+  int loss_other_no_stamp = 0;
+  int loss_frames_skipped = 0;
+  logic [31:0] loss_words[$];
+
+  // Count the time fields of one frame, indexed as the receiver has just numbered it
+  task automatic loss_tally_frame(logic [31:0] words[$]);
+    int frame;
+    int first;
+    int index = 2;
+    #1ps;
+    frame = frames - 1;
+    if (!words[0][TIME_SRC_BIT]) return;
+    loss_frames_interp++;
+    if (words[1][FLAG_DATA_LOST] || words[1][FLAG_OVERFLOW] || frame < 0 || frame >= u_rx.frame_first_word.size()
+        || u_rx.frame_length[frame] != words.size()) begin
+      loss_frames_skipped++;
+      return;
+    end
+    first = u_rx.frame_first_word[frame];
+    while (index < words.size() - 2) begin
+      int kept = int'(words[index][6:0]);
+      index++;
+      for (int channel = 0; channel < kept && index < words.size() - 2; channel++) begin
+        logic [31:0] want = u_rx.expected_words[first+index];
+        logic [31:0] seen = words[index];
+        logic [11:0] accepted[$];
+        bit matched = 1'b0;
+        accepted.push_back(want[11:0]);
+        if (fine_fields.exists(fine_key(frame, index))) accepted = fine_fields[fine_key(frame, index)];
+        foreach (accepted[option]) if (stamp_matches(accepted[option], seen[11:0])) matched = 1'b1;
+        if (seen[25]) begin
+          loss_hit_words++;
+          if (seen[11:0] == NO_STAMP) loss_hit_no_stamp++;
+          else loss_stamped++;
+        end else begin
+          loss_other_words++;
+          if (seen[11:0] == NO_STAMP) loss_other_no_stamp++;
+        end
+        if (seen[31:24] !== want[31:24] || !matched) loss_stamps_off++;
+        index++;
+      end
+    end
+  endtask
+
+  // Split o_up_data into frames as the receiver does
+  always @(negedge clk_bx) begin
+    logic [31:0] word;
+    word = up_data;
+    if (loss_target < 0.0 || !rst_n || $isunknown(word)) begin
+      loss_words.delete();
+    end else if (loss_words.size() == 0) begin
+      if (word[31:28] == 4'hA) loss_words.push_back(word);
+    end else begin
+      loss_words.push_back(word);
+      if (loss_words.size() == 2 && word[8:0] < 4) loss_words.delete();
+      else if (loss_words.size() > 2 && loss_words.size() == int'(loss_words[1][8:0])) begin
+        loss_tally_frame(loss_words);
+        loss_words.delete();
+      end
+    end
+  end
+
+  function automatic void loss_report();
+    if (loss_target < 0.0) return;
+    $display("tb_cont_top: %0d frames with the interpolator, %0d of them not compared (lost or of another length)",
+             loss_frames_interp, loss_frames_skipped);
+    $display("tb_cont_top: %0d hit channel words, %0d with a stamp, %0d at 0x800, %0d words differing from the model",
+             loss_hit_words, loss_stamped, loss_hit_no_stamp, loss_stamps_off);
+    $display("tb_cont_top: %0d channel words without a hit, %0d of them at 0x800", loss_other_words,
+             loss_other_no_stamp);
+  endfunction
+
+  // Column starts of the conversion time run
+
+  bit conv_time = 1'b0;
+  longint core_cycles = 0;
+  logic rd_col_en_past = 1'b0;
+  initial conv_time = $test$plusargs("conv_time");
+
+  // Print every rise of o_rd_col_en with the core cycle, so that the periods can be taken per block
+  always @(posedge clk_core) begin
+    core_cycles++;
+    if (conv_time && rst_n && rd_col_en === 1'b1 && !rd_col_en_past)
+      $display("conv_time: start at core cycle %0d, bunch %0d, column %0d, range %0d, rd_time %0b", core_cycles,
+               bunch, rd_col, ramp_range, rd_time);
+    rd_col_en_past = rd_col_en === 1'b1;
+  end
+
   // Final checks and the result line
   function automatic void finish_run();
     int lost = u_rx.lost;
@@ -832,6 +930,7 @@ module tb_cont_top;
              bunches_run);
     u_tp_rx.finish();
     finish_interpolator();
+    loss_report();
     foreach (u_cmp.resolutions_seen[resolution])
       $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
                resolution);
