@@ -844,6 +844,12 @@ timing estimate and the ideal run disagree in an exact case.
        may be lost and every link word must match
      - ``gen_loss.py``
      - ``make loss`` (outside CI)
+   * - ``loss_long_interp``
+     - the same with the interpolator selected, each channel quiet for 55
+       bunches after a hit, every hit channel word stamped within one unit
+       of the model (see `Loss target and conversion time`_)
+     - ``gen_loss.py --time-src interp``
+     - ``make loss`` (outside CI)
 
 The testbench also runs these cases with extra plusargs: ``throttle``
 (random throttle on the overlap case), ``reset_traffic`` (``i_rst_n`` pulled
@@ -1630,6 +1636,151 @@ units, the count extension up to an age of 480 and its alias at 512, the
 guard and range over a whole bunch, a full register, an edge near a clear,
 a lost reference edge, and header 0 bit 27, ``no_stamp`` and the counters of
 a short case.
+
+
+Loss target and conversion time
+-------------------------------
+
+``make loss`` runs the loss target of the continuous build twice, first with
+the Wilkinson time and then with the interpolator selected
+(``FINE_CTRL.TIME_SRC`` written before the run starts). Each run generates
+its own stimulus and model outputs with ``gen_loss.py`` into
+``build/loss/<source>/`` and writes its log there as ``loss.log``. The
+target fails if either run misses. To run one of them, give
+``LOSS_TIME_SRC=wilkinson`` or ``LOSS_TIME_SRC=interp``, and to shake out a
+change on a shorter run, give ``LOSS_BUNCHES`` as well.
+
+Both runs convert at 10 bits with latency 128 and put a hit on one or two
+channels in one bunch of ten. Accepts come as a 100 kHz Poisson process, each
+moved to the accept time of the next hit bunch, over 2 million bunches.
+Every hit is a pulse of random TOT, and the trigger-primitive link runs at
+latency 40. The interpolator run differs in these points:
+
+* The stimulus fixes the clock phases with a ``clocks`` line, so ``tb_fine``
+  latches each leading edge at its exact time and the model computes every
+  stamp from the same edge times.
+* A channel stays quiet for 55 bunches after a hit, so its register is read
+  before its next edge. The hits therefore differ from those of the
+  Wilkinson run.
+* Six leading edges in ten carry a bubble next to a transition of the tap
+  pattern.
+* The interpolator counters are read after the last frame.
+* The generator fails unless the model gives every hit channel word of
+  every event one stamp that no timing freedom leaves open.
+
+``tb_cont_top`` splits ``o_up_data`` into frames a second time in the loss
+runs and counts every channel word of every frame with ``TIME_SRC`` set
+against the model's word and the fields that ``fine.txt`` accepts. It goes
+on past the first difference in a frame, so the count of differing words is
+exact. A frame with ``data_lost`` or an overflow record counts as lost and
+is not compared. ``scripts/loss_figures.py`` reads the figures from the log
+and fails the run when a line is missing.
+
+.. list-table:: Pass criteria of ``make loss``
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Passes at
+     - Runs
+   * - accepts whose event loses data
+     - below 0.1 %
+     - both
+   * - closures lost (``CNT_TP_LOST``) and link words differing from the
+       model
+     - 0 and 0
+     - both
+   * - frames sent with the interpolator and compared
+     - every frame not lost
+     - interpolator
+   * - hit channel words with a stamp
+     - all
+     - interpolator
+   * - hit channel words at 0x800
+     - 0
+     - interpolator
+   * - channel words differing from the model (a stamp by more than one
+       unit, or any other bit)
+     - 0
+     - interpolator
+   * - channel words without a hit at 0x800
+     - all
+     - interpolator
+   * - ``CNT_FINE_BAD_TAPS``, ``CNT_FINE_NO_STAMP``, ``CNT_FINE_NO_BUNCH``,
+       ``CNT_FINE_LOCK_LOSS`` after the last frame
+     - within the model's bounds (0 to 0)
+     - interpolator
+
+Conversion time
+~~~~~~~~~~~~~~~
+
+``make conv-time`` measures the conversion time of a column at the top. The
+conversion time is the number of core cycles between the rising edges of
+``o_rd_col_en`` of two columns converted back to back, with 64 channels,
+the default ramp counts (40 and 40) and no comparator firing in either run,
+so every run lasts the whole ramp and every channel times out. This is the
+period that the ``measure_cont`` and ``interp_measure`` runs of ``make
+test-unit UNIT=wilk`` take between the column accepts of ``gr_wilk``, and
+their condition "every comparator at full scale" is the same one.
+
+The stimulus (``gen_conv_time.py``) holds one block for each resolution
+from 8 to 12 bits and each time source, the Wilkinson block first.
+``RESOLUTION`` and ``FINE_CTRL`` are written and taken at a RESYNC, then
+five bunches in a row each get one hit and are accepted at latency 20, so
+the five columns queue behind the first. With ``+conv_time`` the testbench
+prints the core cycle of every rise of ``o_rd_col_en``, and
+``scripts/conv_time.py`` takes the period between the third and fourth
+columns of each block. That period must equal the one before it, and it
+must not exceed the specification's bound: ``2 (40 + 40 + 2^R + 2) + 64 + 3``
+with the Wilkinson time and ``40 + 40 + 2^R + 2 + 2 × 64 + 3`` with the
+interpolator. The frames are compared with the model as in any other run.
+
+The two measurements differ in the stamp port. In ``interp_measure`` the
+drain loses every second turn of the port to stamp writes, while in this
+stimulus the stamps of a block are written before its first accept, so no
+write competes with a drain. The top's interpolator figures are therefore the
+conversion time without contention, and the unit's are the time under the
+heaviest contention.
+
+.. list-table:: Core cycles per column at the top, ``make conv-time``
+   :header-rows: 1
+   :widths: 10 20 20 25 25
+
+   * - R
+     - Wilkinson
+     - Bound
+     - Interpolator
+     - Bound
+   * - 8
+     - 744
+     - 743
+     - 412
+     - 469
+   * - 9
+     - 1,256
+     - 1,255
+     - 662
+     - 725
+   * - 10
+     - 2,280
+     - 2,279
+     - 1,174
+     - 1,237
+   * - 11
+     - 4,328
+     - 4,327
+     - 2,198
+     - 2,261
+   * - 12
+     - 8,424
+     - 8,423
+     - 4,246
+     - 4,309
+
+With the Wilkinson time every column at the top takes one cycle more than
+the bound, which ``measure_cont`` meets exactly at the port of ``gr_wilk``,
+so ``make conv-time`` fails. The four periods of each block are equal,
+except the first one at 8 bits in interpolator mode (406 cycles).
 
 
 Formal proofs
