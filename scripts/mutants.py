@@ -21,21 +21,24 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
 # Share of the mutants per unit, and how many of them come from control logic:
 # the first 30, eight more for the units that hold the train build's logic,
-# and nine for the trigger-primitive units
+# nine for the trigger-primitive units, and thirteen for the fine time stamps
+# (gr_fine, and the lines the fine time stamps added to five other units,
+# drawn with --since)
 SHARES = {
-    "gr_xdom": (3, 2),
+    "gr_xdom": (3 + 1, 2 + 0),
     "gr_fcmd": (2 + 2, 1 + 1),
     "gr_trig": (2, 0),
-    "gr_colmgr": (4 + 1, 2 + 1),
+    "gr_colmgr": (4 + 1 + 1, 2 + 1 + 0),
     "gr_l1m": (4 + 1, 2 + 1),
-    "gr_wilk": (3, 2),
+    "gr_wilk": (3 + 2, 2 + 1),
     "gr_ped": (3, 1),
-    "gr_evb": (3 + 2, 2 + 1),
+    "gr_evb": (3 + 2 + 1, 2 + 1 + 0),
     "gr_uplink": (2, 1),
-    "gr_cfg": (3, 2),
+    "gr_cfg": (3 + 2, 2 + 0),
     "gr_dchain": (1 + 2, 0 + 2),
     "gr_tp": (6, 3),
     "gr_tplink": (3, 2),
+    "gr_fine": (7, 4),
 }
 
 MAX_WAIVED = 2
@@ -89,6 +92,35 @@ def unit_files(unit):
         files = sorted(path for path in Path("rtl").rglob(f"{unit}*.sv")
                        if path.parts[1] != "xdom" and re.match(rf"{unit}(_\w+)?\.sv$", path.name))
     return files
+
+
+def added_lines(base, files):
+    """Line numbers per file that a diff against the base commit adds."""
+    added = {}
+    for path in files:
+        result = subprocess.run(["git", "diff", "-U0", base, "--", str(path)], capture_output=True,
+                                text=True)
+        if result.returncode != 0:
+            fail(f"git diff against {base} failed: {result.stderr.strip()}")
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+            start = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            numbers.update(range(start, start + count))
+        added[str(path)] = numbers
+    return added
+
+
+def unit_pool(files, since):
+    """Candidate lines of the files, only those added since the base if one is given."""
+    pool = []
+    for path in files:
+        for number, text, control in candidates(path):
+            pool.append((str(path), number, text, control))
+    if since:
+        added = added_lines(since, files)
+        pool = [entry for entry in pool if entry[1] in added[entry[0]]]
+    return pool
 
 
 # Fault operators, in a fixed order. Each takes the code part of a line and
@@ -336,10 +368,9 @@ def command_draw(args):
         return 0
 
     # List the candidate lines and let shuf order them
-    pool = []
-    for path in files:
-        for number, text, control in candidates(path):
-            pool.append((str(path), number, text, control))
+    pool = unit_pool(files, args.since)
+    if args.since:
+        print(f"{unit}: lines added since {args.since} only")
     print(f"{unit}: {len(pool)} candidate lines in {len(files)} files, "
           f"{sum(1 for entry in pool if entry[3])} in control logic")
     listing = "".join(f"{index}\n" for index in range(len(pool)))
@@ -504,6 +535,9 @@ def command_run(args):
     rows = read_table()
     units = [unit_name(args.unit)] if args.unit else sorted({row["unit"] for row in rows})
     selected = [row for row in rows if row["unit"] in units]
+    if args.id:
+        selected = [row for row in selected if row["id"] in args.id]
+        units = sorted({row["unit"] for row in selected})
     if not selected:
         fail(f"no mutant drawn for {' '.join(units) or 'any unit'}")
 
@@ -653,10 +687,8 @@ def command_prove(args):
 
 
 def command_list(args):
-    unit = unit_name(args.unit)
-    for path in unit_files(unit):
-        for number, text, control in candidates(path):
-            print(f"{'control' if control else 'logic  '}  {path}:{number}  {text}")
+    for path, number, text, control in unit_pool(unit_files(unit_name(args.unit)), args.since):
+        print(f"{'control' if control else 'logic  '}  {path}:{number}  {text}")
     return 0
 
 
@@ -666,6 +698,8 @@ def main():
 
     draw = sub.add_parser("draw", help="draw a unit's share of lines and append rows")
     draw.add_argument("--unit", required=True)
+    draw.add_argument("--since", metavar="BASE",
+                      help="draw only from the lines that a git diff against BASE adds")
     draw.set_defaults(handler=command_draw)
 
     run = sub.add_parser("run", help="run the mutants of one unit or all")
@@ -674,6 +708,7 @@ def main():
     run.add_argument("--min-timeout", type=int, default=120,
                      help="least wall-clock limit of one test run in seconds")
     run.add_argument("--record", action="store_true", help="write results back into the table")
+    run.add_argument("--id", action="append", help="run only this row (may be given again)")
     run.add_argument("--uncommitted", action="store_true", help="also run rows not yet committed")
     run.set_defaults(handler=command_run)
 
@@ -686,6 +721,7 @@ def main():
 
     listing = sub.add_parser("candidates", help="list a unit's candidate lines")
     listing.add_argument("--unit", required=True)
+    listing.add_argument("--since", metavar="BASE", help="list only the lines added since BASE")
     listing.set_defaults(handler=command_list)
 
     args = parser.parse_args()
