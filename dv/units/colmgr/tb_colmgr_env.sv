@@ -153,6 +153,12 @@ module tb_colmgr_env
   int n_dropped;
   int n_dropped_low_depth;
   int n_blind_not_full;
+  int n_fmsg_column;
+  int n_fmsg_none;
+
+  // Column message of the coming bunch, compared with the pins after its edge
+  bit fmsg_pending;
+  fine_msg_t fmsg_sent;
 
   // Train sequencer: acquisition, then streaming of the held columns, then a gap
   typedef enum int {
@@ -191,8 +197,32 @@ module tb_colmgr_env
     if (errors <= 20) $display("  ERROR cycle %0d: %s", cycle, what);
   endtask
 
+  // Check the column message against the column that the previous edge opened
+  task automatic check_fmsg();
+    bit expected_valid;
+    expected_valid = BUILD == BUILD_CONT && rst_n && !quiesce;
+    if (fmsg_valid !== expected_valid)
+      fail($sformatf("o_fmsg_valid %b, expected %b", fmsg_valid, expected_valid));
+    if (fmsg_pending && (col_sel_en !== fmsg_sent.valid || (fmsg_sent.valid && col_sel !== fmsg_sent.col)))
+      fail($sformatf(
+           "column message valid %b column %0d, the edge opened %b column %0d",
+           fmsg_sent.valid,
+           fmsg_sent.col,
+           col_sel_en,
+           col_sel
+           ));
+    if (expected_valid && fmsg.ts !== ts_t'(ts + 1'b1))
+      fail($sformatf("column message for bunch count %0d, expected %0d", fmsg.ts, ts_t'(ts + 1'b1)
+           ));
+    fmsg_pending = expected_valid;
+    fmsg_sent = fmsg;
+    if (expected_valid && fmsg.valid) n_fmsg_column++;
+    if (expected_valid && !fmsg.valid) n_fmsg_none++;
+  endtask
+
   // Compare the DUT with the model just before the edge
   task automatic check();
+    check_fmsg();
     if (ret_ready !== 1'b1) fail("o_ret_ready low");
     if (col_sel_en !== model.sel_en)
       fail($sformatf("o_col_sel_en %b, expected %b", col_sel_en, model.sel_en));
@@ -515,6 +545,7 @@ module tb_colmgr_env
     bcid = bcid_t'($urandom_range(4095));
     wrap = wrap_t'($urandom_range(15));
     ts = '0;
+    fmsg_pending = 0;
     rst_n_set = 0;
     running = 1;
     repeat (5) bunch();
@@ -553,6 +584,10 @@ module tb_colmgr_env
     end
     if (test_name == "train_depth") require("dropped hits below the physical depth", n_dropped_low_depth);
     require("first cycle after reset", n_first_cycle);
+    if (BUILD == BUILD_CONT) begin
+      require("column messages with a column", n_fmsg_column);
+      $display("  cover column messages without a column: %0d", n_fmsg_none);
+    end
     if (veto_pct != 0) require("veto with a new hit", n_veto_new_hit);
     if (test_name == "blind" || test_name == "busy") begin
       require("blind bunches", n_blind);
