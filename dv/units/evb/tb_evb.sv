@@ -101,6 +101,7 @@ module tb_evb #(
   bit abort_mode;
   bit fill_mode;
   bit rate_mode;
+  bit fine_mode;
   int max_cycles;
 
   // ---------------------------------------------------------------------------
@@ -114,6 +115,7 @@ module tb_evb #(
   wcnt_t model_limit;
   wcnt_t model_high_water;
   res_t model_res;
+  time_src_e model_time_src;
   evnum_t model_evnum;
   int events_made;
 
@@ -138,6 +140,8 @@ module tb_evb #(
   int dry_checks;
   int high_water_seen;
   int room_low_seen;
+  int events_fine;
+  int events_no_stamp;
 
   function automatic void fail(string message);
     errors++;
@@ -175,10 +179,11 @@ module tb_evb #(
     else cfg.trunc_limit = wcnt_t'(511);
     cfg.derand_high_water = fill_mode ? wcnt_t'($urandom_range(500, 100)) : wcnt_t'($urandom);
     cfg.res_code = res_t'(chance(90) ? $urandom_range(4) : $urandom_range(7, 5));
-    cfg.time_src = TIME_SRC_WILK;
+    if (!fine_mode) cfg.time_src = TIME_SRC_WILK;
     model_limit = cfg.trunc_limit;
     model_high_water = cfg.derand_high_water;
     model_res = cfg.res_code;
+    model_time_src = cfg.time_src;
     if (model_res > res_t'(RES_MAX - RES_MIN)) model_res = res_t'(RES_MAX - RES_MIN);
     entry = '{pad: '0, cfg: cfg};
     add_entry(CORE_CONFIG, PAYLOAD_W'(entry), -1, 1'b0, 0, 1'b0, '0);
@@ -230,6 +235,7 @@ module tb_evb #(
     hits = 0;
     truncated = 1'b0;
     flags = event_entry.flags;
+    flags.no_stamp = 1'b0;
     for (int column = 0; column < ncol; column++) begin
       ent_column_t column_entry;
       column_word_t column_word;
@@ -320,6 +326,10 @@ module tb_evb #(
       flags.conv_timeout |= end_payload[COL_W];
       flags.conv_stuck |= end_payload[COL_W+1];
       flags.ped_stale |= end_payload[COL_W+2];
+      if (model_time_src == TIME_SRC_FINE) begin
+        end_payload[COL_END_NO_STAMP] = $urandom_range(9) == 0;
+        flags.no_stamp |= end_payload[COL_END_NO_STAMP];
+      end
       ret = '{kind: RET_COLUMN, col: column_entry.col};
       add_entry(CORE_COL_END, end_payload, event_index, column == ncol - 1, 0, 1'b1, ret);
       if (keep_column) begin
@@ -338,8 +348,12 @@ module tb_evb #(
 
     // Headers and end of event around the payload
     flags.truncated |= truncated;
-    flags.no_stamp = 1'b0;
-    header0 = '{marker: HEADER_MARKER, time_src: TIME_SRC_WILK, res_code: res_t'(model_res), evnum: event_entry.evnum};
+    header0 = '{
+        marker: HEADER_MARKER,
+        time_src: model_time_src,
+        res_code: res_t'(model_res),
+        evnum: event_entry.evnum
+    };
     header1 = '{bcid: event_entry.bcid, flags: flags, wcount: wcnt_t'(payload + 4)};
     eoe = '{
         marker: EOE_MARKER,
@@ -355,6 +369,8 @@ module tb_evb #(
     add_expect(word_t'(eoe), 1'b0, 1'b1, event_index);
     if (payload + 4 > max_wcount) max_wcount = payload + 4;
     if (flags.truncated) events_truncated_model++;
+    if (model_time_src == TIME_SRC_FINE) events_fine++;
+    if (flags.no_stamp) events_no_stamp++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -640,12 +656,14 @@ module tb_evb #(
     abort_mode = $test$plusargs("abort");
     fill_mode  = $test$plusargs("fill");
     rate_mode  = $test$plusargs("rate");
+    fine_mode  = $test$plusargs("fine");
     max_cycles = events_target * 2000 + 50000;
     $display(
         "tb_evb: build %s, %0d channels, %0d events, valid %0d%%, ready %0d%% uplink, %0d%% return",
         BUILD.name(), CHANNELS, events_target, valid_percent, uready_percent, rready_percent);
-    $display("tb_evb: truncation %0d, empty %0d, abort %0d, fill %0d, bunch-rate drain %0d",
-             trunc_mode, empty_mode, abort_mode, fill_mode, rate_mode);
+    $display(
+        "tb_evb: truncation %0d, empty %0d, abort %0d, fill %0d, bunch-rate drain %0d, fine %0d",
+        trunc_mode, empty_mode, abort_mode, fill_mode, rate_mode, fine_mode);
 
     errors = 0;
     cycle = 0;
@@ -656,6 +674,9 @@ module tb_evb #(
     model_limit = CORE_CFG_RESET.trunc_limit;
     model_high_water = CORE_CFG_RESET.derand_high_water;
     model_res = CORE_CFG_RESET.res_code;
+    model_time_src = CORE_CFG_RESET.time_src;
+    events_fine = 0;
+    events_no_stamp = 0;
     accept_pending = 1'b0;
     uplink_pending = 1'b0;
     return_pending = 1'b0;
@@ -726,10 +747,15 @@ module tb_evb #(
       fail("fill run never reached the high-water mark, low room and a stall");
     end
     if (abort_mode && aborts_done == 0) fail("no abort in the abort run");
+    if (fine_mode && (events_fine == 0 || events_fine == events_made || events_no_stamp == 0)) begin
+      fail("fine run missed an event of either time source or a no-stamp flag");
+    end
 
     $display(
         "tb_evb: %0d frames (%0d truncated, %0d empty, %0d columns dropped, longest %0d words)",
         frames_received, frames_truncated, frames_empty, columns_dropped, max_wcount);
+    $display("  cover events with the interpolator time source: %0d", events_fine);
+    $display("  cover events with no_stamp: %0d", events_no_stamp);
     $display(
         "tb_evb: %0d built, %0d truncated pulses, %0d aborts, %0d stalls, %0d words at bunch rate",
         built_count, truncated_count, aborts_done, ready_stalls, dry_checks);
