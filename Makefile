@@ -113,7 +113,7 @@ help:
 	@echo "make formal-faults           planted faults that the simulator twins of the proofs must catch"
 	@echo "make synth                   synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make tmr-check               three flop banks per triplicated register in the synthesized netlist"
-	@echo "make gates                   smoke runs of both synthesized netlists from unknown values (outside CI)"
+	@echo "make gates                   GATE_RUNS on the synthesized netlists from unknown values (outside CI)"
 	@echo "make pnr                     synthesis, layout and equivalence of PNR_TOPS (both tops, outside CI)"
 	@echo "make equiv                   equivalence of the routed netlists of make pnr with the RTL"
 	@echo "make versions                versions of the tools"
@@ -323,7 +323,7 @@ tmr-check:
 
 # Gate-level runs of both synthesized netlists from unknown values (outside CI)
 GATES_DIR := $(BUILD)/gates
-GATE_RUNS ?= cont_top/smoke train_top/smoke
+GATE_RUNS ?= cont_top/smoke cont_top/fine_random train_top/smoke
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 $(BUILD)/synth/%.v: rtl/%.f syn/%.sdc $(RTL_SOURCES)

@@ -45,3 +45,19 @@ bind gr_cont_top tb_gate_check #(.NAME("o_sda_oe"), .WIDTH($bits(o_sda_oe)))
 // Uplink
 bind gr_cont_top tb_gate_check #(.NAME("o_up_data"), .WIDTH($bits(o_up_data)))
     u_known_up_data (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_up_data));
+
+// Trigger-primitive link
+bind gr_cont_top tb_gate_check #(.NAME("o_tp_data"), .WIDTH($bits(o_tp_data)))
+    u_known_tp_data (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_tp_data));
+
+// Interpolator
+bind gr_cont_top tb_gate_check #(.NAME("o_fine_sel"), .WIDTH($bits(o_fine_sel)))
+    u_known_fine_sel (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_fine_sel));
+bind gr_cont_top tb_gate_check #(.NAME("o_fine_clear"), .WIDTH($bits(o_fine_clear)))
+    u_known_fine_clear (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_fine_clear));
+bind gr_cont_top tb_gate_check #(.NAME("o_fine_clear_sel"), .WIDTH($bits(o_fine_clear_sel)))
+    u_known_fine_clear_sel (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_fine_clear_sel));
+bind gr_cont_top tb_gate_check #(.NAME("o_fine_count_rise"), .WIDTH($bits(o_fine_count_rise)))
+    u_known_fine_count_rise (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_fine_count_rise));
+bind gr_cont_top tb_gate_check #(.NAME("o_fine_count_fall"), .WIDTH($bits(o_fine_count_fall)))
+    u_known_fine_count_fall (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_fine_count_fall));
