@@ -2123,8 +2123,9 @@ netlist powers up in, the RTL has a state from which it gives the same
 outputs for every input sequence on both clocks. Glitches on clocks and
 resets and on the paths between the clocks are not looked for. Only a proof
 passes, and a difference or no answer within the time budget (one hour by
-default, ``EQUIV_BUDGET_S``) fails the target. In ``make pnr`` each proof
-takes under two minutes.
+default, ``EQUIV_BUDGET_S``) fails the target. In ``make pnr`` the proof of
+``gr_cont_top`` with the fine time stamps took 632 s on three threads while
+other jobs ran on the machine.
 
 Negative control
 ~~~~~~~~~~~~~~~~
