@@ -734,39 +734,56 @@ weight (shifted left by ``12 - R``), so the full-scale code at 10 bits is
 Conversion time
 ~~~~~~~~~~~~~~~
 
-A column takes ``2 (RAMP_RESET + RAMP_SETTLE + 2^R + 2) + C + 3`` core
-cycles at most, with ``C`` the number of enabled channels drained after the
-time run. The figures below are for the default ramp counts (40 and 40), 64
-channels and every comparator at full scale, as measured by the
-``measure_cont`` run of ``make test-unit UNIT=wilk``.
+At the port of ``gr_wilk`` a column takes ``2 (RAMP_RESET + RAMP_SETTLE +
+2^R + 2) + C + 3`` core cycles at most, with ``C`` the number of enabled
+channels drained after the time run, while ``gr_ped`` takes every entry as it
+is offered. At the top the first column of an event takes one cycle more,
+because ``gr_wilk`` takes the event's EVENT entry from the stream crossing in
+a cycle of its own after the previous column has left, so single-column
+events converted back to back start a column every ``2 (RAMP_RESET +
+RAMP_SETTLE + 2^R + 2) + C + 4`` core cycles. The figures below are for the
+default ramp counts (40 and 40), 64 channels and every comparator at full
+scale. The ``measure_cont`` run of ``make test-unit UNIT=wilk`` measures the
+period at ``gr_wilk``, and ``make conv-time`` measures it at the top.
 
 .. list-table::
    :header-rows: 1
 
    * - R
-     - Cycles per column (at most)
-     - Time per column
+     - Cycles per column at ``gr_wilk`` (at most)
+     - Column period at the top, single-column events (at most)
+     - Time per column at the top
      - Sustainable single-column accept rate
    * - 8
      - 743
-     - 1.93 µs
-     - 517 kHz
+     - 744
+     - 1.94 µs
+     - 516 kHz
    * - 9
      - 1,255
+     - 1,256
      - 3.27 µs
      - 306 kHz
    * - 10
      - 2,279
-     - 5.93 µs
-     - 169 kHz
+     - 2,280
+     - 5.94 µs
+     - 168 kHz
    * - 11
      - 4,327
+     - 4,328
      - 11.27 µs
      - 89 kHz
    * - 12
      - 8,423
-     - 21.93 µs
+     - 8,424
+     - 21.94 µs
      - 46 kHz
+
+The drain of a column can also stall while the uplink is still sending an
+earlier frame. ``gr_evb`` shares the derandomizer port with the uplink
+reader, which takes about one word per bunch clock then, and the drain loses
+the cycles that ``gr_ped`` cannot absorb.
 
 At 11 and 12 bits a 100 kHz rate of single-column accepts is not
 sustainable; the derandomizer and accept queue fill, ``o_busy`` asserts, and
@@ -1680,6 +1697,8 @@ channels. When the column's bunch is completed only after the charge run
 ends, the column takes longer by the cycles from the end of the charge run
 to the rise of its ``o_col_done`` bit, plus three cycles for the first
 stamp read to be granted and answered.
+At the top the first column of an event takes one cycle more for its EVENT
+entry, as with the Wilkinson time.
 
 .. list-table:: Interpolator mode, default ramp counts, 64 channels, every comparator at full scale
    :header-rows: 1

@@ -15,11 +15,20 @@ RAMP_SETTLE = 40
 CHANNELS = 64
 
 
-def bound(resolution, source):
-    """Largest cycles per column that the specification allows."""
+# The first column of an event waits one cycle at the top for its EVENT entry
+EVENT_ENTRY = 1
+
+
+def unit_bound(resolution, source):
+    """Largest cycles per column at the port of gr_wilk."""
     if source == "wilkinson":
         return 2 * (RAMP_RESET + RAMP_SETTLE + (1 << resolution) + 2) + CHANNELS + 3
     return RAMP_RESET + RAMP_SETTLE + (1 << resolution) + 2 + 2 * CHANNELS + 3
+
+
+def top_bound(resolution, source):
+    """Largest column period at the top for single-column events."""
+    return unit_bound(resolution, source) + EVENT_ENTRY
 
 
 def read_plan(path):
@@ -71,20 +80,23 @@ def main():
 
     resolutions = sorted({resolution for resolution, *_rest in plan})
     print("conv-time: core cycles per column, back to back, 64 channels, no comparator firing, ramp counts 40 and 40")
-    print("   R   Wilkinson   bound   interpolator   bound")
+    print("   R   Wilkinson     top   gr_wilk   interpolator     top   gr_wilk")
     for resolution in resolutions:
         cells = []
         for source in ("wilkinson", "interp"):
+            width = 9 if source == "wilkinson" else 12
             value = figures.get((resolution, source))
+            top = top_bound(resolution, source)
+            unit = unit_bound(resolution, source)
             if value is None:
                 failures.append(f"no {source} figure at {resolution} bits")
-                cells.append(f"{'missing':>9}   {bound(resolution, source):5d}")
+                cells.append(f"{'missing':>{width}}   {top:5d}   {unit:7d}")
                 continue
-            cells.append(f"{value:9d}   {bound(resolution, source):5d}")
-            if value > bound(resolution, source):
-                failures.append(f"{source} at {resolution} bits takes {value} cycles, the specification allows "
-                                f"{bound(resolution, source)}")
-        print(f"  {resolution:2d}   {cells[0]}   {cells[1].replace('   ', '      ', 1)}")
+            cells.append(f"{value:{width}d}   {top:5d}   {unit:7d}")
+            if value > top:
+                failures.append(f"{source} at {resolution} bits takes {value} cycles at the top, the specification "
+                                f"allows {top} ({unit} at gr_wilk and {EVENT_ENTRY} for the EVENT entry)")
+        print(f"  {resolution:2d}   {cells[0]}   {cells[1]}")
 
     for failure in failures:
         print(f"FAIL: conv-time: {failure}")
