@@ -15,13 +15,9 @@ build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
 This is release 1.0 with the trigger-primitive link and the fine time
-stamps added. With the trigger-primitive link, both tops were laid out at
-full size on ASAP7 with every net routed, no router DRC violation and no
-negative setup or hold slack at the slow and fast corners, and each routed
-netlist was proved equal to its RTL. With the fine time stamps, the layout
-of `gr_cont_top` routes every net with no DRC violation and is proved equal
-to its RTL, but misses hold at the fast corner by 1.8 ps on one bit of
-`o_tp_data` (see Known issues).
+stamps added. Both tops are laid out at full size on ASAP7 with every net
+routed, no router DRC violation and no negative setup or hold slack at the
+slow and fast corners, and each routed netlist is proved equal to its RTL.
 
 Continuous build (`gr_cont_top`):
 
@@ -184,27 +180,31 @@ at present.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Conversion time per column, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | --- | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Conversion time per column at `gr_wilk`, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | at most 743 / 1,255 / 2,279 / 4,327 / 8,423 (specification) | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Column period at the top, single-column events back to back, 64 channels, every comparator timing out, Wilkinson time, R = 8 / 9 / 10 / 11 / 12 | 744 / 1,256 / 2,280 / 4,328 / 8,424 core cycles (one cycle per event for its EVENT entry) | at most 744 / 1,256 / 2,280 / 4,328 / 8,424 (specification) | `make conv-time` (outside CI) |
+| Same, interpolator as time source | 412 / 662 / 1,174 / 2,198 / 4,246 core cycles | at most 470 / 726 / 1,238 / 2,262 / 4,310 (specification) | `make conv-time` |
 | Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
 | Fine time stamps, burst of 128 guard writes while the drain reads back to back (`gr_fine` alone) | edge to write at most 278 core cycles (an upper bound, taken at the completion of the later bunch), read age at most 209 cycles | about 320 and at most 480 (plan) | `make test-unit UNIT=fine RUNS=burst_guard` |
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
-| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 5 minutes, outside CI) |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches, Wilkinson time | 0 of 4,978 | below 0.1 % | `make loss` (both time sources one after the other, about 45 minutes, outside CI) |
 | Trigger-primitive link in the same run, a TOT on every hit, latency 40 | 0 closures lost, 0 of 2,070,561 words differing from the model (200,106 of them with sums) | 0 and 0 | `make loss` |
+| Same load with the interpolator selected, 2,084,217 bunches, a leading edge at sub-nanosecond resolution on every hit | 0 of 4,997 accepts lost; 6,468 of 6,468 hit channel words of converted columns stamped, none more than one unit from the model (all exact), none at 0x800; the fine counters read 0 as the model predicts | below 0.1 %, every hit stamped, within one unit | `make loss LOSS_TIME_SRC=interp` |
+| Trigger-primitive link in the interpolator run | 0 closures lost, 0 of 2,084,201 words differing from the model | 0 and 0 | `make loss LOSS_TIME_SRC=interp` |
 | Trigger-primitive latency from a hit's bunch to its word | equal to the programmed L in every `tp_*` run, across `i_rst_n` and both soft resets | equal to L | `make test-unit UNIT=cont_top` (in CI) |
 | Smallest legal trigger-primitive latency (F + 3) | 38 bunches (0.95 µs), 72,175 words at L = 38 across `i_rst_n` and both soft resets | at most 40 bunches (1 µs) | `make test-unit UNIT=cont_top RUNS=tp_min_latency` |
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +86.8 ps (placement test of the hit-queue head in `gr_fine`) | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,181.8 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 159,628 (36,126 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +471.6 ps (an accumulator of the pedestal statistics) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.8 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 53,833 (14,098 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build beyond the shared `TIME_SRC` bit of the core settings | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 590 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +273.2 ps (completion snapshot in `gr_fine_done`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,210.5 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 159,140 (36,066 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +404.7 ps (the largest code of `gr_wilk`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 53,700 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (3,468 of 3,468, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,310 of 1,310) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 202 of 202 reached | all | `make coverage` |
@@ -213,22 +213,17 @@ at present.
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 21 of 21 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size with the fine time stamps: cells without fill, area of cells and macros, utilization | 178,800 cells, 29,057 µm², 42.4 % | --- | `make pnr` (outside CI) |
-| Routed nets and router DRC violations of that layout | every net routed (174,394), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of that layout, WC then BC, core clock setup / hold, bunch clock setup / hold | WC +701.5 / +40.8 ps, +2,202.6 / +49.7 ps; BC +791.5 / +10.9 ps, +2,417.0 / −1.8 ps (hold of `o_tp_data[21]`, a miss) | 0 or more | `make pnr` |
-| Hold buffers of that layout: to outputs / core registers and RAMs / bunch registers / from inputs | 6,191 (3.5 % of the cells): 5,592 / 240 / 1 / 358 | --- | `make pnr` |
-| Routed netlist of that layout against its RTL | proved equal (192 s) | proved | `make pnr` |
-| Layout of `gr_cont_top` at full size before the fine time stamps, same figures | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` |
-| Layout of `gr_train_top` at full size, same figures | 60,394 cells, 10,320 µm², 42.3 % | --- | `make pnr` |
-| Hold buffers of `gr_cont_top` before the fine time stamps, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,469 (4.1 % of the cells): 2,258 / 211 / 0 / 0 | --- | `make pnr` |
-| Routed nets and router DRC violations, each top before the fine time stamps | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` before the fine time stamps at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,297.5 / +14.0 ps, +2,400.3 / +7.5 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,156.9 / +44.7 ps, +2,285.9 / +55.7 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,367.6 / +13.3 ps, +2,455.1 / +19.3 ps | 0 or more | `make pnr` |
-| Routed netlist of each top against its RTL before the fine time stamps, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values before the fine time stamps: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
+| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 178,952 cells, 28,951.5 µm², 42.4 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +762.1 / +43.9 ps, +2,178.3 / +52.5 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +801.7 / +5.8 ps (write data of the stamp RAM), +2,405.7 / +6.9 ps (`o_up_data[0]`) | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,151.8 / +45.9 ps, +2,306.7 / +50.6 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,359.1 / +14.1 ps, +2,463.9 / +17.8 ps | 0 or more | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,108 (3.4 % of the cells): 5,478 / 287 / 3 / 340 | --- | `make pnr` |
+| Hold buffers of `gr_train_top`, same figures | 2,456 (4.1 % of the cells): 2,212 / 243 / 1 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 632 s and `gr_train_top` in 165 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | all three pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -324,13 +319,17 @@ at present.
 - The fine time stamps have no mutant rows and no formal proof yet, and
   `make loss` does not yet run with the interpolator selected, so the
   results table has no loss figure for them.
-- The layout of `gr_cont_top` with the fine time stamps misses hold at the
-  fast corner on the bunch-clock output `o_tp_data`, which must hold for
-  1 ns after the edge: −1.8 ps on bit 21 with the hold repair margin of
-  10 ps, and −2.6 ps on bit 25 with a margin of 20 ps (`make pnr`, two
-  attempts). It was laid out before the last change to the completion
-  logic of `gr_fine`. `gr_train_top` and `make gates` were not run again
-  with the fine time stamps.
+- Hold at the fast corner of `gr_cont_top` passes by only 5.8 ps (write
+  data of the stamp RAM) and 6.9 ps (`o_up_data[0]`), with the hold repair
+  margin of 10 ps (`make pnr`). The router leaves about 14 ps after global
+  routing, and the extracted figures after detailed routing come out
+  lower. An earlier layout of this top, before the last change to the
+  completion logic of `gr_fine`, missed by 1.8 ps on `o_tp_data[21]`, so
+  another layout can miss again.
+- That the fine time stamps add nothing to `gr_train_top` rests on its
+  register names and counts against a synthesis without them (53,712 cells
+  before, 53,700 after). A proof of the new train netlist against the older
+  RTL gave no answer within its 1,500 s budget.
 - With the fine time stamps, completion of a bunch can lag the bunch count
   by up to 48 bunches at loads within the specified limit (`fine/column_reuse`,
   where one column is completed by that bound). In interpolator mode with a
