@@ -9,4 +9,5 @@ rtl/core/gr_fine_store.sv
 rtl/core/gr_fine_done.sv
 rtl/core/gr_fine.sv
 dv/units/fine/fine_model.sv
+dv/units/fine/fine_write_probe.sv
 dv/units/fine/tb_fine_unit.sv

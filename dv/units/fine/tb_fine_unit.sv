@@ -128,6 +128,8 @@ module tb_fine_unit;
   bit reuse_lifo;
   bit sweep_bubbles;
   bit burst_spread;
+  int reserve_columns;
+  int lead_hits;
   real skew_min;
   real skew_max;
   longint burst_bunches[$];
@@ -209,6 +211,10 @@ module tb_fine_unit;
   longint locked_high_since;
   bit locked_timeout_reported;
   longint worst_read_age;
+  longint worst_edge_to_write;
+  int writes_matched;
+  int writes_unmatched;
+  bit drain_trace[$];
 
   // Cover counts
   int cover_stamps;
@@ -425,7 +431,7 @@ module tb_fine_unit;
     return longint'($urandom_range(int'(bunch_period) - 1));
   endfunction
 
-  // Accept the bunches around a lock fall and after a relock, so that their stamps are drained
+  // Accept the bunches around a lock fall, after a relock and after a core reset, so that their stamps are drained
   function automatic bit near_accept(longint index);
     foreach (accept_near[i]) begin
       if (model.ref_edge_ps(index) > accept_near[i] - 2 * bunch_period && model.ref_edge_ps(index) < accept_near[i] + bunch_period)
@@ -439,9 +445,25 @@ module tb_fine_unit;
     return 1'b0;
   endfunction
 
+  // Bunches that take the stamps of a burst or of its lead hits
+  function automatic bit near_burst(longint index);
+    if (is_burst(index) || is_burst(index - 1)) return 1'b1;
+    return lead_hits > 0 && (is_burst(index + 1) || is_burst(index + 2));
+  endfunction
+
   function automatic void make_hits(longint index);
     longint base;
+    int channels[$];
     base = model.ref_edge_ps(index);
+
+    // Lead a burst by guard hits two bunches before it, so that their writes still wait when it comes
+    if (is_burst(index + 2) && lead_hits > 0) begin
+      for (int ch = 0; ch < CHANNELS; ch++) channels.push_back(ch);
+      channels.shuffle();
+      for (int i = 0; i < lead_hits; i++)
+        add_hit(channels[i], base + bunch_period + ps_of_units(real'($urandom_range(58_000)) / 1000.0 - 29.0));
+      return;
+    end
     if (is_burst(index) || chance(burst_permille)) begin
       // Put every edge within 30 units of the next reference, or anywhere in the bunch
       for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -665,10 +687,10 @@ module tb_fine_unit;
   // ---------------------------------------------------------------------------
   // Bunches and column messages
 
-  function automatic int take_free_column();
+  function automatic int take_free_column(bit reserved);
     int index;
     int column;
-    if (free_columns.size() == 0) return -1;
+    if (free_columns.size() <= (reserved ? 0 : reserve_columns)) return -1;
     index = reuse_lifo ? free_columns.size() - 1 : int'($urandom_range(free_columns.size() - 1));
     column = free_columns[index];
     free_columns.delete(index);
@@ -706,12 +728,12 @@ module tb_fine_unit;
     message.data.ts = b.ts;
     message.data.col = col_t'($urandom);
     message.data.valid = 1'b0;
-    if (index < hit_bunches + 2 && (is_burst(index) || is_burst(index - 1) || !chance(blind_permille))) begin
+    if (index < hit_bunches + 2 && (near_burst(index) || !chance(blind_permille))) begin
       int column;
-      column = take_free_column();
+      column = take_free_column(near_burst(index));
       if (column >= 0) begin
         b.column = column;
-        b.accepted = is_burst(index) || is_burst(index - 1) || near_accept(index) || chance(accept_permille);
+        b.accepted = near_burst(index) || near_accept(index) || chance(accept_permille);
         message.data.col = col_t'(column);
         message.data.valid = 1'b1;
       end
@@ -985,6 +1007,59 @@ module tb_fine_unit;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Stamp writes
+
+  // Latest hit read before a write whose stamp for the bunch is the one written
+  function automatic fine_edge stamp_source(longint owner, int channel, int stamp, longint write_cycle);
+    fine_edge found;
+    found = null;
+    if (model.bunches[owner].reference.state != EDGE_LATCHED) return null;
+    for (int j = model.first_hit(channel, model.ref_edge_ps(owner) - 2 * PERIOD); j < model.hits[channel].size(); j++) begin
+      fine_edge h;
+      h = model.hits[channel][j];
+      if (h.time_ps > model.ref_edge_ps(owner + 1) + 2 * PERIOD) break;
+      if (h.state == EDGE_LATCHED && h.read_cycle >= 0 && h.read_cycle < write_cycle &&
+          h.t_model - model.t_ref(owner) == stamp) found = h;
+    end
+    return found;
+  endfunction
+
+  // Cycles from the latch of each written hit to the edge that takes its write into the store
+  function automatic void measure_writes();
+    worst_edge_to_write = 0;
+    writes_matched = 0;
+    writes_unmatched = 0;
+    foreach (fine_probe_pkg::writes[i]) begin
+      fine_probe_pkg::probe_write_t write;
+      longint write_cycle;
+      longint newest;
+      longint owner;
+      fine_edge source;
+      write = fine_probe_pkg::writes[i];
+      write_cycle = cycle_at(write.time_ps);
+      newest = model.bunch_of_time(write.time_ps);
+      if (newest >= model.bunches.size()) newest = model.bunches.size() - 1;
+      owner = -1;
+      for (longint b = newest; b >= 0 && b > newest - 2 * FINE_HIST; b--) begin
+        if (model.bunches[b].ts == write.wr.ts) begin
+          owner = b;
+          break;
+        end
+      end
+      source = owner >= 0 ? stamp_source(owner, int'(write.wr.ch), signed_stamp(write.wr.stamp), write_cycle) : null;
+      if (source == null) begin
+        writes_unmatched++;
+        if (writes_unmatched <= 5)
+          $display("  write of stamp %0d for channel %0d, ts %0d, in cycle %0d matches no hit read before it",
+                   signed_stamp(write.wr.stamp), write.wr.ch, write.wr.ts, write_cycle);
+        continue;
+      end
+      writes_matched++;
+      if (write_cycle - source.latch_cycle > worst_edge_to_write) worst_edge_to_write = write_cycle - source.latch_cycle;
+    end
+  endfunction
+
   function automatic void settle_answers();
     bit answered;
     answered = 1'b0;
@@ -1071,6 +1146,7 @@ module tb_fine_unit;
     if (!in_reset && !msg_ready) fail("o_msg_ready low out of reset");
 
     // Stamp read port
+    drain_trace.push_back(rd_req_valid && !in_reset);
     if (rd_req_valid && !in_reset) begin
       if (rd_req_ready) begin
         grant_request();
@@ -1285,6 +1361,7 @@ module tb_fine_unit;
     released = edge_time(cycle_at($time) + length) + 1;
 
     // Latch some registers across the release and the discard window, and in the two bunches after it
+    accept_near.push_back(released + 6 * PERIOD + bunch_period);
     if (hits_enabled) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (chance(400)) add_hit(ch, released - 2 * PERIOD + $urandom_range(int'(7 * PERIOD)));
@@ -1399,8 +1476,22 @@ module tb_fine_unit;
     reuse_lifo = 1'b0;
     sweep_bubbles = 1'b0;
     burst_spread = 1'b0;
+    reserve_columns = 0;
+    lead_hits = 0;
     skew_min = 0.0;
     skew_max = 6.0;
+  endfunction
+
+  // Bursts alone, every bunch with a message and a column, and the drain reading with no gap
+  function automatic void store_load();
+    hit_permille = 0;
+    burst_permille = 0;
+    erase_min = 20;
+    erase_max = 40;
+    gap_permille = 0;
+    free_max = 0;
+    blind_permille = 0;
+    silent_permille = 0;
   endfunction
 
   function automatic void settings();
@@ -1417,19 +1508,21 @@ module tb_fine_unit;
         share_permille = 250;
       end
       "burst_guard": begin
+        store_load();
         hit_bunches = 170;
-        hit_permille = 0;
-        burst_permille = 0;
         burst_bunches.push_back(30);
         burst_bunches.push_back(80);
         burst_bunches.push_back(130);
         accept_permille = 200;
-        erase_min = 20;
-        erase_max = 40;
-        gap_permille = 0;
-        free_max = 0;
-        blind_permille = 0;
-        silent_permille = 0;
+        reserve_columns = 2;
+      end
+      "drain_back_to_back": begin
+        store_load();
+        hit_bunches = 420;
+        lead_hits = 12;
+        for (int index = 40; index < 400; index += 64) burst_bunches.push_back(index);
+        accept_permille = 300;
+        reserve_columns = 4;
       end
       "clear_edge": begin
         hit_permille = 40;
@@ -1497,8 +1590,10 @@ module tb_fine_unit;
 
   initial begin
     longint deadline;
-    longint burst_edge_to_write;
+    longint burst_complete;
     longint burst_read;
+    longint burst_cycles;
+    longint burst_drain_cycles;
     count_range_t bad_range;
     count_range_t no_bunch_range;
     int hits_total;
@@ -1612,8 +1707,17 @@ module tb_fine_unit;
       end
     end
     if (worst_read_age > FINE_AGE_MAX) fail($sformatf("read age %0d above %0d", worst_read_age, FINE_AGE_MAX));
-    burst_edge_to_write = 0;
+    measure_writes();
+    $display("%0d stamp writes, %0d matched to their hits, worst edge to write %0d cycles", writes_matched + writes_unmatched,
+             writes_matched, worst_edge_to_write);
+
+    // Without a lock loss or a core soft reset every write comes from a hit the model knows
+    if (writes_unmatched > 0 && model.lock_falls.size() == 0 && model.reset_releases.size() == 1)
+      fail($sformatf("%0d stamp writes match no hit", writes_unmatched));
+    burst_complete = 0;
     burst_read = 0;
+    burst_cycles = 0;
+    burst_drain_cycles = 0;
     foreach (burst_bunches[i]) begin
       longint first_latch;
       longint last_read;
@@ -1634,8 +1738,14 @@ module tb_fine_unit;
       later = burst_bunches[i] + 1;
       if (!done_cycle.exists(later)) begin
         fail($sformatf("burst after bunch %0d: the later bunch was never complete", burst_bunches[i]));
-      end else if (done_cycle[later] - first_latch > burst_edge_to_write) begin
-        burst_edge_to_write = done_cycle[later] - first_latch;
+      end else begin
+        if (done_cycle[later] - first_latch > burst_complete) burst_complete = done_cycle[later] - first_latch;
+
+        // Count the cycles in which the drain wanted the port until the burst was complete
+        for (longint k = first_latch; k < done_cycle[later] && k < drain_trace.size(); k++) begin
+          burst_cycles++;
+          burst_drain_cycles += drain_trace[k];
+        end
       end
       if (last_read - first_latch > burst_read) burst_read = last_read - first_latch;
     end
@@ -1722,14 +1832,16 @@ module tb_fine_unit;
         require("stamps in the guard after the next edge", cover_guard_after);
         require("stamps placed by the guard in the neighbouring bunch", cover_both_bunches);
       end
-      "burst_guard": begin
+      "burst_guard", "drain_back_to_back": begin
         require("stamps placed by the guard in the neighbouring bunch", cover_both_bunches);
         require("read cycles lost to the writes", cover_lost_turns);
         require("read requests back to back", cover_back_to_back);
-        $display("edge to write is bounded by the completion of the later bunch of each burst");
-        $display("figure edge_to_write: %0d", burst_edge_to_write);
+        $display("burst read within %0d cycles of its first edge and complete within %0d", burst_read, burst_complete);
+        $display("drain requests in %0d of the %0d cycles from the first edge of each burst to its completion",
+                 burst_drain_cycles, burst_cycles);
+        if (writes_matched == 0) fail("no stamp write measured");
+        $display("figure edge_to_write: %0d", worst_edge_to_write);
         $display("figure read_age: %0d", worst_read_age);
-        $display("burst read within %0d cycles of its first edge", burst_read);
       end
       "clear_edge": begin
         require("edges lost in a clear", cover_lost_clear);
@@ -1769,12 +1881,7 @@ module tb_fine_unit;
         require("messages in the first cycle after a reset", cover_first_message);
         require("columns emptied by a reset", cover_owner_cleared);
         require("edges latched in the window after a reset", cover_reset_window);
-`ifdef VERILATOR
-        // The stimulus drawn in this build stamps no edge after the window
-        show("stamps of edges latched after the reset window", cover_stamp_after_reset);
-`else
         require("stamps of edges latched after the reset window", cover_stamp_after_reset);
-`endif
       end
       "overload": begin
         require("edges lost while full", cover_lost_full);
