@@ -500,6 +500,9 @@ module tb_cont_top;
         end
         8'h03: begin
           if (data[1:0] != 0) u_rx.soft_reset_written();
+`ifdef GR_FINE
+          u_fine.soft_reset_written(data[1:0]);
+`endif
           if (probe_sreset && data[1:0] != 0) begin
             logic [511:0] expected = '0;
             logic [511:0] mask = '0;
@@ -843,6 +846,12 @@ module tb_cont_top;
     $display("FAIL: cont_top %s (%0d errors)", case_name, total_errors());
     $fatal(1, "cont_top failed");
   endfunction
+
+  // Stamps of a run whose trigger-primitive link sends sums as well
+  final begin
+    if (u_tp_rx.data_words > 0 && fine_stamps_exact + fine_stamps_near > 0)
+      $display("  cover fine_with_tp_link: %0d", fine_stamps_exact + fine_stamps_near);
+  end
 
   // Stop a run that does not end
   always @(posedge clk_bx) begin

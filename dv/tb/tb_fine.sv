@@ -107,7 +107,21 @@ module tb_fine
   int cover_edge_at_reset_exit = 0;
   int cover_drain_wait = 0;
   int cover_hit_without_column = 0;
+  int cover_hit_before_bunch_edge = 0;
+  int cover_hit_after_bunch_edge = 0;
+  int cover_relock = 0;
+  int cover_bunch_sreset_first_hit = 0;
+  int cover_rst_n_in_traffic = 0;
   longint reset_exit_ps = -1_000_000;
+
+  // Rising bunch edges, a bunch soft reset waiting for its first column, and latches since i_rst_n
+  longint last_bunch_edge_ps = -1_000_000;
+  bit bunch_sreset_pending = 1'b0;
+  bit bunch_sreset_gap = 1'b0;
+  int bunch_sreset_first = -1;
+  int hits_in_bunch[int];
+  int latches_since_reset = 0;
+  bit random_start = 1'b0;
 
   initial begin
     o_fine_ready = '0;
@@ -175,6 +189,7 @@ module tb_fine
       begin
         #(delay);
         if (!level && o_fine_lock && i_rst_n) cover_lock_loss++;
+        if (level && !o_fine_lock && i_rst_n) cover_relock++;
         if (!level && o_fine_lock) lock_fall_ps = now_ps();
         o_fine_lock = level;
         lock_level = level;
@@ -242,6 +257,19 @@ module tb_fine
     end
     if (i_running && !i_col_sel_en) cover_hit_without_column++;
     if (time_ps - reset_exit_ps <= core_ps) cover_edge_at_reset_exit++;
+    if (time_ps - last_bunch_edge_ps < core_ps) cover_hit_after_bunch_edge++;
+    if (last_bunch_edge_ps + longint'(BUNCH_PERIOD / 1ps) - time_ps < core_ps) cover_hit_before_bunch_edge++;
+    if (i_bunch == bunch_sreset_first) cover_bunch_sreset_first_hit++;
+    if (bunch_sreset_pending) hits_in_bunch[i_bunch] = hits_in_bunch.exists(i_bunch) ? hits_in_bunch[i_bunch] + 1 : 1;
+    latches_since_reset++;
+  endfunction
+
+  // A bunch soft reset takes the column selects away until its handshake ends
+  function automatic void soft_reset_written(logic [1:0] bits);
+    if (bits[0]) begin
+      bunch_sreset_pending = 1'b1;
+      bunch_sreset_gap = 1'b0;
+    end
   endfunction
 
   // Clear a register in the cycle that starts at an edge, with its ready line falling within 1 ns
@@ -315,6 +343,31 @@ module tb_fine
   end
 
   always @(i_bunch) bunch_start[i_bunch] = now_ps();
+
+  always @(posedge i_clk_bx) last_bunch_edge_ps = now_ps();
+
+  // Find the first bunch with a column after a bunch soft reset, once its selects have stopped
+  always @(negedge i_clk_bx) begin
+    if (bunch_sreset_pending && i_running && !i_col_sel_en) bunch_sreset_gap = 1'b1;
+    if (bunch_sreset_pending && bunch_sreset_gap && i_col_sel_en) begin
+      bunch_sreset_pending = 1'b0;
+      bunch_sreset_first = i_bunch;
+      if (hits_in_bunch.exists(i_bunch)) cover_bunch_sreset_first_hit += hits_in_bunch[i_bunch];
+      hits_in_bunch.delete();
+      $display("%0t bunch %0d: first column after a bunch soft reset", $realtime, i_bunch);
+    end
+  end
+
+  // Count i_rst_n pulled while edges arrive
+  always @(negedge i_rst_n) begin
+    if (i_checks_on && latches_since_reset > 0) cover_rst_n_in_traffic++;
+    latches_since_reset = 0;
+  end
+
+  // Note a random register state that shows at the pins before the first release of i_rst_n
+  always @(posedge i_clk_core) begin
+    if (!i_checks_on && !$isunknown(i_fine_count_rise) && i_fine_count_rise != '0) random_start = 1'b1;
+  end
 
   // Core cycle: the pins that the block drives during the cycle that starts at this edge
   always @(posedge i_clk_core) begin
@@ -478,6 +531,26 @@ module tb_fine
     $display("  cover fine_stamp_after_next_reference: %0d", fine_stamps_beyond);
     $display("  cover fine_time_src_both_ways: %0d",
              fine_source_rises < fine_source_falls ? fine_source_rises : fine_source_falls);
+    show("fine_hit_before_bunch_edge", cover_hit_before_bunch_edge);
+    show("fine_hit_after_bunch_edge", cover_hit_after_bunch_edge);
+    show("fine_relock", cover_relock);
+    show("fine_bunch_sreset_first_hit", cover_bunch_sreset_first_hit);
+    show("fine_rst_n_in_traffic", cover_rst_n_in_traffic);
+    show("fine_stamp_checked", fine_stamps_exact + fine_stamps_near);
+    show("fine_counters_read", fine_counters_read());
+    show("fine_stamp_after_random_start", random_start || $test$plusargs("random_state") ?
+                                          fine_stamps_exact + fine_stamps_near : 0);
   end
+
+  // Print a cover point only once it is reached, because every printed point must be reached over the runs
+  function automatic void show(string name, int count);
+    if (count > 0) $display("  cover %s: %0d", name, count);
+  endfunction
+
+  function automatic int fine_counters_read();
+    int count = 0;
+    foreach (fine_counter_checked[index]) count += int'(fine_counter_checked[index]);
+    return count;
+  endfunction
 
 endmodule
