@@ -93,7 +93,7 @@ require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
 
 .PHONY: help ci test test-unit verilate-unit lint elab model mutants mutants-unit mutants-draw \
   stats-k10 train-full synth tmr-check gates pnr equiv coverage formal formal-faults versions clean \
-  loss mutants-eqy
+  loss mutants-eqy fine-bounds
 
 help:
 	@echo "make ci                      lint, test, elab, formal, formal-faults, coverage and the mutants of MUTANT_UNITS"
@@ -107,6 +107,7 @@ help:
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
 	@echo "make loss                    continuous loss target over 2 million bunches (outside CI)"
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
+	@echo "make fine-bounds             edge to write and read age of the fine time stamps against their bounds"
 	@echo "make train-full              full-memory train conversion and readout targets (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
 	@echo "make formal                  every proof in dv/formal, with the depth of each bounded one"
@@ -285,6 +286,29 @@ loss:
 	echo "loss: accepts lost $$accepts, closures lost $$1, mismatching link words $$2"; \
 	if [ "$$1" != 0 ] || [ "$$2" != 0 ]; then echo "FAIL: make loss (closures lost or link words differ)"; exit 1; fi; \
 	echo "PASS: make loss"
+
+# Bounds of the fine time stamps: the worst edge to write and read age of the
+# burst run and the back-to-back drain run of the gr_fine unit
+FINE_BOUNDS_RUNS := burst_guard drain_back_to_back
+FINE_EDGE_TO_WRITE_MAX := 320
+FINE_READ_AGE_MAX := 480
+fine-bounds:
+	@status=0; \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run fine --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	  --jobs $(JOBS) --runs $$(echo $(FINE_BOUNDS_RUNS) | tr ' ' ',') || status=1; \
+	for run in $(FINE_BOUNDS_RUNS); do \
+	  log=$(BUILD)/test/fine/$$run.log; \
+	  edge=$$(sed -n 's/^figure edge_to_write: \([0-9][0-9]*\)$$/\1/p' $$log 2>/dev/null | tail -1); \
+	  age=$$(sed -n 's/^figure read_age: \([0-9][0-9]*\)$$/\1/p' $$log 2>/dev/null | tail -1); \
+	  if [ -z "$$edge" ] || [ -z "$$age" ]; then \
+	    echo "  FAIL  fine/$$run: figures missing from $$log"; status=1; continue; \
+	  fi; \
+	  verdict=PASS; \
+	  if [ $$edge -gt $(FINE_EDGE_TO_WRITE_MAX) ] || [ $$age -gt $(FINE_READ_AGE_MAX) ]; then verdict=FAIL; status=1; fi; \
+	  echo "  $$verdict  fine/$$run: edge to write at most $$edge core cycles (bound $(FINE_EDGE_TO_WRITE_MAX)), read age at most $$age (bound $(FINE_READ_AGE_MAX))"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make fine-bounds"; else echo "FAIL: make fine-bounds"; fi; \
+	exit $$status
 
 # Pedestal statistics over 1,024 events (K = 10) at the top, read back
 # through the indirect window and checked against NumPy (outside CI)
