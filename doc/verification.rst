@@ -1307,8 +1307,13 @@ exactly. The DLL skew stays within the limit of 6 units in every run.
        units and bubbles on hits and references
      - passes
    * - ``burst_guard``
-     - a burst on every channel inside the guard in three bunches
-     - passes
+     - a burst on every channel inside the guard in three bunches, with no
+       other hit, while the drain reads back to back
+     - passes, see `Bounds of the fine time stamps`_
+   * - ``drain_back_to_back``
+     - six such bursts, each led by guard hits on 12 channels two bunches
+       before it, while the drain reads back to back
+     - passes, see `Bounds of the fine time stamps`_
    * - ``clear_edge``, ``full_reg``
      - edges at the end of a clear, and second edges on full registers
      - passes
@@ -1323,7 +1328,7 @@ exactly. The DLL skew stays within the limit of 6 units in every run.
      - passes
    * - ``sreset``
      - four core soft resets with edges across the release and after the
-       discard window
+       discard window, the bunches after the window accepted
      - passes
    * - ``overload``
      - bursts on every channel in 15 % of 400 bunches, about twice the load
@@ -1333,6 +1338,61 @@ exactly. The DLL skew stays within the limit of 6 units in every run.
 The overload run checks that every written stamp is right, that no
 assertion fires, and that every column is complete within the write-queue
 drain (24 cycles) of the bunch count reaching its bunch plus 48.
+
+Bounds of the fine time stamps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench binds a probe to the write port of ``gr_fine_store``
+(``fine_write_probe.sv``) and matches every write to the hit read before it
+whose stamp it carries. The edge to write of a hit is the number of core
+cycles from the cycle of its latch to the edge that takes its write into
+the store. The read age is counted from the cycle of the latch to three
+cycles after the register's select. Every run prints its worst
+edge to write and its worst read age. A run without a lock loss or a core
+soft reset fails when a write matches no hit.
+
+Run the two runs that load the store port most and compare their figures
+with the bounds of 320 cycles from an edge to its write and 480 cycles of
+read age:
+
+.. code-block:: text
+
+   make fine-bounds
+
+The target fails when a run fails, when a figure is missing from its log or
+when a figure is above its bound. In both runs every bunch that takes a
+burst's stamps is accepted and kept a column, and the drain reads every
+channel of its columns with no gap. Accepts of 20 % or 30 % of the other
+bunches keep completed columns queued, so the drain wants the port in about
+98 % of the cycles from a burst's first edge to its completion, and the
+writes get one turn in two. These choices make the figures worst:
+
+* A burst inside the guard gives two writes per hit, so 128 writes pass
+  the port at one in two cycles after the first hits are placed.
+* In ``drain_back_to_back`` the 24 writes of the lead hits are still
+  queued when the burst arrives, so the burst's last write comes about 48
+  cycles later. The 152 writes stay below the load limit of 4.8 writes per
+  bunch clock over 32 bunches (153.6). Lead hits one bunch before the burst
+  leave registers full, so the burst loses edges and the figures drop.
+* Reads pause while the queues are full, so the read age grows with the
+  writes waiting ahead of the burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Run
+     - Edge to write, worst
+     - Read age, worst
+     - Bound
+   * - ``burst_guard``
+     - 273 cycles
+     - 212 cycles
+     - 320 and 480 cycles
+   * - ``drain_back_to_back``
+     - 303 cycles
+     - 236 cycles
+     - 320 and 480 cycles
 
 Fine time stamps at the top
 ---------------------------
@@ -1568,7 +1628,9 @@ up. Each one ends by reading the counters,
 Cover points
 ~~~~~~~~~~~~
 
-``tb_fine`` prints these at the end of every run.
+``tb_fine`` prints these at the end of every run, the points from
+``fine_hit_before_bunch_edge`` on only once they are reached, and
+``tb_cont_top`` prints ``fine_with_tp_link``.
 
 .. list-table::
    :header-rows: 1
@@ -1619,6 +1681,40 @@ Cover points
      - the time source of a frame differs from the one before, counted as
        the lesser of the two directions
      - ``fine_time_src``
+   * - ``fine_hit_before_bunch_edge``, ``fine_hit_after_bunch_edge``
+     - a hit edge comes within one core period before or after a rising
+       bunch edge
+     - ``fine_edge``, ``fine_burst``
+   * - ``fine_relock``
+     - the lock rises again after a loss, after ``i_rst_n``
+     - ``fine_lock``
+   * - ``fine_bunch_sreset_first_hit``
+     - a hit edge comes in the first bunch that selects a column after a
+       bunch soft reset has stopped the selects
+     - ``fine_sreset_bunch``
+   * - ``fine_rst_n_in_traffic``
+     - ``i_rst_n`` falls after hit edges have come since the last reset
+     - ``fine_reset``
+   * - ``fine_stamp_checked``
+     - a received stamp matches, counted for random traffic with accepts
+       and every other run
+     - every ``fine_*`` run
+   * - ``fine_counters_read``
+     - a read of the fine counters is checked against the model's bounds
+     - every ``fine_*`` run
+   * - ``fine_stamp_after_random_start``
+     - a received stamp matches in a run that starts from a random register
+       state, seen at ``o_fine_count_rise`` before the first release of
+       ``i_rst_n`` or asked for by ``+random_state``
+     - ``fine_random_state``
+   * - ``fine_with_tp_link``
+     - a received stamp matches in a run whose trigger-primitive link sends
+       data words
+     - ``fine_tp``
+
+The Verilator build starts every run from zeros, so there
+``fine_stamp_after_random_start`` counts on ``+random_state`` alone, and
+only the simulator run starts ``fine_random_state`` from a random state.
 
 Model self-tests
 ~~~~~~~~~~~~~~~~
