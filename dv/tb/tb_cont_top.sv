@@ -74,7 +74,7 @@ module tb_cont_top;
   int i2c_errors;
   int rx_errors;
   int tp_errors;
-  int fine_errors = 0;
+  int fine_errors;
   int frames;
   int accepts;
   int resyncs;
@@ -309,6 +309,8 @@ module tb_cont_top;
       .o_fine_lock       (fine_lock),
       .o_errors          (fine_errors)
   );
+`else
+  assign fine_errors = 0;
 `endif
 
   function automatic void error(string text);
