@@ -155,6 +155,7 @@ checks above:
 | `make gates` | `cont_top/smoke` and `train_top/smoke` on the synthesized netlists, started from unknown values |
 | `make model` | the Murphi models (Debian package `rumur`) |
 | `make loss`, `make stats-k10`, `make train-full` | the long target runs |
+| `make conv-time`, `make fine-bounds` | the column period at the top for both time sources, and the bounds of the fine time stamps |
 
 To run one unit, give its folder under `dv/units/`:
 
@@ -184,7 +185,7 @@ at present.
 | Column period at the top, single-column events back to back, 64 channels, every comparator timing out, Wilkinson time, R = 8 / 9 / 10 / 11 / 12 | 744 / 1,256 / 2,280 / 4,328 / 8,424 core cycles (one cycle per event for its EVENT entry) | at most 744 / 1,256 / 2,280 / 4,328 / 8,424 (specification) | `make conv-time` (outside CI) |
 | Same, interpolator as time source | 412 / 662 / 1,174 / 2,198 / 4,246 core cycles | at most 470 / 726 / 1,238 / 2,262 / 4,310 (specification) | `make conv-time` |
 | Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
-| Fine time stamps, burst of 128 guard writes while the drain reads back to back (`gr_fine` alone) | edge to write at most 278 core cycles (an upper bound, taken at the completion of the later bunch), read age at most 209 cycles | about 320 and at most 480 (plan) | `make test-unit UNIT=fine RUNS=burst_guard` |
+| Fine time stamps at `gr_fine`, worst edge to write at the store's write port and worst read age: a burst of 128 guard writes while the drain reads back to back (`burst_guard`), and six such bursts led by queued guard writes at the load limit (`drain_back_to_back`) | edge to write 273 and 303 core cycles, read age 212 and 236 cycles | about 320 and at most 480 (plan) | `make fine-bounds` (outside CI; both runs are also in CI) |
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
@@ -311,10 +312,11 @@ at present.
 - `make ci` runs its steps one after another and takes about an hour on
   eight cores, over the half-hour aim, most of it in the Verilator builds
   and runs of the coverage step (`make ci`, `make coverage`).
-- In its Verilator build the `fine/sreset` run draws a stimulus in which no
-  edge latched after the discard window of a core soft reset is stamped, so
-  the cover point of such stamps is required only in the simulator run
-  (`make test-unit UNIT=fine RUNS=sreset`) and is not in the test plan.
+- The Verilator builds start from zeros and ignore `+random_state`, so the
+  `fine_random_state` run reaches its random start only in the simulator,
+  and its cover point counts the option in the Verilator build.
+- The edge-to-write figure of 303 core cycles at the load limit leaves 17
+  cycles to the plan's figure of about 320 (`make fine-bounds`).
 
 - The fine time stamps have no mutant rows and no formal proof yet, and
   `make loss` does not yet run with the interpolator selected, so the
