@@ -2,7 +2,9 @@
 
 module gr_fine_done
   import gr_pkg::*;
-(
+#(
+    parameter int CHANNELS = CONT_CHANNELS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -12,9 +14,9 @@ module gr_fine_done
     input ts_t  i_ref_ts,
 
     // Pending registers and selects
-    input logic [CONT_CHANNELS-1:0] i_pending,
-    input logic                     i_sel_valid,
-    input ch_t                      i_sel,
+    input logic [CHANNELS-1:0] i_pending,
+    input logic                i_sel_valid,
+    input ch_t                 i_sel,
 
     // Marker requests
     output logic o_marker_req,
@@ -30,7 +32,7 @@ module gr_fine_done
     output ts_t  o_done_ts
 );
 
-  localparam int HITS = CONT_CHANNELS;
+  localparam int HITS = CHANNELS;
   localparam int REF_AHEAD = 2;
   localparam int WRAP_BIT = TS_W - 1;
 

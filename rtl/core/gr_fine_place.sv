@@ -2,7 +2,9 @@
 
 module gr_fine_place
   import gr_pkg::*;
-(
+#(
+    parameter int WQ_DEPTH = FINE_WQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -25,7 +27,7 @@ module gr_fine_place
     output logic o_cnt_no_bunch
 );
 
-  localparam int WQ_PTR_W = $clog2(FINE_WQ_DEPTH);
+  localparam int WQ_PTR_W = $clog2(WQ_DEPTH);
   localparam int WQ_COUNT_W = WQ_PTR_W + 1;
   localparam int SIGN_BIT = FINE_TIME_W - 1;
   localparam logic signed [FINE_TIME_W-1:0] STAMP_LOW = FINE_TIME_W'(FINE_STAMP_MIN);
@@ -87,7 +89,7 @@ module gr_fine_place
   logic stage_push_first_r;
   logic stage_push_second_r;
 
-  wq_entry_t queue_r[FINE_WQ_DEPTH];
+  wq_entry_t queue_r[WQ_DEPTH];
   wq_ptr_t wr_ptr_r;
   wq_ptr_t rd_ptr_r;
   wq_count_t count_r;
@@ -216,7 +218,7 @@ module gr_fine_place
       wr_ptr_r <= wr_ptr_r + wq_ptr_t'(stage_push_first_r) + wq_ptr_t'(stage_push_second_r);
       rd_ptr_r <= rd_ptr_r + wq_ptr_t'(head_pop);
       count_r  <= count_nxt;
-      ready_r  <= (wq_count_t'(FINE_WQ_DEPTH) - count_nxt) >= held_nxt;
+      ready_r  <= (wq_count_t'(WQ_DEPTH) - count_nxt) >= held_nxt;
     end
   end
 
@@ -231,19 +233,19 @@ module gr_fine_place
   // Assertions
 
   initial begin
-    if ((1 << WQ_PTR_W) != FINE_WQ_DEPTH) begin
+    if ((1 << WQ_PTR_W) != WQ_DEPTH) begin
       $fatal(1, "gr_fine_place: write queue depth must be a power of two");
     end
   end
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(count_r) + int'(stage_push_first_r)
-      + int'(stage_push_second_r) - int'(head_pop)) <= FINE_WQ_DEPTH)
+      + int'(stage_push_second_r) - int'(head_pop)) <= WQ_DEPTH)
   else $error("gr_fine_place: write queue overflow");
 
   a_pop_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (int'(count_r)
-      + int'(stage_push_first_r) + int'(stage_push_second_r) + HIT_WRITES) <= FINE_WQ_DEPTH)
+      + int'(stage_push_first_r) + int'(stage_push_second_r) + HIT_WRITES) <= WQ_DEPTH)
   else $error("gr_fine_place: hit popped without room for its writes behind the push stage");
 
   a_stage_second_after_first :

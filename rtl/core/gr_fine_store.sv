@@ -2,7 +2,10 @@
 
 module gr_fine_store
   import gr_pkg::*;
-(
+#(
+    parameter int COLUMNS  = CONT_COLUMNS,
+    parameter int CHANNELS = CONT_CHANNELS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -28,10 +31,10 @@ module gr_fine_store
     output colmask_t o_col_done
 );
 
-  localparam int COLUMNS = CONT_COLUMNS;
-  localparam int CHANNELS = CONT_CHANNELS;
   localparam int ENTRIES = COLUMNS * CHANNELS;
-  localparam int ADDR_W = COL_W + CH_W;
+  localparam int COL_BITS = $clog2(COLUMNS);
+  localparam int CH_BITS = $clog2(CHANNELS);
+  localparam int ADDR_W = COL_BITS + CH_BITS;
 
   typedef enum logic {
     TURN_READ  = 1'b0,
@@ -116,7 +119,7 @@ module gr_fine_store
   // Stamp RAM
 
   assign ram_en = write_now || access_read_r;
-  assign ram_addr = {access_r.col, access_r.ch};
+  assign ram_addr = {access_r.col[COL_BITS-1:0], access_r.ch[CH_BITS-1:0]};
 
   gr_ram_sp #(
       .WIDTH(FINE_STAMP_W),
