@@ -11,6 +11,10 @@ rtl/bx/gr_l1m_stream.sv
 rtl/bx/gr_l1m.sv
 rtl/bx/gr_dchain.sv
 rtl/bx/gr_tplink.sv
+rtl/cells/gr_ram_sp.sv
+rtl/core/gr_fine_place.sv
+rtl/core/gr_fine_store.sv
+rtl/core/gr_fine_done.sv
 dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
@@ -18,6 +22,9 @@ dv/formal/formal_l1m_order.sv
 dv/formal/formal_l1m_colmgr.sv
 dv/formal/formal_dchain.sv
 dv/formal/formal_tplink.sv
+dv/formal/formal_fine.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv
 dv/units/formal_harness/tb_formal_tplink.sv
+dv/units/formal_harness/tb_formal_fine.sv
+dv/units/formal_harness/tb_formal_fine_wide.sv
