@@ -1718,12 +1718,19 @@ assertions fails on a deliberate bug.
        ``p_steady``
      - unbounded (k-induction, length 1)
      - 10 s
+   * - ``formal_fine``
+     - ``gr_fine_store``, ``gr_fine_place`` and ``gr_fine_done``, 2 columns,
+       2 hit registers, a 4-entry write queue, a read stream of 1
+     - ``p_owned``, ``p_cleared``, ``p_drain_complete``, with 14 invariants
+     - unbounded (k-induction, length 1)
+     - 396 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
 running. ``formal_tplink`` was timed alone the same way
-(``FORMAL_JOBS=dv/formal/formal_tplink.sby``). ``formal_l1m_order_small`` is
-the longest job. The target was not timed with all ten jobs at once.
+(``FORMAL_JOBS=dv/formal/formal_tplink.sby``), and so was ``formal_fine``,
+which took 288 s of processor time. ``formal_fine`` is
+the longest job. The target was not timed with all eleven jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -2005,6 +2012,140 @@ when it saw no entry of another tag, no bunch described again after a
 latency increase, no word at a steady setting, no data word of a watched
 bunch or no soft reset.
 
+Fine stamp store
+~~~~~~~~~~~~~~~~
+
+``formal_fine`` takes the three units of ``gr_fine`` that hold a column's
+stamps from its message to its drain: the store with the owner and valid
+bits of each column, the placement with its write queue, and the
+completion. ``gr_fine_read`` and ``gr_fine_hist`` are left out. The harness
+stands in for them with a model of the hit registers and of the read stream
+between the selects and the head of the hit queue, and the drain is free.
+The store, the placement and the completion take their sizes as parameters
+(``COLUMNS``, ``CHANNELS`` and ``WQ_DEPTH``, which default to
+``CONT_COLUMNS``, ``CONT_CHANNELS`` and ``FINE_WQ_DEPTH``), and the RAM is
+the behavioural model of ``gr_ram_sp`` at the small size.
+
+The harness labels every edge with the earliest bunch it can be written for,
+so a hit labelled ``e`` may take stamps for ``e`` and ``e + 1``. These
+inputs are free in every cycle, within the rules of the interface
+specification:
+
+* the copy of the bunch count, which steps by one at most once in 8 core
+  cycles (384 MHz against 40 MHz, less the synchronizer's jitter);
+* one column message per bunch, for the bunch the copy shows, with any
+  column or none;
+* one reference pairing per bunch at most, for the bunch the copy shows or
+  the one before, each later than the last;
+* an edge into an empty register, labelled with a bunch that the completion
+  cannot have reached yet: the copy is at most three bunches on and no
+  reference of the bunch two later has been paired in the last 8 bunches.
+  A register with an edge is pending from the next cycle until it is read;
+* the pending bits of the other registers (hold-off), selects of pending
+  registers, each read kept or discarded, and the acknowledge of a marker
+  request in a slot that selects no register;
+* the hit queue's head, presented or not. A hit's candidates are free, but
+  a candidate that can take a stamp is the hit's bunch or the next one,
+  inside the 32 bunches of the history, and names the watched column only
+  for a bunch whose message named it;
+* drain reads of columns whose done bit is set, never of the column named
+  by a message in the same cycle;
+* core soft resets, which empty the read stream and drop the edges held.
+
+Every edge is read, every stream item placed and every marker request
+acknowledged within 63 bunches, which the read-age bound of the
+specification covers. The harness watches one column and one channel,
+chosen freely and held constant.
+
+.. list-table:: Fine stamp store properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_owned``
+     - A stamp written into the watched column belongs to the bunch that
+       owns the column once the message of the same cycle, if any, has been
+       applied.
+   * - ``p_cleared``
+     - An entry of the watched column is valid only if a stamp was written
+       into it after the column's last message, so the message clears the
+       valid bits before any stamp of its bunch is written.
+   * - ``p_drain_complete``
+     - Once a drain has read the watched column, no stamp is written into it
+       until its next message. A stamp after the first read would mean that
+       the drain started before the bunch was complete.
+
+The proof runs at 2 columns, 2 hit registers, a write queue of 4 entries
+and a read stream of 1 entry. At this size a column can be reopened while
+late stamps of its previous bunch wait, and a drain can follow the
+completion of its bunch within a few cycles. The bunch count, the history length and the completion
+limits (``FINE_DONE_AGE`` and ``FINE_DONE_LAG``) are those of the design.
+The induction holds because the harness, built with ``INDUCTION`` set, also
+asserts the invariants below. They state that every stamp in flight is for
+a bunch that is not yet complete, is too old to be looked up, or does not
+own the watched column, and that the reads behind a marker are for later
+bunches.
+
+.. list-table:: Fine stamp store invariants
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Check
+   * - ``q_count``, ``q_fresh``
+     - The counters and pointers of the queue and the stream lie in their
+       ranges, the queue leaves room for the writes of a hit taken, and in
+       the first cycle out of reset every unit is empty.
+   * - ``q_done``
+     - The next bunch to complete and the tracked bunch lie 1 to 48 bunches
+       behind the count, and no edge of the tracked bunch can still latch.
+   * - ``q_ref``, ``q_requested``, ``q_closed``
+     - The harness follows the last pairing as the completion does, no edge
+       can latch for the last bunch whose marker was requested, nor for the
+       bunch completed last.
+   * - ``q_watch``
+     - The harness follows the owner of the watched column, a drained column
+       is done, and the owner of a column that is not done has not been
+       completed yet.
+   * - ``q_queue``, ``q_order``, ``q_time``, ``q_access``
+     - Every write in the push stage, the queue and the store's access
+       register is at most 33 bunches old plus the steps it waited, and is
+       not for the completed owner of the watched column. The markers are in
+       bunch order and every write behind a marker is for a later bunch. An
+       entry that waited ``c`` cycles at place ``p`` of the queue has
+       ``c + 2p`` below 2 ``WQ_DEPTH``, because the store gives the queue
+       every second contested cycle.
+   * - ``q_stream``, ``q_held``
+     - No hit in the stream or in a register can give a stamp to the
+       completed owner of the watched column, every hit and register behind
+       a marker is for a later bunch, and a register of the tracked bunch is
+       in the completion's snapshot.
+
+PDR gave no answer in 15 minutes at 4 columns, 4 registers, a stream of 2
+and the write queue of the design, nor in 24 minutes at 2 columns, 2
+registers and a stream of 1. With the invariants, Yices gave no answer in
+15 minutes at the larger size, nor Bitwuzla in 10 minutes with a write
+queue of 4, so the job runs on Bitwuzla at the small size.
+
+The proof leaves out the tap decode, the bunch pairing and the candidate
+lookup, whose results are free within the rules above, and the values of
+the stamps. The ready synchronizers are not modelled: a register is
+pending from the cycle after its edge, which the completion rule allows
+for with its margin of two bunches. The ``fine`` unit runs check these
+against the model of the interpolator.
+
+The simulator twin (``tb_formal_fine``) drives one harness for each column,
+each on its own channel, with the same stimulus, checks the stimulus
+against the rules, and checks the three properties and the 14 invariants.
+``fine_1`` runs 100,000 cycles at the size of the proof. ``fine_2`` reads
+the registers slowly against many edges, beyond the load limit, so most
+bunches are completed late. ``fine_wide`` (``tb_formal_fine_wide``) runs
+the harness at 4 columns, 4 registers, a stream of 2 and the write queue of
+the design. Each run reports its messages, edges, markers, completions,
+drains and resets, and the stamps written, dropped and cleared in the
+watched columns, and fails if it saw too few.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -2031,6 +2172,11 @@ at its small size and depth 10, which no target runs, shows
 steps. For ``unknown_number`` and ``record_count`` it gave no answer within
 400 s. The six link faults leave ``formal_tplink`` unproved, because its
 induction step fails.
+The three fine stamp faults leave ``formal_fine`` unproved, because its
+induction step fails, on ``p_owned``, ``p_cleared`` and ``q_held`` in
+turn. A bounded run of that harness at its small
+size, which no target runs, shows them as failed properties at steps 8, 9
+and 14.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -2104,6 +2250,16 @@ induction step fails.
    * - ``word_in_reset``
      - a reset edge loads the next word instead of the idle word
      - ``a_reset_idle``
+   * - ``owner_same_cycle``
+     - a write ignores a message for its column in the same cycle
+     - ``a_owned``
+   * - ``valid_kept``
+     - a column message keeps the valid bits of its column
+     - ``a_cleared``
+   * - ``point_early``
+     - a bunch's completion starts when the reference of the next bunch is
+       paired, not of the bunch after it
+     - ``a_drain_complete``
 
 Equivalence of the routed netlists
 ----------------------------------
