@@ -2126,7 +2126,8 @@ PDR gave no answer in 15 minutes at 4 columns, 4 registers, a stream of 2
 and the write queue of the design, nor in 24 minutes at 2 columns, 2
 registers and a stream of 1. With the invariants, Yices gave no answer in
 15 minutes at the larger size, nor Bitwuzla in 10 minutes with a write
-queue of 4, so the job runs on Bitwuzla at the small size.
+queue of 4. At the small size Yices and Boolector gave no answer within 8
+minutes, so the job runs on Bitwuzla.
 
 The proof leaves out the tap decode, the bunch pairing and the candidate
 lookup, whose results are free within the rules above, and the values of
