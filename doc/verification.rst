@@ -2079,8 +2079,9 @@ chosen freely and held constant.
 The proof runs at 2 columns, 2 hit registers, a write queue of 4 entries
 and a read stream of 1 entry. At this size a column can be reopened while
 late stamps of its previous bunch wait, and a drain can follow the
-completion of its bunch within a few cycles. The bunch count, the history length and the completion
-limits (``FINE_DONE_AGE`` and ``FINE_DONE_LAG``) are those of the design.
+completion of its bunch within a few cycles. The bunch count, the history
+length and the completion limits (``FINE_DONE_AGE`` and ``FINE_DONE_LAG``)
+are those of the design.
 The induction holds because the harness, built with ``INDUCTION`` set, also
 asserts the invariants below. They state that every stamp in flight is for
 a bunch that is not yet complete, is too old to be looked up, or does not
@@ -2131,16 +2132,16 @@ minutes, so the job runs on Bitwuzla.
 
 The proof leaves out the tap decode, the bunch pairing and the candidate
 lookup, whose results are free within the rules above, and the values of
-the stamps. The ready synchronizers are not modelled: a register is
-pending from the cycle after its edge, which the completion rule allows
-for with its margin of two bunches. The ``fine`` unit runs check these
-against the model of the interpolator.
+the stamps. The ready synchronizers are not modelled. A register is
+pending from the cycle after its edge, so the proof counts on the margin of
+the completion rule to cover their delay. The ``fine`` unit runs check
+these parts against the model of the interpolator.
 
 The simulator twin (``tb_formal_fine``) drives one harness for each column,
 each on its own channel, with the same stimulus, checks the stimulus
 against the rules, and checks the three properties and the 14 invariants.
 ``fine_1`` runs 100,000 cycles at the size of the proof. ``fine_2`` reads
-the registers slowly against many edges, beyond the load limit, so most
+the registers slowly against many edges, beyond the load limit, so many
 bunches are completed late. ``fine_wide`` (``tb_formal_fine_wide``) runs
 the harness at 4 columns, 4 registers, a stream of 2 and the write queue of
 the design. Each run reports its messages, edges, markers, completions,
