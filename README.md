@@ -213,7 +213,8 @@ at present.
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 21 of 21 | all | `make formal-faults` (in CI) |
+| Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 24 of 24 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 178,952 cells, 28,951.5 µm², 42.4 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
@@ -299,13 +300,18 @@ at present.
   the matching unit (no column both released and streamed, none streamed
   twice), three chained readout units (one driver, end-readout within the
   hold limit) and the trigger-primitive link at full size (one word per
-  bunch, a data word only from the entry of its tag, never twice). The same properties run in the simulator as concurrent
+  bunch, a data word only from the entry of its tag, never twice), and the
+  fine stamp store with its placement and completion (a stamp only into a
+  column its bunch owns, only after the column's valid bits are cleared,
+  never after its drain). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 47 rows across every unit, nine of them in the
-  trigger-primitive units `gr_tp` and `gr_tplink`. Each is killed by its
-  recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
-  waived with its reason. CI runs all of them.
+- Mutants (`dv/mutants`): 60 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink` and thirteen in the fine
+  time stamps (seven in `gr_fine`, six on the lines that the feature added
+  to `gr_wilk`, `gr_xdom`, `gr_colmgr`, `gr_evb` and `gr_cfg`). Each is
+  killed by its recorded test, proved equivalent (`make mutants-eqy`) or,
+  for two rows, waived with its reason. CI runs all of them.
 
 ## Known issues
 
@@ -318,9 +324,23 @@ at present.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 
-- The fine time stamps have no mutant rows and no formal proof yet, and
-  `make loss` does not yet run with the interpolator selected, so the
-  results table has no loss figure for them.
+- The proof of the fine stamp store runs at 2 columns and 2 hit registers
+  (larger sizes gave no answer within 25 minutes). The 4-column, 4-register
+  size with the built write queue of 8 runs only in its simulator twin
+  (`fine_wide`). The proof abstracts the hit readout, the tap decode and the
+  stamp values, counts a register as pending from the cycle after its
+  edge, and assumes every register, stream item and marker request is
+  served within 63 bunches. `make formal-faults` runs the planted faults in
+  the twins only.
+- Both mutant waivers are used: M035d and M054c. M054c delays the
+  completion of a bunch by one cycle, which no test can see because the
+  specification bounds the completion only by the 48-bunch lag.
+- In the interpolator loss run every hit is a TOT pulse whose leading edge
+  lies half a core period after a core edge, so that run never places an
+  edge near a rising core edge, where the coarse count is chosen. The
+  `fine_*` runs cover that choice.
+- No run combines the uplink's turns on the shared derandomizer port with
+  the heaviest contention for the stamp port during one drain.
 - Hold at the fast corner of `gr_cont_top` passes by only 5.8 ps (write
   data of the stamp RAM) and 6.9 ps (`o_up_data[0]`), with the hold repair
   margin of 10 ps (`make pnr`). The router leaves about 14 ps after global
