@@ -59,7 +59,7 @@ class Interpolator:
         self.rng = scenario.rng
         rng = self.rng
         self.core_phase = rng.randint(100, CORE_PS - 100)
-        self.dll = rng.randint(-int(7 * UNIT_PS), int(7 * UNIT_PS))
+        self.dll = rng.randint(-int(6 * UNIT_PS), int(6 * UNIT_PS))
         self.skew = skew if skew is not None else rng.choice((-1, 1)) * rng.randint(300, 1850)
         self.writer.clocks(self.core_phase, self.dll, self.skew)
         self.free_from = {}
