@@ -78,8 +78,16 @@ MODEL_CFLAGS := -O2 -mcx16
 
 # Verilator builds of the testbenches
 # Warnings do not stop the build: make lint judges the RTL, and the testbench
-# code is not linted.
-VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) lint/verilator.vlt
+# code is not linted. The build takes no -j, so that its compiler runs share
+# the jobserver that scripts/units.py sets up or finds. Large functions are
+# split, because the compiler takes minutes over the single function that
+# holds the clocked logic of a top. Where ccache is installed, the runtime
+# library is compiled once and shared by every testbench.
+VERILATOR_SPLIT ?= 2000
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --output-split-cfuncs $(VERILATOR_SPLIT) \
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) lint/verilator.vlt
 
 # Every RTL file, packages first, for use until the top file lists exist
 write_rtl_list = { ls rtl/pkg/*.sv 2>/dev/null; printf '%s\n' $(sort $(RTL_SOURCES)) | grep -v '^rtl/pkg/'; }
@@ -95,7 +103,7 @@ require_file = test -e $(1) || { echo "error: $(1) not found" >&2; exit 2; }
   loss mutants-eqy
 
 help:
-	@echo "make ci                      lint, test, elab, formal, formal-faults, coverage and the mutants of MUTANT_UNITS"
+	@echo "make ci                      lint, test, elab, formal, formal-faults, coverage and the mutants of MUTANT_UNITS, side by side"
 	@echo "make test                    every unit in the simulator and in Verilator"
 	@echo "make test-unit UNIT=name     one unit in the simulator (RUNS=a,b for some runs)"
 	@echo "make verilate-unit UNIT=name one unit's first run in Verilator"
@@ -117,19 +125,40 @@ help:
 	@echo "make equiv                   equivalence of the routed netlists of make pnr with the RTL"
 	@echo "make versions                versions of the tools"
 
+# Every step of make ci, the longest first. They run side by side and share
+# JOBS slots through the make jobserver, and each step also runs on its own.
+CI_STEPS ?= formal coverage test $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy formal-faults lint elab
+CI_DIR := $(BUILD)/ci
+
 # Run every step even after a failure, so one CI run reports them all
 ci:
-	@status=0; failed=""; \
-	for step in lint test elab formal formal-faults coverage $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy; do \
-	  target=$${step%@*}; unit=$${step#*@}; \
-	  if [ "$$target" = "$$step" ]; then unit=""; fi; \
-	  options=$${unit:+UNIT=$$unit}; \
-	  if [ "$$target" = test ]; then options=TEST_VERILATOR=0; fi; \
-	  echo "=== make $$target $$options"; \
-	  $(MAKE) --no-print-directory $$target $$options || { status=1; failed="$$failed $$step"; }; \
+	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
+	@echo "make ci: $(words $(CI_STEPS)) steps side by side in $(JOBS) slots, logs in $(CI_DIR)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix ci-step@,$(CI_STEPS)) || true; \
+	failed=""; \
+	for step in $(CI_STEPS); do \
+	  code=$$(cat $(CI_DIR)/$$step.code 2>/dev/null || echo missing); \
+	  if [ "$$code" != 0 ]; then \
+	    failed="$$failed $$step"; \
+	    echo; echo "--- log of $$step (exit $$code)"; cat $(CI_DIR)/$$step.log 2>/dev/null || true; \
+	  fi; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "PASS: make ci"; else echo "FAIL: make ci ($${failed# })"; fi; \
-	exit $$status
+	echo "make ci took $$(( $$(date +%s) - start )) s"; \
+	if [ -z "$$failed" ]; then echo "PASS: make ci"; else echo "FAIL: make ci ($${failed# })"; exit 1; fi
+
+# One step of make ci, with its output in its own log
+ci-step@%:
+	@step=$*; target=$${step%@*}; unit=$${step#*@}; \
+	if [ "$$target" = "$$step" ]; then unit=""; fi; \
+	options=$${unit:+UNIT=$$unit}; \
+	if [ "$$target" = test ]; then options=TEST_VERILATOR=0; fi; \
+	log=$(CI_DIR)/$$step.log; start=$$(date +%s); \
+	echo "=== make $$target$${options:+ $$options} started"; \
+	code=0; $(MAKE) --no-print-directory $$target $$options > $$log 2>&1 || code=$$?; \
+	echo $$code > $(CI_DIR)/$$step.code; \
+	result=$$(grep -E '^(PASS|FAIL)' $$log | tail -1); \
+	echo "=== make $$target$${options:+ $$options}: $${result:-no result line}, exit $$code, $$(( $$(date +%s) - start )) s"
 
 # Unit tests
 
@@ -143,15 +172,20 @@ verilate-unit:
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
 	@$(call require,$(VERILATOR))
 	@$(call require_file,dv/units/$(UNIT))
-	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNIT) --verilator "$(VERILATOR_BUILD)"
+	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNIT) --verilator "$(VERILATOR_BUILD)" --jobs $(JOBS)
 
+# Every unit in one pool, so that the runs of one unit fill the slots that
+# another leaves idle
 test:
 	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
 	@status=0; \
-	for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory test-unit UNIT=$$unit || status=1; \
-	  if [ "$(TEST_VERILATOR)" = 1 ]; then $(MAKE) --no-print-directory verilate-unit UNIT=$$unit || status=1; fi; \
-	done; \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run $(UNITS) --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	  --jobs $(JOBS) $(if $(SIM_TIMEOUT),--timeout $(SIM_TIMEOUT)) || status=1; \
+	if [ "$(TEST_VERILATOR)" = 1 ]; then \
+	  $(call require,$(VERILATOR)); \
+	  $(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNITS) --verilator "$(VERILATOR_BUILD)" \
+	    --jobs $(JOBS) || status=1; \
+	fi; \
 	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) \
 	  $(if $(filter 0,$(TEST_VERILATOR)),--no-verilator) || status=1; \
 	exit $$status
@@ -358,16 +392,15 @@ coverage:
 	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
 	@status=0; \
-	for unit in $(UNITS); do \
-	  $(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) verilate $$unit --all-runs --coverage \
-	    --jobs $(JOBS) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
-	done; \
+	$(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) verilate $(UNITS) --all-runs --coverage \
+	  --jobs $(JOBS) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
 	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --minimum $(COVERAGE_MIN) \
 	  --verilator-coverage $(VERILATOR_COVERAGE) $(UNITS) || status=1; \
 	if [ $$status -eq 0 ]; then echo "PASS: make coverage"; else echo "FAIL: make coverage"; fi; \
 	exit $$status
 
-# Formal proofs, all at once, each given at most FORMAL_LIMIT seconds.
+# Formal proofs, all at once on their own or in free slots under make ci,
+# each given at most FORMAL_LIMIT seconds.
 # A job in bmc mode is bounded and reports its depth, and one in prove mode is unbounded.
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_LIMIT ?= 1800
@@ -376,16 +409,10 @@ formal:
 	@$(call require,sby)
 	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof in dv/formal" >&2; exit 2; }
 	@mkdir -p $(BUILD)/formal
-	@for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  echo "formal $$job started"; \
-	  rm -f $(BUILD)/formal/$$name.code; \
-	  { code=0; timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$$name $$job \
-	      > $(BUILD)/formal/$$name.log 2>&1 || code=$$?; \
-	    echo $$code > $(BUILD)/formal/$$name.code; } & \
-	done; \
-	wait; \
-	status=0; \
+	@rm -f $(BUILD)/formal/*.code
+	@case "$$MAKEFLAGS" in *jobserver*) slots="";; *) slots=-j$(words $(FORMAL_JOBS));; esac; \
+	$(MAKE) --no-print-directory $$slots $(patsubst dv/formal/%.sby,formal-proof@%,$(FORMAL_JOBS)) || true
+	@status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
 	  log=$(BUILD)/formal/$$name.log; \
@@ -405,6 +432,13 @@ formal:
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS: make formal"; else echo "FAIL: make formal"; fi; \
 	exit $$status
+
+# One proof, in a slot of the jobserver under make ci
+formal-proof@%:
+	@echo "formal dv/formal/$*.sby started"
+	@code=0; timeout $(FORMAL_LIMIT) sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1 || code=$$?; \
+	echo $$code > $(BUILD)/formal/$*.code
 
 # Planted faults of the proof harnesses, each in a copy under $(BUILD)/formal_faults
 formal-faults:

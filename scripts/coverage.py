@@ -8,6 +8,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from units import list_files
+
 EXCLUSIONS = Path("dv/coverage_exclusions.txt")
 COVER_PLAN = Path("dv/cover_points.txt")
 UNITS_DIR = Path("dv/units")
@@ -38,20 +40,6 @@ def read_points(dat):
         points[key] += int(match.group(2))
         lines[key] = span(fields.get("S", fields["l"]))
     return points, lines
-
-
-def list_files(path):
-    """Source files of a file list, with the lists it includes."""
-    found = set()
-    if not path.is_file():
-        return found
-    words = " ".join(line.split("//", 1)[0].split("#", 1)[0] for line in path.read_text().splitlines()).split()
-    for index, word in enumerate(words):
-        if word == "-f" and index + 1 < len(words):
-            found |= list_files(Path(words[index + 1]))
-        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
-            found.add(word)
-    return found
 
 
 def span(text):

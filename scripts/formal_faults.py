@@ -2,7 +2,6 @@
 """Planted faults of the proof harnesses."""
 
 import argparse
-import concurrent.futures
 import os
 import shutil
 import sys
@@ -11,6 +10,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from mutants import copy_tree  # noqa: E402
+from slots import Schedule, Slots  # noqa: E402
 from units import run_group  # noqa: E402
 
 TABLE = Path("dv/formal/faults.tsv")
@@ -42,9 +42,9 @@ def read_table():
     return rows
 
 
-def make_command(tree, runs, timeout):
+def make_command(tree, runs, timeout, build="build", jobs=1):
     return [os.environ.get("MAKE", "make"), "-C", str(tree), "--no-print-directory", "test-unit",
-            f"UNIT={UNIT}", f"RUNS={runs}", "BUILD=build", "JOBS=1", f"SIM_TIMEOUT={timeout}"]
+            f"UNIT={UNIT}", f"RUNS={runs}", f"BUILD={build}", f"JOBS={jobs}", f"SIM_TIMEOUT={timeout}"]
 
 
 def run_logged(command, log, timeout):
@@ -91,10 +91,13 @@ def main():
     rows = read_table()
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # The runs must pass on the unchanged tree, or a failure proves nothing
+    # The runs must pass on the unchanged tree, or a failure proves nothing.
+    # They have a folder of their own, apart from that of make test.
+    slots = Slots(args.jobs)
     runs = ",".join(sorted({row["run"] for row in rows}))
     print(f"baseline: {UNIT} runs {runs}", flush=True)
-    code = run_logged(make_command(Path("."), runs, args.timeout), WORK / "baseline.log", args.timeout * 4 + 120)
+    code = run_logged(make_command(Path("."), runs, args.timeout, WORK / "baseline", args.jobs), WORK / "baseline.log",
+                      args.timeout * 4 + 120)
     if code != 0:
         print((WORK / "baseline.log").read_text(errors="replace")[-3000:])
         print("FAIL: make formal-faults (the harness runs fail without a fault)")
@@ -102,15 +105,19 @@ def main():
 
     start = time.monotonic()
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_fault, row, args.timeout): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            status, detail = future.result()
-            mark = "PASS" if status == "caught" else "FAIL"
-            print(f"  {mark}  {row['id']:<18} {row['file']} -> {row['run']}: {status} ({detail})", flush=True)
-            if status != "caught":
-                failed.append(row["id"])
+
+    def one(row):
+        status, detail = run_fault(row, args.timeout)
+        mark = "PASS" if status == "caught" else "FAIL"
+        print(f"  {mark}  {row['id']:<18} {row['file']} -> {row['run']}: {status} ({detail})", flush=True)
+        if status != "caught":
+            failed.append(row["id"])
+
+    # Each fault runs in a slot of its own
+    schedule = Schedule(slots, args.jobs)
+    for row in rows:
+        schedule.add(lambda row=row: one(row))
+    schedule.run()
 
     seconds = time.monotonic() - start
     if failed:

@@ -2,7 +2,6 @@
 """Mutant draw and run."""
 
 import argparse
-import concurrent.futures
 import hashlib
 import math
 import os
@@ -13,6 +12,9 @@ import subprocess
 import sys
 import time
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from slots import Schedule, Slots  # noqa: E402
 
 TABLE = Path("dv/mutants/mutants.tsv")
 EQY_JOBS = Path("dv/mutants/eqy")
@@ -488,8 +490,10 @@ def baseline(folder, make):
     """Run the unit's own tests on the unchanged tree; they must pass."""
     print(f"baseline: {folder}", flush=True)
     start = time.monotonic()
-    result = subprocess.run([make, "--no-print-directory", "test-unit", f"UNIT={folder}"],
-                            capture_output=True, text=True)
+
+    # Keep apart from the folder of make test, which may run at the same time
+    result = subprocess.run([make, "--no-print-directory", "test-unit", f"UNIT={folder}",
+                             f"BUILD={WORK / 'baseline'}"], capture_output=True, text=True)
     seconds = time.monotonic() - start
     if result.returncode != 0:
         print(result.stdout[-4000:], result.stderr[-2000:])
@@ -520,6 +524,7 @@ def command_run(args):
 
     make = os.environ.get("MAKE", "make")
     WORK.mkdir(parents=True, exist_ok=True)
+    slots = Slots(args.jobs)
     timeouts = {}
     for unit in units:
         folder = {row["test"].split("/")[0] for row in selected if row["unit"] == unit}
@@ -529,15 +534,18 @@ def command_run(args):
 
     print(f"running {len(selected)} mutants of {' '.join(units)}", flush=True)
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, row, timeouts[row["test"].split("/")[0]], make): row
-                   for row in selected}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            status, killer = future.result()
-            outcomes[row["id"]] = (status, killer)
-            print(f"  {status:<10} {row['id']}  {row['file']}:{row['line']}"
-                  f"{'  by ' + killer if killer else ''}", flush=True)
+
+    def one(row):
+        status, killer = run_one(row, timeouts[row["test"].split("/")[0]], make)
+        outcomes[row["id"]] = (status, killer)
+        print(f"  {status:<10} {row['id']}  {row['file']}:{row['line']}"
+              f"{'  by ' + killer if killer else ''}", flush=True)
+
+    # Each mutant runs in a slot of its own, those that run a whole unit first
+    schedule = Schedule(slots, args.jobs)
+    for row in selected:
+        schedule.add(lambda row=row: one(row), rank=lambda row=row: (not row["test"].endswith("/*"),))
+    schedule.run()
 
     # Summary
     print()
@@ -616,14 +624,17 @@ def command_prove(args):
             print(f"  FAIL  {row['id']}: {claim.group(1)} not found", flush=True)
             failed.append(row["id"])
 
-    # Prove each job on a gold and a faulty copy of the RTL
-    for job in jobs:
+    # Prove each job on a gold and a faulty copy of the RTL. eqy gets no -j,
+    # so that the make it starts takes its slots from the shared jobserver.
+    slots = Slots(args.jobs)
+
+    def prove(job):
         name = job.stem
         row = rows.get(name)
         if row is None:
             print(f"  FAIL  {name}: no such row in {TABLE}", flush=True)
             failed.append(name)
-            continue
+            return
         folder = WORK / "eqy" / name
         shutil.rmtree(folder, ignore_errors=True)
         for side in ("gold", "gate"):
@@ -631,19 +642,23 @@ def command_prove(args):
         if not apply_fault(row, folder / "gate"):
             print(f"  FAIL  {name}: line {row['file']}:{row['line']} is gone", flush=True)
             failed.append(name)
-            continue
+            return
         print(f"prove {name}  {row['file']}:{row['line']}", flush=True)
         start = time.monotonic()
         log = folder / "eqy.log"
         with open(log, "w") as out:
-            result = subprocess.run([eqy, "-f", "-d", "work", "-j", str(max(1, args.jobs)),
-                                     str(job.resolve())], cwd=folder, stdout=out,
+            result = subprocess.run([eqy, "-f", "-d", "work", str(job.resolve())], cwd=folder, stdout=out,
                                     stderr=subprocess.STDOUT)
         passed = result.returncode == 0 and "DONE (PASS" in log.read_text()
         print(f"  {'PASS' if passed else 'FAIL'}  {name}  {time.monotonic() - start:.0f} s"
               f"{'' if passed else f'  (exit {result.returncode}, see {log})'}", flush=True)
         if not passed:
             failed.append(name)
+
+    schedule = Schedule(slots, args.jobs)
+    for job in jobs:
+        schedule.add(lambda job=job: prove(job))
+    schedule.run()
 
     print("PASS: mutants-eqy" if not failed else f"FAIL: mutants-eqy ({' '.join(failed)})")
     return 1 if failed else 0

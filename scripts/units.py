@@ -2,7 +2,6 @@
 """Unit test runner."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -10,7 +9,10 @@ import signal
 import subprocess
 import sys
 import time
+from functools import partial
 from pathlib import Path
+
+from slots import Schedule, Slots
 
 UNITS_DIR = Path("dv/units")
 KNOWN_ISSUES = Path("dv/known_issues.txt")
@@ -147,61 +149,72 @@ def forget(path):
         path.unlink()
 
 
-def command_run(args):
-    unit = args.unit
-    forget(BUILD_DIR / unit / "results.tsv")
-    if not (UNITS_DIR / unit).is_dir():
-        fail(f"{UNITS_DIR / unit} not found")
+def list_files(path):
+    """Source files of a file list, with the lists it includes."""
+    found = set()
+    if not path.is_file():
+        return found
+    words = " ".join(line.split("//", 1)[0].split("#", 1)[0] for line in path.read_text().splitlines()).split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            found |= list_files(Path(words[index + 1]))
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            found.add(word)
+    return found
+
+
+def source_bytes(files):
+    """Size of a file list's sources, as a measure of its build time."""
+    return sum(Path(name).stat().st_size for name in list_files(files) if Path(name).is_file())
+
+
+def select_runs(unit, runs):
     tests = read_tests(unit)
-    if args.runs:
-        wanted = set(args.runs.split(","))
+    if runs:
+        wanted = set(runs.split(","))
         unknown = wanted - {test["name"] for test in tests}
         if unknown:
             fail(f"no run named {' '.join(sorted(unknown))} in {unit}")
         tests = [test for test in tests if test["name"] in wanted]
-    files = check_files(unit)
+    return tests
+
+
+class Timing:
+    """Seconds taken by the runs of each top so far, to start the longest first."""
+
+    def __init__(self):
+        self.seconds = {}
+
+    def add(self, top, seconds):
+        self.seconds.setdefault(top, []).append(seconds)
+
+    def rank(self, stage, top, size):
+        # A top with no run done yet goes first, the largest of them first
+        done = self.seconds.get(top)
+        return (stage, 0, -size) if not done else (stage, 1, -sum(done) / len(done))
+
+
+def fixed(*rank):
+    return lambda: rank
+
+
+def command_run(args):
+    if args.runs and len(args.units) > 1:
+        fail("--runs needs a single unit")
+    for unit in args.units:
+        forget(BUILD_DIR / unit / "results.tsv")
+        if not (UNITS_DIR / unit).is_dir():
+            fail(f"{UNITS_DIR / unit} not found")
+    plans = {unit: (select_runs(unit, args.runs), check_files(unit)) for unit in args.units}
     known = read_known_issues()
     compile_cmd = shlex.split(args.compile)
     run_cmd = shlex.split(args.run)
-
-    work = BUILD_DIR / unit
-    work.mkdir(parents=True, exist_ok=True)
-    results_file = work / "results.tsv"
-    print(f"unit {unit}: {len(tests)} runs", flush=True)
-
-    results = {}
-    if not prepare(unit, work):
-        for test in tests:
-            results[test["name"]] = ("BUILD-ERROR", "prepare failed")
-        return report(unit, tests, results, known, results_file)
-
-    # Compile each testbench top once
-    tops = []
-    for test in tests:
-        if test["top"] not in tops:
-            tops.append(test["top"])
+    schedule = Schedule(Slots(args.jobs), args.jobs)
+    timing = Timing()
+    results = {unit: {} for unit in args.units}
     broken = set()
-    for top in tops:
-        top_work = work / top
-        top_work.mkdir(parents=True, exist_ok=True)
-        log = work / f"compile-{top}.log"
-        print(f"  compile  {top}", flush=True)
-        code, _ = run_command(compile_cmd + [str(files), top, str(top_work)], log, args.timeout)
-        if code != 0:
-            print(f"  BUILD-ERROR  {top}, see {log}", flush=True)
-            broken.add(top)
 
-    def one(test):
-        log = work / f"{test['name']}.log"
-        command = (run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]] + test["plusargs"]
-                   + [f"+unit_work={work}"])
-        code, seconds = run_command(command, log, args.timeout)
-        if code is None:
-            return test["name"], ("TIMEOUT", f"no end after {args.timeout} s"), seconds
-        status, detail = judge(code, log)
-        return test["name"], (status, detail), seconds
-
-    def show(name, outcome, seconds):
+    def show(unit, name, outcome, seconds):
         status, detail = outcome
         shown, is_known = classify(unit, name, status, known)
         note = ""
@@ -213,30 +226,64 @@ def command_run(args):
             note = f"  ({detail})"
         print(f"  {shown:<11} {unit + '/' + name:<32} {seconds:6.1f} s{note}", flush=True)
 
-    runnable = []
-    for test in tests:
-        if test["top"] in broken:
-            results[test["name"]] = ("BUILD-ERROR", "compile failed")
-            show(test["name"], results[test["name"]], 0.0)
+    def prepare_step(unit, work):
+        if not prepare(unit, work):
+            broken.add(unit)
+
+    def compile_step(unit, files, top, work):
+        if unit in broken:
+            return
+        top_work = work / top
+        top_work.mkdir(parents=True, exist_ok=True)
+        log = work / f"compile-{top}.log"
+        print(f"  compile  {top}", flush=True)
+        code, _ = run_command(compile_cmd + [str(files), top, str(top_work)], log, args.timeout)
+        if code != 0:
+            print(f"  BUILD-ERROR  {top}, see {log}", flush=True)
+            broken.add((unit, top))
+
+    def run_step(unit, files, test, work):
+        if unit in broken:
+            outcome, seconds = ("BUILD-ERROR", "prepare failed"), 0.0
+        elif (unit, test["top"]) in broken:
+            outcome, seconds = ("BUILD-ERROR", "compile failed"), 0.0
         else:
-            runnable.append(test)
+            log = work / f"{test['name']}.log"
+            command = (run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]]
+                       + test["plusargs"] + [f"+unit_work={work}"])
+            code, seconds = run_command(command, log, args.timeout)
+            if code is None:
+                outcome = ("TIMEOUT", f"no end after {args.timeout:.0f} s")
+            else:
+                outcome = judge(code, log)
+            timing.add(test["top"], seconds)
+        results[unit][test["name"]] = outcome
+        show(unit, test["name"], outcome, seconds)
 
-    # Run the first line of each top alone so that it fills the shared image
-    first = {}
-    for test in runnable:
-        first.setdefault(test["top"], test)
-    for test in first.values():
-        name, outcome, seconds = one(test)
-        results[name] = outcome
-        show(name, outcome, seconds)
+    # Compile each top once, run its first line alone to fill the shared
+    # image, then the other lines, the tops with the longest runs first
+    for unit, (tests, files) in plans.items():
+        work = BUILD_DIR / unit
+        work.mkdir(parents=True, exist_ok=True)
+        print(f"unit {unit}: {len(tests)} runs", flush=True)
+        size = source_bytes(files)
+        ready = schedule.add(partial(prepare_step, unit, work), rank=fixed(0))
+        firsts = {}
+        for test in tests:
+            top = test["top"]
+            step = partial(run_step, unit, files, test, work)
+            if top in firsts:
+                schedule.add(step, after=[firsts[top]], rank=partial(timing.rank, 3, top, size))
+            else:
+                built = schedule.add(partial(compile_step, unit, files, top, work), after=[ready],
+                                     rank=fixed(1, -size))
+                firsts[top] = schedule.add(step, after=[built], rank=fixed(2, -size))
+    schedule.run()
 
-    rest = [test for test in runnable if test["name"] not in results]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name, outcome, seconds in pool.map(one, rest):
-            results[name] = outcome
-            show(name, outcome, seconds)
-
-    return report(unit, tests, results, known, results_file)
+    failed = 0
+    for unit, (tests, _) in plans.items():
+        failed += report(unit, tests, results[unit], known, BUILD_DIR / unit / "results.tsv")
+    return 1 if failed else 0
 
 
 def report(unit, tests, results, known, results_file):
@@ -257,21 +304,24 @@ def report(unit, tests, results, known, results_file):
 
 
 def command_verilate(args):
-    unit = args.unit
-    forget(BUILD_DIR / unit / "verilator" / "results.tsv")
-    if not (UNITS_DIR / unit).is_dir():
-        fail(f"{UNITS_DIR / unit} not found")
-    tests = read_tests(unit)
-    if not args.all_runs:
-        tests = tests[:1]
-    files = check_files(unit)
+    for unit in args.units:
+        forget(BUILD_DIR / unit / "verilator" / "results.tsv")
+        if not (UNITS_DIR / unit).is_dir():
+            fail(f"{UNITS_DIR / unit} not found")
+    plans = {}
+    for unit in args.units:
+        tests = read_tests(unit)
+        plans[unit] = (tests if args.all_runs else tests[:1], check_files(unit))
     known = read_known_issues()
-    work = BUILD_DIR / unit / "verilator"
-    work.mkdir(parents=True, exist_ok=True)
-    results_file = work / "results.tsv"
-    results = {}
 
-    def show(name, status, detail):
+    # Few builds at once, so that the compiler runs of each take the free
+    # slots and the long runs of the largest tops can start early
+    schedule = Schedule(Slots(args.jobs), args.jobs, limits={"build": max(1, args.jobs // 4)})
+    timing = Timing()
+    results = {unit: {} for unit in args.units}
+    broken = {}
+
+    def show(unit, name, status, detail):
         key = f"{unit}/verilator" if not args.all_runs else f"{unit}/verilator/{name}"
         shown = status
         note = f"  ({detail})" if detail else ""
@@ -279,61 +329,73 @@ def command_verilate(args):
             shown = "PASS" if status == "PASS" else "KNOWN-FAIL"
             note = "  (known issue passes now)" if status == "PASS" else f"  ({known[key]})"
         print(f"  {shown:<11} {unit}/verilator {name}{note}", flush=True)
-        results[name] = (status, shown, detail)
+        results[unit][name] = (status, shown, detail)
 
-    def finish():
-        rows = [(test["name"], *results[test["name"]]) for test in tests]
-        write_results(results_file, rows)
-        ok = all(row[2] in ("PASS", "KNOWN-FAIL") for row in rows)
-        print(f"{'PASS' if ok else 'FAIL'}: {unit} (Verilator)", flush=True)
-        return 0 if ok else 1
+    def obj_of(unit, top):
+        work = BUILD_DIR / unit / "verilator"
+        return work / "obj" if not args.all_runs else work / top
 
-    if not prepare(unit, BUILD_DIR / unit):
-        for test in tests:
-            show(test["name"], "BUILD-ERROR", "prepare failed")
-        return finish()
+    def prepare_step(unit):
+        if not prepare(unit, BUILD_DIR / unit):
+            broken[unit] = "prepare failed"
 
-    # Build each testbench top once, the tops side by side
-    def build(top):
-        obj = work / "obj" if not args.all_runs else work / top
+    # The build holds one slot, and the make that Verilator starts takes
+    # further ones from the same jobserver for its compiler runs
+    def build_step(unit, files, top):
+        if unit in broken:
+            return
+        work = BUILD_DIR / unit / "verilator"
         build_log = work / "build.log" if not args.all_runs else work / f"build-{top}.log"
-        command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", top,
-                                                 "-Mdir", str(obj), "-o", "sim"]
-        code, _ = run_command(command, build_log, args.timeout)
-        if code is None:
-            return top, f"build took over {args.timeout:.0f} s"
-        return top, f"see {build_log}" if code != 0 else ""
-
-    tops = list(dict.fromkeys(test["top"] for test in tests))
-    for top in tops:
         print(f"unit {unit}: Verilator build of {top}", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tops)) as pool:
-        broken = {top: detail for top, detail in pool.map(build, tops) if detail}
+        command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", top,
+                                                 "-Mdir", str(obj_of(unit, top)), "-o", "sim"]
+        code, _ = run_command(command, build_log, args.build_timeout)
+        if code is None:
+            broken[(unit, top)] = f"build took over {args.build_timeout:.0f} s"
+        elif code != 0:
+            broken[(unit, top)] = f"see {build_log}"
 
-    # Run each line with its seed and plusargs
-    def one(test):
-        obj = work / "obj" if not args.all_runs else work / test["top"]
+    def run_step(unit, test):
+        problem = broken.get(unit) or broken.get((unit, test["top"]))
+        if problem:
+            show(unit, test["name"], "BUILD-ERROR", problem)
+            return
+        work = BUILD_DIR / unit / "verilator"
         log = work / f"{test['name']}.log"
-        runner = ([str(obj / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+        runner = ([str(obj_of(unit, test["top"]) / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
                   + [f"+unit_work={BUILD_DIR / unit}"])
         if args.coverage:
             forget(work / f"{test['name']}.dat")
             runner.append(f"+verilator+coverage+file+{work / (test['name'] + '.dat')}")
-        code, _ = run_command(runner, log, args.timeout)
+        code, seconds = run_command(runner, log, args.timeout)
+        timing.add(test["top"], seconds)
         if code is None:
-            return test, ("TIMEOUT", f"no end after {args.timeout:.0f} s")
-        return test, judge(code, log)
-
-    runnable = []
-    for test in tests:
-        if test["top"] in broken:
-            show(test["name"], "BUILD-ERROR", broken[test["top"]])
+            show(unit, test["name"], "TIMEOUT", f"no end after {args.timeout:.0f} s")
         else:
-            runnable.append(test)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, (status, detail) in pool.map(one, runnable):
-            show(test["name"], status, detail)
-    return finish()
+            show(unit, test["name"], *judge(code, log))
+
+    # Build every top, the largest first, and run each line once its top is built
+    for unit, (tests, files) in plans.items():
+        (BUILD_DIR / unit / "verilator").mkdir(parents=True, exist_ok=True)
+        size = source_bytes(files)
+        ready = schedule.add(partial(prepare_step, unit), rank=fixed(0))
+        built = {}
+        for test in tests:
+            top = test["top"]
+            if top not in built:
+                built[top] = schedule.add(partial(build_step, unit, files, top), after=[ready], rank=fixed(1, -size),
+                                          group="build")
+            schedule.add(partial(run_step, unit, test), after=[built[top]], rank=partial(timing.rank, 2, top, size))
+    schedule.run()
+
+    failed = 0
+    for unit, (tests, _) in plans.items():
+        rows = [(test["name"], *results[unit][test["name"]]) for test in tests]
+        write_results(BUILD_DIR / unit / "verilator" / "results.tsv", rows)
+        ok = all(row[2] in ("PASS", "KNOWN-FAIL") for row in rows)
+        print(f"{'PASS' if ok else 'FAIL'}: {unit} (Verilator)", flush=True)
+        failed += not ok
+    return 1 if failed else 0
 
 
 def command_summary(args):
@@ -385,8 +447,8 @@ def main():
     parser.add_argument("--build-dir", default=str(BUILD_DIR), help="output folder (default: build/test)")
     sub = parser.add_subparsers(dest="command", required=True)
 
-    run = sub.add_parser("run", help="run a unit's tests in the simulator")
-    run.add_argument("unit")
+    run = sub.add_parser("run", help="run the tests of units in the simulator")
+    run.add_argument("units", nargs="+")
     run.add_argument("--compile", required=True, help="compile command prefix (FILES TOP WORKDIR follow)")
     run.add_argument("--run", required=True, help="run command prefix (FILES TOP WORKDIR SEED PLUSARGS follow)")
     run.add_argument("--runs", default="", help="comma-separated run names (default: all)")
@@ -394,10 +456,12 @@ def main():
     run.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit of each step in seconds")
     run.set_defaults(handler=command_run)
 
-    verilate = sub.add_parser("verilate", help="build a unit's testbench in Verilator and run its first line")
-    verilate.add_argument("unit")
+    verilate = sub.add_parser("verilate", help="build the testbenches of units in Verilator and run their first lines")
+    verilate.add_argument("units", nargs="+")
     verilate.add_argument("--verilator", required=True, help="Verilator build command prefix")
-    verilate.add_argument("--timeout", type=float, default=600.0)
+    verilate.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit of each run in seconds")
+    verilate.add_argument("--build-timeout", type=float, default=1800.0,
+                          help="wall-clock limit of each build in seconds")
     verilate.add_argument("--all-runs", action="store_true", help="build every top and run every line")
     verilate.add_argument("--coverage", action="store_true", help="write a coverage file per run")
     verilate.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
