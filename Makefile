@@ -135,7 +135,7 @@ ci:
 	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
 	@echo "make ci: $(words $(CI_STEPS)) steps side by side in $(JOBS) slots, logs in $(CI_DIR)"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix ci-step@,$(CI_STEPS)) || true; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix ci-step@,$(CI_STEPS)) || true; \
 	failed=""; \
 	for step in $(CI_STEPS); do \
 	  code=$$(cat $(CI_DIR)/$$step.code 2>/dev/null || echo missing); \
@@ -157,7 +157,7 @@ ci-step@%:
 	echo "=== make $$target$${options:+ $$options} started"; \
 	code=0; $(MAKE) --no-print-directory $$target $$options > $$log 2>&1 || code=$$?; \
 	echo $$code > $(CI_DIR)/$$step.code; \
-	result=$$(grep -E '^(PASS|FAIL)' $$log | tail -1); \
+	result=$$(grep -E '^(PASS|FAIL)' $$log | tail -1 || true); \
 	echo "=== make $$target$${options:+ $$options}: $${result:-no result line}, exit $$code, $$(( $$(date +%s) - start )) s"
 
 # Unit tests
@@ -496,4 +496,4 @@ versions:
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal \
-	  $(BUILD)/formal_faults $(BUILD)/gates $(PNR_DIR)
+	  $(BUILD)/formal_faults $(BUILD)/gates $(PNR_DIR) $(CI_DIR)
