@@ -41,7 +41,7 @@ LINT_FILELISTS ?= $(wildcard $(foreach top,$(TOPS),rtl/$(top).f))
 LINT_TOPS ?= $(or $(ready_tops),$(strip $(foreach module,$(UNIT_MODULES),$(if $(call defines,$(module),$(unit_sources)),$(module)))))
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg dchain
+MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg dchain tp tplink
 
 # ASAP7 slow corner with the RAM macros
 FLOW_HOME ?= /opt/orfs/flow
@@ -53,9 +53,10 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-MACROS := fakeram7_256x34 fakeram7_128x64
+MACROS := fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39
 MACRO_LIBS := $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
-MACRO_MODELS := $(PLATFORM_DIR)/verilog/fakeram7_256x34.v $(PLATFORM_DIR)/verilog/fakeram7_128x64.sv
+MACRO_MODELS := $(PLATFORM_DIR)/verilog/fakeram7_256x34.v $(PLATFORM_DIR)/verilog/fakeram7_128x64.sv \
+  $(PLATFORM_DIR)/verilog/fakeram7_2048x39.v
 CLOCK_GATE_MODULES ?=
 
 # Leave out the cells that the stock flow leaves out on this platform
@@ -298,7 +299,9 @@ mutants-eqy:
 	@$(PYTHON) scripts/mutants.py prove --jobs $(JOBS)
 
 # Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
-# 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost
+# 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost.
+# Every hit has a TOT and the trigger-primitive link runs, so no closure may be
+# lost and every link word must match the model.
 LOSS_DIR := $(BUILD)/loss
 loss:
 	@mkdir -p $(LOSS_DIR)/model
@@ -308,6 +311,14 @@ loss:
 	  +stim=$(LOSS_DIR)/model/loss_long.stim +model_dir=$(LOSS_DIR)/model +loss_target=0.001 \
 	  | tee $(LOSS_DIR)/loss.log
 	@grep -q "PASS" $(LOSS_DIR)/loss.log && ! grep -q "FAIL" $(LOSS_DIR)/loss.log
+	@accepts=$$(sed -n 's/^tb_cont_top: \([0-9]*\) frames, [0-9]* words, \([0-9]*\) lost .*/\2 of \1/p' $(LOSS_DIR)/loss.log); \
+	link=$$(sed -n 's/^tb_tp_rx: CNT_TP_LOST \([0-9]*\) at the last read, [0-9]* words with a lost closure, \([0-9]*\) mismatching words$$/\1 \2/p' \
+	  $(LOSS_DIR)/loss.log); \
+	set -- $$link; \
+	if [ -z "$$accepts" ] || [ $$# -ne 2 ]; then echo "FAIL: make loss (figures missing from $(LOSS_DIR)/loss.log)"; exit 1; fi; \
+	echo "loss: accepts lost $$accepts, closures lost $$1, mismatching link words $$2"; \
+	if [ "$$1" != 0 ] || [ "$$2" != 0 ]; then echo "FAIL: make loss (closures lost or link words differ)"; exit 1; fi; \
+	echo "PASS: make loss"
 
 # Pedestal statistics over 1,024 events (K = 10) at the top, read back
 # through the indirect window and checked against NumPy (outside CI)

@@ -21,11 +21,13 @@ check each one against its intent, run from the repository root:
 
    python3 dv/model/gen_cases.py --out dv/tests/cases --model-out build/model
    python3 dv/model/gen_tp_cases.py --out dv/tests/cases --model-out build/model
+   python3 dv/model/gen_fine_cases.py --out dv/tests/cases --model-out build/model
    python3 dv/model/gen_loss.py --bunches 50000 --out dv/tests/cases/loss_short.stim --model-out build/model/loss_short
    python3 dv/model/gen_loss.py --out build/model/loss_long.stim --model-out build/model/loss_long
 
 The last command writes the 2-million-bunch loss case into ``build/``,
-because its stimulus is about 15 MB. It takes under two minutes.
+because its stimulus is about 15 MB. It takes about two and a half minutes
+of processor time and 1.5 GB of memory.
 
 The statistics case over 1,024 events (``stats_k10``) is also too large to
 keep in ``dv/tests/cases``. Generate it into ``build/`` and run it with
@@ -172,11 +174,15 @@ every pulse, so their TOTs are exact.
 
 The model does not know the phase of the core clock, so it takes each
 leading edge anywhere within one core period after the offset plus half a
-period. The generator chooses offsets for which every possible edge lies
-at least 1 ns from a bunch edge, and every leading edge lies more than one
-core period before the next bunch edge, so its tag is known. The only
-exceptions are the pulses that test the ambiguity window (offsets 21.2 and
-22.6 ns), and ``summary.txt`` lists them as warnings.
+period. A leading edge that may fall inside the tagging window of
+``doc/interface.rst``, or within 0.3 ns of it, may take either bunch. The
+generators choose offsets from 2 to 16 ns, for which every possible edge
+lies at least 1 ns from a bunch edge and every leading edge lies outside the
+window on both sides, so its tag is known. The only exceptions are the
+pulses that test the window. Offsets 21.2 and 22.6 ns put the leading edge
+in the last core period of its bunch or just after it, and ``summary.txt``
+lists them as warnings. Offsets 0 and 0.4 ns put it in the first core
+period of its bunch.
 
 I2C transactions
 ~~~~~~~~~~~~~~~~
@@ -226,6 +232,51 @@ and ``R``. The capture bunch of ``o_rd_col`` comes from the capture record.
 The unit testbench of ``gr_wilk`` also checks that the pin holds the column's
 code in every run and changes only while ``o_ramp_reset`` is high, through
 aborts and core soft resets.
+
+The same testbench runs columns in interpolator mode with ``+interp=NAME``.
+It stands in for ``gr_fine``. The done bit of a column rises before the
+column arrives, during its charge run, or a random number of cycles after
+the run ends (up to 3,000), and the bits of the columns not being converted
+toggle at random. The store port grants each request with random lost turns,
+or every second time as the store does when each read competes with a
+write, and answers two cycles after the grant from a table that the
+testbench fills for each column with invalid entries and stamps from -32 to
+339. A run fails when:
+
+* a stamp read comes before the column's done bit, leaves the drain's
+  channel order, or changes before its grant;
+* an interpolator column has a time run, or ``o_rd_col_en`` does not fall
+  and ``o_rd_time`` does not rise at the edge where its charge run ends;
+* a time field, the no-stamp count or the column's no-stamp bit differs from
+  the rule of the specification;
+* a column takes more cycles than the specification's bound for
+  interpolator mode.
+
+.. list-table:: Interpolator runs of ``make test-unit UNIT=wilk``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Run
+     - What it covers
+   * - ``interp_random``, ``interp_random_b``
+     - resolutions 8 to 12, masks, comparator faults, one configuration in
+       five with the Wilkinson time, then the special cases
+   * - ``interp_dr44``
+     - the case DR-44 at 8 bits, every comparator firing below count 24,
+       every channel hit, columns back to back and completion up to 240
+       cycles after each charge run
+   * - ``interp_switch``
+     - ``TIME_SRC`` changed both ways between queued columns
+   * - ``interp_abort``
+     - aborts and core soft resets with stamp reads waiting for a grant or
+       an answer, then columns in both modes
+   * - ``interp_measure``
+     - cycles per column at 8 to 12 bits with default ramp counts, every
+       comparator at full scale and the drain losing every second turn,
+       printed as ``figure interp_cycles_R<r>``
+   * - ``interp_measure_wait``
+     - the same at 8 bits with each column's done bit rising 200 cycles after
+       its charge run ends
 
 The specification guarantees only ``|c - v| <= 1``. The model predicts
 ``c = floor(v + d)``, which holds when the code is taken from the counter
@@ -307,6 +358,9 @@ Model outputs
      - the trigger-primitive words: ``group`` and ``counter`` lines, then
        one line per link bunch whose word is not the idle word (see
        `Comparing trigger-primitive words`_)
+   * - ``fine.txt``
+     - the time fields, headers and interpolator counter bounds that the
+       model leaves open (see `Fine time stamps at the top`_)
    * - ``check.txt``
      - ``key value`` lines: ``frames``, ``words``, ``lossy``,
        ``predicted_lost``, ``end``, ``drain``, ``truncated`` (the final
@@ -330,7 +384,8 @@ header marker and the word count. For each frame:
   other bits must be equal;
 * in a channel word the channel, hit and gain bits must be equal, and the
   charge and time codes must each be within ``2^(12 - R)`` of the model's
-  (``R`` from header 0);
+  (``R`` from header 0 bits 26:24), except that a time field in
+  interpolator mode is compared as under `Expected stamps`_;
 * the CRC word must equal zlib's CRC-32 of the words received from header 0
   through the end-of-event word, not the model's CRC, which may differ in
   the column numbers and the last bit of a code.
@@ -408,6 +463,11 @@ disabled check that it stays idle. A line reads::
 
    <link bunch> <described bunch> <count> <word 0> ... <group or ->
 
+A run of link bunches that send data words without sums, one bunch after
+another with consecutive BCIDs, is written as one line instead::
+
+   span <first link bunch> <last link bunch> <first described bunch> <first word>
+
 The word seen must equal one of the listed words. Word 0 is what the model
 predicts when nothing uncertain happens, and the other words are the only
 alternatives that the specification allows. A group ties the choices of
@@ -420,8 +480,8 @@ several lines together:
    * - Group
      - Rule
    * - ``same``
-     - every line of the group takes the same alternative (a leading edge
-       tagged with its own bunch or with the next one)
+     - every line of the group takes the same alternative (a leading edge in
+       the tagging window, tagged with either bunch at its bunch edge)
    * - ``window``
      - the lines that take an alternative form one unbroken run of at least
        the group's length (the idle words around a bunch soft reset, the
@@ -440,6 +500,24 @@ fails if a listed read never completes. The counter bytes are masked in
 While ``i_rst_n`` is low the link must send the idle word from the fifth
 bunch edge on. After ``i_rst_n`` in traffic the receiver forgets its group
 choices, because the stimulus is replayed from bunch 0.
+
+The receiver also measures the latency. For every word that describes a
+bunch, the distance from that bunch to the link bunch that sends the word
+must equal the latency in force. The receiver works out that latency from
+the ``TP_CTRL`` writes and the phase boundaries that the testbench passes
+on, without the model. A setting written is loaded at a RESYNC or a run
+start and is in force two link bunches later, and the latency returns to 40
+at ``i_rst_n``. A word with sums must describe a bunch in which the testbench
+drove a leading edge on ``i_disc``, or the neighbouring bunch for an edge in
+the tagging window. Every run logs the smallest and largest distance over
+all described words and over the words with sums, and the range of latency
+in force, for example::
+
+   tb_tp_rx: latency 38 to 38 bunches over 72175 described words, L in force 38 to 38
+   tb_tp_rx: latency 38 to 38 bunches from the leading edges of 16971 words with sums
+
+The last line of the receiver gives ``CNT_TP_LOST`` at the last read, the
+words with a lost closure and the words that matched no alternative.
 
 Counters and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -761,7 +839,9 @@ timing estimate and the ideal run disagree in an exact case.
    * - ``loss_long``
      - 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz
        Poisson accepts each matching a stored column, 2 million bunches
-       (lossy, generated into ``build/``)
+       (lossy, generated into ``build/``), every hit a pulse of random TOT
+       with the trigger-primitive link enabled at latency 40, so no closure
+       may be lost and every link word must match
      - ``gen_loss.py``
      - ``make loss`` (outside CI)
 
@@ -804,8 +884,9 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
    * - ``tp_energy``
      - TOT 255, 256, 300 and 700 (the channel waits for the fall), offsets
        above, at and below the TOT, the sums of the compression table up to
-       4,080, a cell threshold just missed and just met, and eight leading
-       edges inside the ambiguity window checked against either bunch
+       4,080, a cell threshold just missed and just met, and sixteen
+       leading edges inside the tagging window, eight before a bunch edge
+       and eight after one, checked against either bunch
      - ``tp_energy``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``tp_loss``
@@ -838,6 +919,20 @@ link with a ``TP_CTRL`` write taken at a RESYNC.
        after, a pulse in the first bunch after the handshake and a setting
        written as soon as the bus is free
      - ``tp_sreset_bunch``, ``tp_sreset_core``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``tp_min_latency``
+     - latency written as 0 (clamped to 38) in random traffic with
+       accepts, a bunch soft reset and then a core soft reset, each with a
+       pulse in the first bunch after it, and ``i_rst_n`` pulled after both,
+       then the whole case again
+     - ``tp_min_latency``, ``+reset_at``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``tp_burst``
+     - one closure from every channel in one bunch with the default map:
+       all in the same core cycle at TOT 1, 5, 30 and 255, the channels of
+       a cell a cycle or more apart, and at random offsets and TOTs, with
+       ``CNT_TP_LOST`` read back as 0
+     - ``tp_burst``
      - passes, ``make test-unit UNIT=cont_top``
 
 The train build's tests, its model and its test plan are described in
@@ -995,6 +1090,548 @@ Limits
   count before it adds the new losses and clips the sum.
 
 
+Configuration unit
+------------------
+
+The unit testbench of ``gr_cfg`` (``dv/units/cfg``) drives the I2C bus with
+a master model and keeps its own model of the register map of
+``doc/interface.rst``. One environment (``tb_cfg_env.sv``) runs both builds,
+as ``tb_cfg_cont`` and ``tb_cfg_train``. Every byte read is compared with
+the model. A counter or a status field is compared with the values it held
+within the fetch window of its byte, and the bunch shadows and the core
+snapshot are compared at every bunch edge with the register values taken at
+the last load.
+
+Run the unit with:
+
+.. code-block:: sh
+
+   make test-unit UNIT=cfg
+   make test-unit UNIT=cfg RUNS=cont_fine,train_fine
+
+The model holds the registers of the fine time stamps as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Model
+   * - ``FINE_CTRL``
+     - RW, bit 0 only, reset 0. ``TIME_SRC`` enters ``core_cfg_t.time_src``
+       at the next load of the core snapshot, as the resolution does, and
+       never between loads
+   * - ``STATUS.FINE_LOCK``
+     - ``i_status_fine_lock``, matched against the levels the input held
+       around the fetch of the byte
+   * - ``CNT_FINE_BAD_TAPS``, ``CNT_FINE_NO_STAMP``, ``CNT_FINE_NO_BUNCH``,
+       ``CNT_FINE_LOCK_LOSS``
+     - the sums of the steps on ``i_cnt_fine``, saturating at 65,535 and
+       cleared by a write to either byte
+   * - all of these in the train build
+     - read 0, a write to ``FINE_CTRL`` is ignored and the snapshot carries
+       ``TIME_SRC`` 0
+
+The fine steps are drawn up to 10 per bunch clock, the most that the core
+makes at 384 MHz against 40 MHz. The train build is driven with the same lock
+level and steps as the continuous build, so its reads of 0 check the
+registers, not a tied input. The access, reset and counter tests of every
+run take the new registers from the map, so the random writes to unmapped
+addresses no longer reach 0x3C in the continuous build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``cont_all``, ``train_all``
+     - every test of the testbench in turn, the fine test last
+     - passes
+   * - ``cont_counters``, ``train_counters``
+     - 200 and 120 random reads and clears of the counters while every
+       count input, the lock level and the status inputs change
+     - passes
+   * - ``cont_spikes``, ``train_spikes``
+     - spikes under 50 ns on SCL and SDA during writes, boundaries and soft
+       resets
+     - passes
+   * - ``cont_boundary``
+     - boundaries inside multi-byte writes
+     - passes
+   * - ``train_indirect``
+     - the indirect window, with the core in reset and a command while busy
+     - passes
+   * - ``cont_upset``
+     - single upsets in every triplicated field and shadow
+     - passes
+   * - ``cont_random_start``, ``train_random_start``
+     - every test from a random register state
+     - passes
+   * - ``cont_settle``, ``train_settle``
+     - the train settings at a boundary only
+     - passes
+   * - ``cont_fine``, ``train_fine``
+     - the lock level held and toggled during reads, 10 counts per bunch
+       clock into every fine counter up to saturation, a clear of each
+       counter by one byte and counts in traffic, ``FINE_CTRL`` writes that
+       change ``TIME_SRC`` followed by a boundary, and boundaries inside a
+       write over ``FINE_CTRL``
+     - passes
+
+Every run also passes in Verilator. The upset test reaches the register
+fields by their index in ``gr_cfg_regs``, so it covers ``FINE_CTRL`` through
+the core snapshot only.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Counted when
+   * - ``fine_ctrl_boundary``
+     - a load changes ``TIME_SRC`` in the core snapshot
+   * - ``fine_counter_saturated``
+     - a fine counter reads 65,535
+   * - ``fine_lock_high``, ``fine_lock_low``
+     - ``STATUS`` is read with ``FINE_LOCK`` at 1 or 0 (continuous build)
+   * - ``fine_train_zero``
+     - a fine register reads 0 in the train build while the lock is high or
+       the counts run
+
+Crossings unit
+--------------
+
+``tb_xdom`` (``dv/units/xdom``, see Verification in ``doc/crossings.rst``)
+drives the column-message FIFO as ``gr_colmgr`` and ``gr_fine`` use it. The
+writer offers a message every bunch clock while ``o_bx_srst_n`` is high,
+with the bunch count in ``ts`` and a random column and valid bit, and holds
+it until it is taken. The reader is always ready. A scoreboard compares
+every message read with those written, in order, and drops the messages
+still in the FIFO at a core clear or at ``i_rst_n``.
+
+The checks are:
+
+* no message is taken, and ``o_fmsg_w_ready`` is low, while the bunch side
+  is in reset, quiesced or cleared, or ``o_core_srst_n`` is low;
+* ``o_fmsg_w_ready`` is high at every other bunch edge where
+  ``o_core_in_reset`` is low, and every message is read before the next
+  bunch edge;
+* ``o_fmsg_r_valid`` is low while the core side is in reset or clear;
+* the message offered in the first cycle after every soft reset and after
+  ``i_rst_n`` is taken.
+
+The second check needs a core clock at least five times faster than the
+bunch clock. With a slower core clock the FIFO can fill, so the writer then
+offers a message only while ``o_fmsg_w_ready`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``fmsg_soft_12``
+     - 30,000 bunch cycles of traffic with bunch, core and combined soft
+       resets and no ``i_rst_n`` after the first
+     - passes
+   * - ``fmsg_jitter_13``
+     - the same with 300 ps of core clock jitter and ``i_rst_n`` three times
+     - passes
+   * - ``fmsg_slow_core_14``
+     - the same with a 27.3 ns core clock, so that messages are in the FIFO
+       when it is cleared
+     - fails, see below
+   * - the runs of ``doc/crossings.rst``
+     - the same FIFO traffic in every run
+     - ``close_6``, ``slow_core_7``, ``random_state_9`` and ``race_11``
+       fail, see below; the others pass
+
+Where two core periods are longer than one bunch period, ``o_core_srst_n``
+is still low at the first bunch edge after the bunch side leaves
+``i_rst_n``. ``o_fmsg_w_ready`` is high at that edge and
+the message offered is taken, although ``doc/crossings.rst`` stops the bunch
+side while the core is in reset. The FIFO then fills, and the message
+offered when ``o_core_in_reset`` falls is refused. At 384 MHz against
+40 MHz the core leaves reset before the next bunch edge, so the runs at that
+ratio pass. The failing runs are listed in ``dv/known_issues.txt``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Counted when
+   * - ``fmsg_never_full``
+     - ``o_fmsg_w_ready`` is checked high at a bunch edge
+   * - ``fmsg_cleared_in_handshake``
+     - a core clear drops messages still in the FIFO
+   * - ``fmsg_first_write_bx_sreset``, ``fmsg_first_write_core_sreset``
+     - a message is taken in the first cycle after a bunch or a core soft
+       reset
+   * - ``fmsg_first_write_hard_reset``
+     - a message is taken in the first cycle after ``i_rst_n``
+
+
+Fine time stamp unit
+--------------------
+
+The unit testbench of ``gr_fine`` (``dv/units/fine``) plays the interpolator
+of the analog half, with its DLL skew, bubbles, ready lines, clears and lost
+edges, and sends the column messages and stamp reads of the core. A model in
+SystemVerilog (``fine_model.sv``) decodes each tap pattern and gives every
+hit its time, the bunches it takes and whether it is counted in
+``CNT_FINE_NO_BUNCH``. Where the specification leaves the outcome open, the
+model follows every choice and accepts only what one of them gives: a read
+in the cycle that may be ``F + 1`` after a lock fall, an edge latched from a
+lock rise to the sixth rising core edge after it (the fifth after a core
+soft reset), a placement that a reset may cut off, and a candidate whose
+reference or message may arrive after the placement. Stamps are compared
+exactly. The DLL skew stays within the limit of 6 units in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Run
+     - Stimulus
+     - Result
+   * - ``random``, ``random_state``
+     - 800 bunches of random hits with bubbles, bad patterns, blind and
+       silent bunches and bursts, the second from a random start state
+     - passes
+   * - ``edge_both_sides``
+     - every hit within 40 units of a reference, a DLL skew of 5 to 6
+       units and bubbles on hits and references
+     - passes
+   * - ``burst_guard``
+     - a burst on every channel inside the guard in three bunches
+     - passes
+   * - ``clear_edge``, ``full_reg``
+     - edges at the end of a clear, and second edges on full registers
+     - passes
+   * - ``lock_loss``
+     - four lock losses of 4 to 300 cycles, with an edge on every channel
+       just before each fall, across the relock window and in the two
+       bunches after it
+     - passes
+   * - ``blind_bunches``, ``column_reuse``, ``bubbles``
+     - blind and silent bunches, columns reopened early, and a sweep of the
+       bubble position with missing references
+     - passes
+   * - ``sreset``
+     - four core soft resets with edges across the release and after the
+       discard window
+     - passes
+   * - ``overload``
+     - bursts on every channel in 15 % of 400 bunches, about twice the load
+       limit, with drains back to back
+     - passes, completion at most 48 bunches behind the bunch count
+
+The overload run checks that every written stamp is right, that no
+assertion fires, and that every column is complete within the write-queue
+drain (24 cycles) of the bunch count reaching its bunch plus 48.
+
+Fine time stamps at the top
+---------------------------
+
+The interpolator runs drive ``gr_cont_top`` with the interpolator selected
+and compare every channel word, header and interpolator counter with the
+model. The analog half is modelled by ``tb_fine``, and the stamps come from
+``dv/model/gr_fine_model.py``, which ``gr_model.py`` uses for every event
+whose CONFIG entry sets ``TIME_SRC``. Generate the cases with
+``gen_fine_cases.py`` (see `Running the model`_) and run them with
+``make test-unit UNIT=cont_top RUNS=fine_random,fine_edge``.
+
+Interpolator model
+~~~~~~~~~~~~~~~~~~
+
+``tb_fine`` holds the 64 hit registers and the reference register. A hit
+register latches at the rising edge of its ``i_disc`` bit, and the reference
+register at each rising bunch edge plus the reference skew. A register
+latches the 32 taps of a DLL of equal taps, locked to the core clock with
+tap 0 offset by the DLL skew, and both count pins as they stand at the
+edge. It raises its ready line 0.2 to 1.0 ns later, ignores edges while it
+is full, during its clear cycle and for 0.3 ns after it, and drops its
+ready line within 1.0 ns of the edge that starts the clear cycle. The data
+of the register selected in a cycle is unknown from 0.15 ns after the edge
+to a random delay of at most 1.8 ns, and then holds the register's latched
+values. Every delay is drawn per event with ``$urandom`` inside its limit.
+While ``i_fine_lock`` is low the DLL drifts: from eight core cycles after
+the fall to the rise, each latch takes the clean pattern of a random phase.
+
+The testbench starts the core clock so that its first rising edge after
+the start of bunch 0 comes at the phase the stimulus gives, and checks it.
+After ``i_rst_n`` in traffic it waits up to 651 bunches (the period of the
+two clocks' phase at 25 ns and 2.604 ns) before it replays the stimulus, so
+the replay sees the same phase.
+
+.. list-table:: Pin checks of ``tb_fine``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - clear follows the select
+     - ``o_fine_clear_sel`` differs from the ``o_fine_sel`` of the previous
+       cycle, or selects a register above 64
+   * - one clear per read
+     - a register is cleared again within five cycles (the hold-off), or a
+       clear hits a register whose data was not stable at the sampling
+       edge, outside the lock-low time and 100 cycles after a relock or a
+       reset
+   * - read age
+     - a register stays latched for more than 512 core cycles while the core
+       runs
+   * - counts
+     - ``o_fine_count_rise`` does not step by one in binary (it may go to 0
+       for a reset), or ``o_fine_count_fall`` differs from it after a
+       falling edge, except when it clears half a cycle before a reset
+   * - known pins
+     - the select, clear or count is unknown 64 core cycles after
+       ``i_rst_n``
+
+Stimulus lines
+~~~~~~~~~~~~~~
+
+The interpolator cases give every offset in whole picoseconds and add the
+lines below. A file without a ``clocks`` line keeps a random core phase, and
+``tb_fine`` then draws its skews within the specified bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Keyword
+     - Fields
+     - Meaning
+   * - ``clocks``
+     - ``%d %d %d %d %d``
+     - bunch period, core period, time from the start of bunch 0 to the
+       next rising core edge, DLL skew of tap 0 and reference skew, all in
+       ps. Bunch 0 only.
+   * - ``lock``
+     - ``%f %d``
+     - offset, level: ``i_fine_lock`` from the offset on
+   * - ``refflip``
+     - ``%h``
+     - taps flipped in the reference latch of this bunch
+   * - ``skew``
+     - ``%d``
+     - reference skew in ps from the edge that starts this bunch
+   * - ``disc``, ``tot``
+     - a last ``%h`` field
+     - taps flipped in the latch of the pulse's leading edge (the first
+       pulse of a ``tot`` line)
+
+A flip mask has bit ``j`` set to flip tap ``p + j`` (modulo 32) of the clean
+pattern of phase ``p``. The generator draws a bubble next to either
+transition or both for six edges in ten, and some reference bubbles:
+``p - 1`` and ``p + 2`` move the decoded phase by one unit, ``p - 2``,
+``p + 3``, ``p - 17`` and ``p - 14`` leave it. Mask ``60`` gives a pattern
+with no valid transition. Because the stimulus carries the bubbles, the
+model predicts the decoded phase exactly.
+
+Expected stamps
+~~~~~~~~~~~~~~~
+
+For each latch the model builds the taps and counts from the clock phases,
+decodes them with the majority filter, chooses and extends the count and
+forms ``T = 32 N + p``, exactly as specified. It pairs each reference with
+its bunch, gives every hit the bunches of the two-sided guard and writes
+the first stamp of each channel and bunch. A channel word of an event in
+interpolator mode carries the stamp of its channel in its column's bunch
+when the hit bit is set, and 0x800 otherwise. ``no_stamp`` and
+``CNT_FINE_NO_STAMP`` follow from the words, the suppressed and truncated
+channels included. A read hit counts in ``CNT_FINE_NO_BUNCH`` when no known
+bunch next to it takes it within -32 to 339, as for a hit whose own
+reference edge was lost.
+
+The receiver compares a stamp within one unit, and 0x800 exactly. Where a
+timing that the specification bounds but does not fix decides the outcome,
+the model accepts the stamp or 0x800, and nothing else:
+
+* an edge that may arrive before or after the clear of its register, which
+  is read within 24 core cycles when at most four other edges come within
+  40 cycles before and 16 after it, and otherwise within 480;
+* an edge from 480 cycles before the lock falls to eight cycles after the
+  fall, or from eight cycles before the lock rises to 80 cycles after it,
+  and a hit whose bunches border a reference latched then (an edge in
+  between has no stamp);
+* an edge from 480 cycles before the STOP on the pins of a core soft reset
+  to 104 cycles after the latest end of its handshake, for a column
+  converted after the reset only when the edge came after that STOP (an
+  earlier one has no stamp), and every hit of an event in the reset's
+  window;
+* a hit whose bunch may have lost its column message to a bunch soft reset
+  (two bunches before the STOP to one after the latest end of the
+  handshake).
+
+An edge less than two core periods and 0.5 ns (5.7 ns) after the latch of
+its register is certainly ignored, because the clear cycle cannot start
+before the ready line has passed the synchronizer, and the earlier stamp
+stays.
+
+``fine.txt`` lists each open field as ``time frame word count fields``,
+each header 1 whose ``no_stamp`` is open as ``header frame count words``,
+and the bounds of the four counters at each read as
+``counter start address low high``. The reads in ``reads.txt`` leave those
+counter bytes out. The model fails
+a case that reads the counters before its last frame is sent, clears them,
+or holds two edges of one channel whose latches both depend on timing.
+
+Cases
+~~~~~
+
+Every case converts at 8 bits with ``TIME_SRC`` set at the run start,
+keeps each channel quiet for 55 bunches after a hit so that its register is
+read before the next edge, and spaces its accepts so that the uplink keeps
+up. Each one ends by reading the counters,
+``CNT_FINE_BAD_TAPS`` to ``CNT_FINE_LOCK_LOSS`` among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 18 12
+
+   * - Run
+     - What it covers
+     - Case and plusargs
+     - Status
+   * - ``fine_random``
+     - random hits and accepts at latency 12 with bubbles, two hits and one
+       reference with a pattern of no valid transition, an external trigger
+       (hit channels with no edge) and the reference skew changing sign
+     - ``fine_random``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_edge``
+     - 160 hits within one core period of a bunch edge on either side,
+       accepted with window 1, under a reference skew of about 1.7 ns and
+       then its opposite, so stamps fall before their reference and past
+       the next one
+     - ``fine_edge``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_burst``
+     - eight bursts of an edge on every channel within the guard of one
+       reference edge (128 writes each), split between two columns
+     - ``fine_burst``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_clear_edge``
+     - a burst on every channel, then a second edge on each channel two to
+       nine bunches later, around its register's clear, eight times
+     - ``fine_clear_edge``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_full_reg``
+     - a second pulse 1 ns after the first falls, while the register holds
+       the first edge, on 1 to 3 channels in 40 events
+     - ``fine_full_reg``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_lock``
+     - the lock low for 300 bunches and for 20 bunches in traffic
+     - ``fine_lock``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_time_src``
+     - ``TIME_SRC`` written 0, 1, 0 and 1, each taken at a RESYNC with
+       accepts just before it
+     - ``fine_time_src``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_latency1``
+     - latency 1, ramp reset 2 and settle 1, a calibration pulse on every
+       channel (or on 60, between two single-hit columns) with charges of 2
+       to 7 codes, every 360 bunches
+     - ``fine_latency1``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_sreset_bunch``, ``fine_sreset_core``
+     - each soft reset alone in traffic at latency 40, with an accept and
+       hits in the first bunch after the handshake and ``FINE_CTRL`` written
+       and read as soon as the bus is free; for the bunch, two pulses a
+       bunch through the handshake; for the core, a column pending across
+       the reset and a pulse every 4 ns from 9 to 17 bunches after the STOP,
+       so that an edge meets the first core cycle out of reset
+     - ``fine_sreset_bunch``, ``fine_sreset_core``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_reset``
+     - ``i_rst_n`` in the random traffic, then the whole case again
+     - ``fine_random``, ``+reset_at``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_random_state``
+     - the random traffic from a random register state
+     - ``fine_random``, ``+random_state``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_tp``
+     - pulses of exact TOT with the trigger-primitive link enabled, every
+       link word and stamp checked
+     - ``fine_tp``
+     - passes, ``make test-unit UNIT=cont_top``
+
+Cover points
+~~~~~~~~~~~~
+
+``tb_fine`` prints these at the end of every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Counted when
+     - Reached by
+   * - ``fine_full_reg``
+     - a hit edge arrives while its register is full
+     - ``fine_full_reg``, ``fine_clear_edge``
+   * - ``fine_edge_in_clear``
+     - a hit edge arrives during its register's clear cycle or within
+       0.3 ns after it
+     - ``fine_clear_edge``
+   * - ``fine_clear_edge``
+     - a hit register latches within one core period of the earliest time
+       after its clear
+     - ``fine_clear_edge``
+   * - ``fine_burst_guard``
+     - every hit register latches within one core period of one reference
+       edge
+     - ``fine_burst``
+   * - ``fine_lock_loss``
+     - the lock falls after ``i_rst_n``
+     - ``fine_lock``
+   * - ``fine_ready_at_reset_exit``
+     - a register holds an edge when the count starts again after a soft
+       reset of the core
+     - ``fine_sreset_core``
+   * - ``fine_edge_at_reset_exit``
+     - a hit edge comes within one core period of that restart
+     - ``fine_sreset_core``
+   * - ``fine_latency1_drain_wait``
+     - a charge run ends while a register of its column's bunch is full or
+       before the reference of two bunches later is due
+     - ``fine_latency1``
+   * - ``fine_hit_without_column``
+     - a hit edge comes in a bunch with no column open while running
+     - ``fine_sreset_bunch``
+   * - ``fine_stamp_before_reference``
+     - a stamp below 0 is received and matches
+     - ``fine_edge``
+   * - ``fine_stamp_after_next_reference``
+     - a stamp of 308 or more is received and matches
+     - ``fine_edge``, ``fine_burst``
+   * - ``fine_time_src_both_ways``
+     - the time source of a frame differs from the one before, counted as
+       the lesser of the two directions
+     - ``fine_time_src``
+
+Model self-tests
+~~~~~~~~~~~~~~~~
+
+``test_fine_model.py`` checks the clean patterns of the specification,
+every bubble next to each transition, patterns with no valid transition,
+the Gray codes, the count choice, exact times for DLL skews up to 7.9
+units, the count extension up to an age of 480 and its alias at 512, the
+guard and range over a whole bunch, a full register, an edge near a clear,
+a lost reference edge, and header 0 bit 27, ``no_stamp`` and the counters of
+a short case.
+
+
 Formal proofs
 -------------
 
@@ -1075,11 +1712,18 @@ assertions fails on a deliberate bug.
      - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
      - unbounded (k-induction, length 4)
      - 1 s
+   * - ``formal_tplink``
+     - ``gr_tplink`` at the size of the design, latency 38 to 63
+     - ``p_idle``, ``p_reset_idle``, ``p_tagged``, ``p_bcid``, ``p_once``,
+       ``p_steady``
+     - unbounded (k-induction, length 1)
+     - 10 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
-running. ``formal_l1m_order_small`` is the longest job. The target was not
-timed with all nine jobs at once.
+running. ``formal_tplink`` was timed alone the same way
+(``FORMAL_JOBS=dv/formal/formal_tplink.sby``). ``formal_l1m_order_small`` is
+the longest job. The target was not timed with all ten jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -1297,6 +1941,70 @@ that the edges still to come in the record never pass the limit. The proof
 leaves out the contents of the record, which ``dv/units/dchain`` checks bit
 by bit, and hold limits above 96.
 
+Trigger-primitive link
+~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_tplink`` takes ``gr_tplink`` alone. The entry read from the result
+array, the BCID, ``TP_CTRL`` and a bunch soft reset are free in every bunch
+clock. Latency is held within its clamped range of 38 to 63 bunches, and no
+entry holds four codes of ``7F``, which no sum compresses to. The harness
+counts the bunches from the hard reset as the link does, so bunch ``t`` is the
+count when the word is on ``o_tp_data`` and the word describes bunch
+``t - L``. It watches one bunch, chosen freely and held constant, and the
+slot of the BCID history that bunch maps to.
+
+.. list-table:: Link properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_idle``, ``p_reset_idle``
+     - The link sends the idle word after an edge with ``ENABLE`` clear or
+       with the bunch domain in reset.
+   * - ``p_tagged``
+     - A data word (any word other than the idle word and an error word)
+       carries the error bit and the four codes of the entry read for it,
+       and that entry's tag is ``t - L``.
+   * - ``p_bcid``
+     - Every word whose bunch maps to the watched slot carries the BCID last
+       stored there, which is given one bunch after the bunch it belongs to
+       and cleared to 0 by a bunch soft reset.
+   * - ``p_once``
+     - The watched bunch goes out in at most one data word until it falls
+       64 bunches behind the count.
+   * - ``p_steady``
+     - Once ``ENABLE`` and ``L`` have been in force and the bunch domain out
+       of reset for ``L + 3`` edges, every word describes ``t - L``. It is
+       the entry when its tag is ``t - L``, and otherwise the error word
+       with a pulse on ``o_cnt_missing``.
+
+The bound of ``p_steady`` is tight after a start at constant latency, when
+the first word that describes a bunch follows ``L + 2`` idle words. After a
+latency change the repeated bunches end within it, because ``L`` grows by at
+most 25.
+
+The induction holds because the harness also asserts that its count, the
+watched BCID slot and the run flag equal those of the link, that the last
+bunch described lies no further behind the count than the fill and than
+``L + 1`` bunches, that a data word leaves its bunch as the last one
+described, that the fill and the last bunch described agree with the steady
+count, and that a watched bunch already sent lies 39 to 64 bunches behind the
+count and no later than the last bunch described. The proof leaves out the
+result array and the core, whose entries are free. The ``tplink`` unit runs
+check the words with the array and a core-side writer.
+
+The simulator twin (``tb_formal_tplink``) drives eight harnesses with the
+same stimulus and watched bunches spread over the count and the BCID
+history. Three entries in four carry the tag of the bunch described, and the
+others a tag 64 bunches early or late or a random one. Latency changes about
+once in 100 bunches (``tplink_1``) or 33 bunches (``tplink_2``), and soft
+resets and short disabled spells come at random. Each run reports what it
+checked and fails when fewer than a quarter of its words are data words, or
+when it saw no entry of another tag, no bunch described again after a
+latency increase, no word at a steady setting, no data word of a watched
+bunch or no soft reset.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -1305,7 +2013,7 @@ a line of text and its replacement, the harness run that must fail and the
 assertion message it must fail with. ``make formal-faults`` applies each row to
 a copy of the tree under ``build/formal_faults``, runs the named run in the
 simulator and passes only if that run fails with that message. It first runs
-the same runs on the unchanged tree, which must pass. It takes about 10
+the same runs on the unchanged tree, which must pass. It takes about 30
 seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
@@ -1321,7 +2029,8 @@ leave ``formal_l1m_colmgr`` and ``formal_dchain`` unproved.
 at its small size and depth 10, which no target runs, shows
 ``flag_owed_twice`` and seven of the other nine as a failed property within 7
 steps. For ``unknown_number`` and ``record_count`` it gave no answer within
-400 s.
+400 s. The six link faults leave ``formal_tplink`` unproved, because its
+induction step fails.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1377,6 +2086,24 @@ steps. For ``unknown_number`` and ``record_count`` it gave no answer within
    * - ``flag_owed_twice``
      - the flag stays owed after an accept has stored it
      - ``a_held``
+   * - ``stale_tag``
+     - the link compares only the six tag bits that pick the entry
+     - ``a_tagged``
+   * - ``repeat_sent``
+     - the link takes every bunch as later than the last one described
+     - ``a_once``
+   * - ``bcid_slot``
+     - the BCID history stores each BCID one slot late
+     - ``a_bcid``
+   * - ``fill_late``
+     - the first word after a start comes one bunch late
+     - ``a_steady``
+   * - ``word_disabled``
+     - the link describes bunches while ``ENABLE`` is clear
+     - ``a_idle``
+   * - ``word_in_reset``
+     - a reset edge loads the next word instead of the idle word
+     - ``a_reset_idle``
 
 Equivalence of the routed netlists
 ----------------------------------
@@ -1506,7 +2233,8 @@ soft resets at the continuous top. The corner cases are counted by
 ``tb_cover_cont`` and ``tb_cover_train``, which the file lists of
 ``cont_top`` and ``train_top`` bind into ``gr_cont_top`` and
 ``gr_train_top``. They watch ports of the top and of the units inside the
-core. In the train testbench each of the four chips counts its own cases,
+core, and ``tb_cover_cont`` also reads the pulse state of each channel of
+``gr_tp``. In the train testbench each of the four chips counts its own cases,
 and the counts are added. The receiver ``tb_uplink_rx`` counts the soft-reset
 points from the frames on ``o_up_data`` alone.
 
@@ -1576,6 +2304,18 @@ points from the frames on ``o_up_data`` alone.
      - a frame sent while a soft reset is pending is numbered below the
        expected one
      - ``ecr_sreset``, ``sreset_ecr_accepts``
+   * - ``tp_tot_saturated``
+     - continuous
+     - a channel of ``gr_tp`` closes at its 255th high sample and its
+       discriminator is still high at the next one
+     - ``tp_random``, ``tp_energy``, ``tp_latency``, ``tp_sreset_bunch``,
+       ``tp_sreset_core``
+   * - ``tp_exponent_0`` to ``tp_exponent_11``
+     - continuous
+     - a sum field other than 0 with that exponent leaves on ``o_tp_data``
+       outside a bunch reset
+     - 0 to 7 ``tp_random``, 8 and 9 ``tp_energy``, 10 and 11
+       ``tp_one_cell``
 
 The trigger-primitive receiver ``tb_tp_rx`` counts its own cover points
 from the words it checks:
@@ -1605,6 +2345,10 @@ from the words it checks:
    * - ``tp_edge_window``
      - a word depends on a leading edge inside the ambiguity window
      - ``tp_energy``
+
+The largest sum, 16,383, compresses to exponent 11, so the exponent field
+never carries 12 to 14 and holds 15 only in the idle word. ``tp_exponent_0``
+counts the sums of 1 to 7, which are sent exactly.
 
 The continuous build has no trains, so saturation mid-train is a train
 case. The train build takes no accepts and has no window, so both window

@@ -3,10 +3,7 @@
 module gr_wilk
   import gr_pkg::*;
 #(
-    // Taken by every unit, though the conversion is the same in both builds
-    /* verilator lint_off UNUSEDPARAM */
     parameter build_e BUILD = BUILD_CONT,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int CHANNELS = 64,
     parameter int COLUMNS = 32
 ) (
@@ -39,7 +36,16 @@ module gr_wilk
 
     // Column fault counts
     output logic o_cnt_timeout,
-    output logic o_cnt_stuck
+    output logic o_cnt_stuck,
+
+    // Fine time stamps
+    input  colmask_t     i_fine_done,
+    output logic         o_stamp_req_valid,
+    output fine_rd_req_t o_stamp_req,
+    input  logic         i_stamp_req_ready,
+    input  logic         i_stamp_rsp_valid,
+    input  fine_rd_rsp_t i_stamp_rsp,
+    output logic         o_cnt_no_stamp
 );
 
   localparam int TICK_W = CODE_W + 1;
@@ -148,6 +154,8 @@ module gr_wilk
   ch_t d0_ch_nxt;
   logic col_timeout;
   logic col_stuck;
+  chmask_t hold_timeout_used;
+  chmask_t hold_stuck_used;
   logic time_end_r;
 
   logic out_valid_r;
@@ -163,6 +171,13 @@ module gr_wilk
   ent_config_t in_config;
   ent_column_t in_column;
   core_ent_t drain_entry;
+  chmask_t cfg_enable;
+
+  // Interpolator mode of the column and its stamps
+  logic col_fine;
+  logic drain_go;
+  fine_rd_rsp_t d0_stamp;
+  logic col_no_stamp;
 
   // ---------------------------------------------------------------------------
   // Comparator synchronizers
@@ -207,6 +222,8 @@ module gr_wilk
 
   assign in_config = ent_config_t'(i_s_data.payload);
   assign in_column = ent_column_t'(i_s_data.payload);
+
+  assign cfg_enable = ~cfg_mask_r & VALID_CH;
 
   // Fields used further on, by the pedestal unit and the event builder
   logic unused_fields;
@@ -281,7 +298,7 @@ module gr_wilk
       ST_RAMP: begin
         if (run_end) begin
           ramp_start_nxt = 1'b0;
-          if (!run_time_r) begin
+          if (!run_time_r && !col_fine) begin
             state_nxt = ST_RESET;
             run_time_nxt = 1'b1;
             rd_time_nxt = 1'b1;
@@ -290,6 +307,7 @@ module gr_wilk
           end else begin
             state_nxt = ST_DRAIN;
             rd_col_en_nxt = 1'b0;
+            if (col_fine) rd_time_nxt = 1'b1;
           end
         end
       end
@@ -373,7 +391,7 @@ module gr_wilk
         col_r <= in_column.col;
         hit_r <= in_column.hit & VALID_CH;
         gain_r <= in_column.gain & VALID_CH;
-        enable_r <= ~cfg_mask_r & VALID_CH;
+        enable_r <= cfg_enable;
         max_code_r <= code_t'((13'd1 << (RES_MIN + int'(res_clamped))) - 13'd1);
         shift_r <= 3'(RES_MAX - RES_MIN) - 3'(res_clamped);
       end
@@ -452,16 +470,21 @@ module gr_wilk
   // Drain
 
   assign pick = lowest_bit(remaining_r);
-  assign issue = (state_r == ST_DRAIN) && d0_free && (i_drain_ready || remaining_r == '0);
-  assign col_timeout = |((cap_timeout_r | hold_timeout_r) & enable_r);
-  assign col_stuck = |((cap_stuck_r | hold_stuck_r) & enable_r);
+  assign issue = (state_r == ST_DRAIN) && d0_free && (i_drain_ready || remaining_r == '0) && drain_go;
 
-  // Count the column's faults one cycle after its time run, once the last captures have landed
+  // Take the flags of the charge run alone in interpolator mode, since the
+  // hold bank still has the previous column's
+  assign hold_timeout_used = col_fine ? '0 : hold_timeout_r;
+  assign hold_stuck_used = col_fine ? '0 : hold_stuck_r;
+  assign col_timeout = |((cap_timeout_r | hold_timeout_used) & enable_r);
+  assign col_stuck = |((cap_stuck_r | hold_stuck_used) & enable_r);
+
+  // Count the column's faults one cycle after its last run, once the last captures have landed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       time_end_r <= 1'b0;
     end else begin
-      time_end_r <= run_end && run_time_r;
+      time_end_r <= run_end && (run_time_r || col_fine);
     end
   end
 
@@ -504,30 +527,36 @@ module gr_wilk
     code_t charge_bin;
     code_t time_bin;
     logic [PAYLOAD_W-1:0] end_payload;
-    code_t charge_gray;
-    code_t time_gray;
-    charge_gray = '0;
-    time_gray   = '0;
+    code_t hold_gray;
+    code_t cap_gray;
+    hold_gray = '0;
+    cap_gray  = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (int'(d0_ch_r) == channel) begin
-        charge_gray = hold_code_r[channel];
-        time_gray   = cap_code_r[channel];
+        hold_gray = hold_code_r[channel];
+        cap_gray  = cap_code_r[channel];
       end
     end
-    charge_bin = gray_to_bin(charge_gray);
-    time_bin = gray_to_bin(time_gray);
+
+    // Take the charge from the capture bank and the time from the store in interpolator mode
+    charge_bin = gray_to_bin(col_fine ? cap_gray : hold_gray);
+    time_bin = gray_to_bin(cap_gray);
     channel_word.ch = d0_ch_r;
     channel_word.hit = hit_r[d0_ch_r];
     channel_word.gain = gain_r[d0_ch_r];
     channel_word.charge = charge_bin << shift_r;
     channel_word.time_code = time_bin << shift_r;
-    channel_word.timeout = hold_timeout_r[d0_ch_r] || cap_timeout_r[d0_ch_r];
-    channel_word.stuck = hold_stuck_r[d0_ch_r] || cap_stuck_r[d0_ch_r];
+    if (col_fine) begin
+      channel_word.time_code = (hit_r[d0_ch_r] && d0_stamp.valid) ? d0_stamp.stamp : FINE_NO_STAMP;
+    end
+    channel_word.timeout = hold_timeout_used[d0_ch_r] || cap_timeout_r[d0_ch_r];
+    channel_word.stuck = hold_stuck_used[d0_ch_r] || cap_stuck_r[d0_ch_r];
     channel_word.ped_stale = 1'b0;
     end_payload = '0;
     end_payload[COL_W-1:0] = col_r;
     end_payload[COL_END_TIMEOUT] = col_timeout;
     end_payload[COL_END_STUCK] = col_stuck;
+    end_payload[COL_END_NO_STAMP] = col_no_stamp;
     if (d0_end_r) begin
       drain_entry.tag = CORE_COL_END;
       drain_entry.payload = end_payload;
@@ -545,6 +574,52 @@ module gr_wilk
       ENT_COLUMN: input_entry.tag = CORE_COLUMN;
       default: input_entry.tag = CORE_EVENT;
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stamp reads of the interpolator mode
+
+  if (BUILD == BUILD_CONT) begin : g_fine
+    gr_wilk_stamps u_stamps (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_abort       (i_abort),
+        .i_cfg_load    (take && i_s_data.tag == ENT_CONFIG),
+        .i_cfg_time_src(in_config.cfg.time_src),
+        .i_start_column(start_column),
+        .i_enable      (cfg_enable),
+        .i_col         (col_r),
+        .i_hit         (hit_r),
+        .i_fine_done   (i_fine_done),
+        .o_req_valid   (o_stamp_req_valid),
+        .o_req         (o_stamp_req),
+        .i_req_ready   (i_stamp_req_ready),
+        .i_rsp_valid   (i_stamp_rsp_valid),
+        .i_rsp         (i_stamp_rsp),
+        .i_idle        (state_r == ST_IDLE),
+        .i_issue       (issue),
+        .i_last        (remaining_r == '0),
+        .i_pick        (pick),
+        .i_pick_ch     (d0_ch_nxt),
+        .i_move        (d0_move),
+        .o_fine        (col_fine),
+        .o_drain_go    (drain_go),
+        .o_stamp       (d0_stamp),
+        .o_col_no_stamp(col_no_stamp),
+        .o_cnt_no_stamp(o_cnt_no_stamp)
+    );
+  end else begin : g_no_fine
+    logic unused_fine;
+
+    assign col_fine = 1'b0;
+    assign drain_go = 1'b1;
+    assign d0_stamp = '0;
+    assign col_no_stamp = 1'b0;
+    assign o_stamp_req_valid = 1'b0;
+    assign o_stamp_req = '0;
+    assign o_cnt_no_stamp = 1'b0;
+    assign unused_fine = ^{in_config.cfg.time_src, i_fine_done, i_stamp_req_ready,
+                           i_stamp_rsp_valid, i_stamp_rsp};
   end
 
   // ---------------------------------------------------------------------------
@@ -625,7 +700,9 @@ module gr_wilk
   else $error("gr_wilk: ramp reset and start together");
 
   a_rd_time_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_rd_time) |-> o_ramp_reset)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_rd_time
+  ) |-> o_ramp_reset || (col_fine && !o_rd_col_en))
   else $error("gr_wilk: read-time select changed outside ramp reset");
 
   a_ramp_range_held :
@@ -690,6 +767,17 @@ module gr_wilk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_s_valid && o_s_ready && !i_abort) |-> (i_s_data.tag != ent_tag_e'(2'd3)))
   else $error("gr_wilk: unknown stream tag");
+
+  // Interpolator mode
+  a_charge_run_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_fine |-> !run_time_r)
+  else $error("gr_wilk: time run of a column in interpolator mode");
+
+  if (BUILD == BUILD_TRAIN) begin : g_train_checks
+    a_no_stamp_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_stamp_req_valid && !col_fine)
+    else $error("gr_wilk: stamp read in the train build");
+  end
 `endif
 
 endmodule

@@ -8,13 +8,20 @@ converts the matched columns with a Wilkinson ADC, subtracts pedestals and
 suppresses empty channels, and sends framed events on a 32-bit uplink. It
 also measures each discriminator pulse's time over threshold, adds the
 energies into four trigger cells and sends their sums for every bunch, at a
-fixed latency, on a second 32-bit link. The train build keeps every column of a bunch train, converts them all after the
+fixed latency, on a second 32-bit link. It can stamp each hit with the time
+of its leading edge against its bunch, read from an interpolator in the
+analog half in units of 81.4 ps, in place of the Wilkinson time. The train
+build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
-This is release 1.0 with the trigger-primitive link added. Both tops are laid out at full size on ASAP7 with every
-net routed, no router DRC violation and no negative setup or hold slack at
-the slow and fast corners, and each routed netlist is proved equal to its
-RTL.
+This is release 1.0 with the trigger-primitive link and the fine time
+stamps added. With the trigger-primitive link, both tops were laid out at
+full size on ASAP7 with every net routed, no router DRC violation and no
+negative setup or hold slack at the slow and fast corners, and each routed
+netlist was proved equal to its RTL. With the fine time stamps, the layout
+of `gr_cont_top` routes every net with no DRC violation and is proved equal
+to its RTL, but misses hold at the fast corner by 1.8 ps on one bit of
+`o_tp_data` (see Known issues).
 
 Continuous build (`gr_cont_top`):
 
@@ -30,7 +37,12 @@ Continuous build (`gr_cont_top`):
   o_up_data <-- gr_uplink <--------------- uplink FIFO <------------------------------+
                                           |
   i_disc ----------------------------------------------------------> gr_tp (TOT, cell sums)
-  o_tp_data <-- gr_tplink <-------------- result array <---------------+
+                                                                       | ^
+  o_tp_data <-- gr_tplink <-------------- result array <---------------+ |
+                    +--------------- bunch count (Gray) -----------------+
+  gr_colmgr ------------------------- column messages --> gr_fine (hit times, stamp store) --> gr_wilk
+                                                            ^
+  i_fine_ready, i_fine_taps, i_fine_coarse_* ---------------+--> o_fine_sel, o_fine_clear, o_fine_count_*
                                           gr_xdom
 ```
 
@@ -92,6 +104,17 @@ Train build (`gr_train_top`):
   to 7 bits, and one word per bunch on `o_tp_data` at a latency of 38 to 63
   bunches, read from a tagged result array so that the latency is the same
   after every reset and a change acts at once.
+- Fine time stamps in the continuous build: `gr_fine` reads the 64 hit
+  registers and the bunch reference register of an interpolator (a DLL of
+  32 taps per core period) one per core cycle, decodes the taps with one
+  bubble tolerated at each transition, extends the latched coarse count,
+  places each hit in its bunch with a guard of one core period on both
+  sides of the bunch edge, and keeps the stamps of every column in a
+  2,048 × 12 RAM with valid bits and column owners. `FINE_CTRL.TIME_SRC`,
+  carried with each event, selects the stamp or the Wilkinson time. In
+  interpolator mode the time run is skipped and a column is drained only
+  after its bunch is complete. A missing stamp reads 0x800 and flags the
+  event, and lock losses and lost stamps are counted.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side. The events a soft reset loses are counted from the
@@ -120,8 +143,10 @@ faults of their simulator twins, measures line and branch coverage, and runs
 the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
 `make ci` are those of the coverage step, which builds every testbench in
 Verilator and runs every line, so `make test` is called there with
-`TEST_VERILATOR=0`. The formal proofs run side by side. It takes about
-40 minutes on eight cores. `make help` lists the other targets, and
+`TEST_VERILATOR=0`. The formal proofs run side by side. On this
+project's machine (eight cores, 23 GiB) the steps up to and including
+coverage took about an hour, with other jobs on the machine, which is over
+the half-hour aim (see Known issues). `make help` lists the other targets, and
 `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -160,38 +185,50 @@ at present.
 | Figure | Result | Target | Make target |
 |---|---|---|---|
 | Conversion time per column, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | --- | `make test-unit UNIT=wilk RUNS=measure_cont` |
+| Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
+| Fine time stamps, burst of 128 guard writes while the drain reads back to back (`gr_fine` alone) | edge to write at most 278 core cycles (an upper bound, taken at the completion of the later bunch), read age at most 209 cycles | about 320 and at most 480 (plan) | `make test-unit UNIT=fine RUNS=burst_guard` |
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
-| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,062,677 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 3 minutes, outside CI) |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches | 0 of 4,978 | below 0.1 % | `make loss` (about 5 minutes, outside CI) |
+| Trigger-primitive link in the same run, a TOT on every hit, latency 40 | 0 closures lost, 0 of 2,070,561 words differing from the model (200,106 of them with sums) | 0 and 0 | `make loss` |
+| Trigger-primitive latency from a hit's bunch to its word | equal to the programmed L in every `tp_*` run, across `i_rst_n` and both soft resets | equal to L | `make test-unit UNIT=cont_top` (in CI) |
+| Smallest legal trigger-primitive latency (F + 3) | 38 bunches (0.95 µs), 72,175 words at L = 38 across `i_rst_n` and both soft resets | at most 40 bunches (1 µs) | `make test-unit UNIT=cont_top RUNS=tp_min_latency` |
+| Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +100.1 ps (a cell sum of `gr_tp`) | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,217.7 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 132,850 (30,411 registers, two fakeram7_256x34, two fakeram7_128x64) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +233.7 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 53,712 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis | 610 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator | 100 % (2,902 of 2,902, after 23 exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (1,085 of 1,085) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 116 of 116 reached | all | `make coverage` |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +86.8 ps (placement test of the hit-queue head in `gr_fine`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,181.8 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 159,628 (36,126 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +471.6 ps (an accumulator of the pedestal statistics) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.8 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 53,833 (14,098 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build beyond the shared `TIME_SRC` bit of the core settings | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 590 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| RTL line coverage over every unit run in Verilator | 100 % (3,468 of 3,468, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (1,310 of 1,310) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 202 of 202 reached | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 15 of 15 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` (outside CI) |
+| Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 21 of 21 | all | `make formal-faults` (in CI) |
+| Layout of `gr_cont_top` at full size with the fine time stamps: cells without fill, area of cells and macros, utilization | 178,800 cells, 29,057 µm², 42.4 % | --- | `make pnr` (outside CI) |
+| Routed nets and router DRC violations of that layout | every net routed (174,394), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of that layout, WC then BC, core clock setup / hold, bunch clock setup / hold | WC +701.5 / +40.8 ps, +2,202.6 / +49.7 ps; BC +791.5 / +10.9 ps, +2,417.0 / −1.8 ps (hold of `o_tp_data[21]`, a miss) | 0 or more | `make pnr` |
+| Hold buffers of that layout: to outputs / core registers and RAMs / bunch registers / from inputs | 6,191 (3.5 % of the cells): 5,592 / 240 / 1 / 358 | --- | `make pnr` |
+| Routed netlist of that layout against its RTL | proved equal (192 s) | proved | `make pnr` |
+| Layout of `gr_cont_top` at full size before the fine time stamps, same figures | 148,542 cells, 21,617 µm², 42.7 % | --- | `make pnr` |
 | Layout of `gr_train_top` at full size, same figures | 60,394 cells, 10,320 µm², 42.3 % | --- | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
+| Hold buffers of `gr_cont_top` before the fine time stamps, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs | 6,050 (4.1 % of the cells): 5,814 / 233 / 3 / 0 | --- | `make pnr` |
 | Hold buffers of `gr_train_top`, same figures | 2,469 (4.1 % of the cells): 2,258 / 211 / 0 / 0 | --- | `make pnr` |
-| Routed nets and router DRC violations, each top | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
+| Routed nets and router DRC violations, each top before the fine time stamps | every net routed (144,804 and 57,692), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` before the fine time stamps at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +882.5 / +45.7 ps, +2,173.7 / +45.7 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_cont_top` at the fast corner (BC), same order | +1,297.5 / +14.0 ps, +2,400.3 / +7.5 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,156.9 / +44.7 ps, +2,285.9 / +55.7 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,367.6 / +13.3 ps, +2,455.1 / +19.3 ps | 0 or more | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
+| Routed netlist of each top against its RTL before the fine time stamps, RAM macros compared at their pins | proved equal, both tops | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values before the fine time stamps: `cont_top/smoke` and `train_top/smoke` against the model, control outputs known after the minimum reset | both pass | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -233,6 +270,23 @@ at present.
   wrap, the status registers read in every train phase, and the statistics
   mask above the 36 channels. The fault counters and the lost-train count
   are read back through I2C.
+- The fine time stamps are tested at three levels. The `gr_fine` unit
+  testbench (`dv/units/fine`) plays the interpolator at exact edge times,
+  with DLL skew, bubbles, clears, full registers and lock losses, and
+  checks every stamp exactly against its own model, the completion of every
+  column and the counters, also under a load above the specified limit. The
+  `wilk` runs `interp_*` check the charge-only conversion, the wait for
+  completion (the case of DR-44), the stamp reads with lost port turns and
+  the 0x800 code. The continuous top runs `fine_*` replay stimulus with edge
+  times at sub-nanosecond resolution through an interpolator model and
+  compare every channel word with the Python model, the stamp within one
+  unit: random traffic with accepts, hits within a core period of a bunch
+  edge on both sides, a burst on every channel inside the guard, edges just
+  after a clear and on a full register, lock loss and relock, `TIME_SRC`
+  changed both ways with events in flight, latency 1 with back-to-back
+  drains, each soft reset alone, `i_rst_n` in traffic, a random start state
+  and the trigger-primitive link enabled as well. Every run ends by reading
+  the new counters.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -247,27 +301,56 @@ at present.
   accept order with consecutive numbers, unbounded with a 4-slot accept queue
   and bounded at the built size), the column manager with
   the matching unit (no column both released and streamed, none streamed
-  twice) and three chained readout units (one driver, end-readout within the
-  hold limit). The same properties run in the simulator as concurrent
+  twice), three chained readout units (one driver, end-readout within the
+  hold limit) and the trigger-primitive link at full size (one word per
+  bunch, a data word only from the entry of its tag, never twice). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 38 rows across every unit but the trigger-primitive
-  units `gr_tp` and `gr_tplink`; each is killed by its
+- Mutants (`dv/mutants`): 47 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink`. Each is killed by its
   recorded test, proved equivalent (`make mutants-eqy`) or, for one row,
   waived with its reason. CI runs all of them.
 
 ## Known issues
 
-- The trigger-primitive units `gr_tp` and `gr_tplink` have no mutant rows
-  and no formal proof yet, and `make loss` does not yet give its hits a TOT
-  or compare the second link, so the results table has no trigger-primitive
-  figures. Their behaviour is checked by the `tp`, `tplink` and `cont_top`
-  runs listed above.
-- In silicon a leading edge that arrives within the clock-to-output time of
-  the bunch count's Gray register after a rising bunch edge can be tagged
-  with the previous bunch, while the specification allows only the next
-  bunch, and only for an edge just before the bunch edge. Simulation cannot
-  show this.
+- `make ci` runs its steps one after another and takes about an hour on
+  eight cores, over the half-hour aim, most of it in the Verilator builds
+  and runs of the coverage step (`make ci`, `make coverage`).
+- In its Verilator build the `fine/sreset` run draws a stimulus in which no
+  edge latched after the discard window of a core soft reset is stamped, so
+  the cover point of such stamps is required only in the simulator run
+  (`make test-unit UNIT=fine RUNS=sreset`) and is not in the test plan.
+
+- The fine time stamps have no mutant rows and no formal proof yet, and
+  `make loss` does not yet run with the interpolator selected, so the
+  results table has no loss figure for them.
+- The layout of `gr_cont_top` with the fine time stamps misses hold at the
+  fast corner on the bunch-clock output `o_tp_data`, which must hold for
+  1 ns after the edge: −1.8 ps on bit 21 with the hold repair margin of
+  10 ps, and −2.6 ps on bit 25 with a margin of 20 ps (`make pnr`, two
+  attempts). It was laid out before the last change to the completion
+  logic of `gr_fine`. `gr_train_top` and `make gates` were not run again
+  with the fine time stamps.
+- With the fine time stamps, completion of a bunch can lag the bunch count
+  by up to 48 bunches at loads within the specified limit (`fine/column_reuse`,
+  where one column is completed by that bound). In interpolator mode with a
+  short latency a conversion then waits for it.
+- A bunch whose reference edge is missing makes the next bunch lose its
+  hits in the guard before its own edge (specified, `dv/units/fine`).
+- The `gr_fine` unit model takes the 32 DLL taps as exactly equal, while the
+  specification allows them to differ by one unit.
+
+- A leading edge in the tagging window just after a rising bunch edge is
+  always tagged with its own bunch in simulation, because the RTL has no
+  clock-to-output delay. The runs accept the previous bunch there, as the
+  specification allows (eight such edges in `tp_energy`), but only the
+  model's self-test (`dv/model/test_tp_model.py`) exercises that choice.
+- The tagging window is stated at the pins, while the constraints bound the
+  bunch count's Gray path without clock latency, so the bunch clock's
+  insertion delay can shift the window in silicon by a few hundred
+  picoseconds.
+- No formal proof covers `gr_tp` itself (no closure added into a finalized
+  slot). Its cycle model in `dv/units/tp` checks every array write.
 - The top-level check of lost trigger-primitive closures accepts a range of
   counts when many channels of one cell are busy, because the round-robin
   order depends on the cell's state. The exact count and error bits are
