@@ -131,6 +131,11 @@ help:
 CI_STEPS ?= formal coverage test $(addprefix mutants-unit@,$(MUTANT_UNITS)) mutants-eqy formal-faults lint elab
 CI_DIR := $(BUILD)/ci
 
+# Processor seconds of the children of a recipe shell, from the output of
+# times in that shell. times must run in the recipe shell itself, because a
+# subshell has no children of its own.
+cpu_seconds = awk 'END { for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } printf "%d", total }' $(1)
+
 # Run every step even after a failure, so one CI run reports them all
 ci:
 	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
@@ -145,7 +150,8 @@ ci:
 	    echo; echo "--- log of $$step (exit $$code)"; cat $(CI_DIR)/$$step.log 2>/dev/null || true; \
 	  fi; \
 	done; \
-	echo "make ci took $$(( $$(date +%s) - start )) s"; \
+	times > $(CI_DIR)/times; \
+	echo "make ci took $$(( $$(date +%s) - start )) s and $$($(call cpu_seconds,$(CI_DIR)/times)) processor seconds"; \
 	if [ -z "$$failed" ]; then echo "PASS: make ci"; else echo "FAIL: make ci ($${failed# })"; exit 1; fi
 
 # One step of make ci, with its output in its own log
@@ -159,7 +165,8 @@ ci-step@%:
 	code=0; $(MAKE) --no-print-directory $$target $$options > $$log 2>&1 || code=$$?; \
 	echo $$code > $(CI_DIR)/$$step.code; \
 	result=$$(grep -E '^(PASS|FAIL)' $$log | tail -1 || true); \
-	echo "=== make $$target$${options:+ $$options}: $${result:-no result line}, exit $$code, $$(( $$(date +%s) - start )) s"
+	times > $(CI_DIR)/$$step.times; \
+	echo "=== make $$target$${options:+ $$options}: $${result:-no result line}, exit $$code, $$(( $$(date +%s) - start )) s, $$($(call cpu_seconds,$(CI_DIR)/$$step.times)) processor seconds"
 
 # Unit tests
 
