@@ -380,8 +380,8 @@ gates:
 	    echo "  FAIL  $$unit/$$name: no netlist"; status=1; continue; \
 	  fi; \
 	  mkdir -p $$work; \
-	  if ! dv/units/$$unit/prepare $$work > $$work/prepare.log 2>&1; then \
-	    cat $$work/prepare.log; echo "  FAIL  $$unit/$$name: model outputs"; status=1; continue; \
+	  if ! dv/units/$$unit/models $$work > $$work/models.log 2>&1; then \
+	    cat $$work/models.log; echo "  FAIL  $$unit/$$name: model outputs"; status=1; continue; \
 	  fi; \
 	  line=$$(grep -E "^$$name\s" dv/units/$$unit/tests.txt || true); \
 	  if [ -z "$$line" ]; then echo "  FAIL  $$unit/$$name: not in tests.txt"; status=1; continue; fi; \

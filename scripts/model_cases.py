@@ -31,7 +31,7 @@ def stale(stimulus, out, hook):
     return check.stat().st_mtime < max(path.stat().st_mtime for path in inputs)
 
 
-def prepare(hook, model, work):
+def write_models(hook, model, work):
     """Run the model on every stale case of the unit that holds hook.
 
     The caller holds one job slot for this call. Every further model run
@@ -44,7 +44,7 @@ def prepare(hook, model, work):
         stimulus = CASES / f"{name}.stim"
         out = work / "model" / name
         if not stimulus.exists():
-            print(f"FAIL: prepare: {stimulus} not found")
+            print(f"FAIL: models: {stimulus} not found")
             return 1
         if stale(stimulus, out, hook):
             todo.append((name, out))
@@ -70,5 +70,5 @@ def prepare(hook, model, work):
         schedule.add(partial(run, name, out))
     schedule.run()
 
-    print(f"{'PASS' if not failed else 'FAIL'}: prepare ({len(todo)} cases modelled in {work / 'model'})")
+    print(f"{'PASS' if not failed else 'FAIL'}: models ({len(todo)} cases modelled in {work / 'model'})")
     return 1 if failed else 0

@@ -81,13 +81,18 @@ def check_files(unit):
     return files
 
 
-def prepare(unit, work):
-    """Run the unit's own generator, if it has one, before any build."""
-    hook = UNITS_DIR / unit / "prepare"
+def run_hook(unit, work, name):
+    """Run one of the unit's own generators, if it has it.
+
+    prepare writes files that the builds read, so it runs before them.
+    models writes the reference outputs that the runs read, so it runs
+    beside the builds and before the first run.
+    """
+    hook = UNITS_DIR / unit / name
     if not hook.exists():
         return True
-    log = work / "prepare.log"
-    print(f"  prepare  {hook}", flush=True)
+    log = work / f"{name}.log"
+    print(f"  {name:<8} {hook}", flush=True)
     with open(log, "w") as out:
         result = subprocess.run([str(hook), str(work)], stdout=out, stderr=subprocess.STDOUT)
     if result.returncode != 0:
@@ -227,8 +232,12 @@ def command_run(args):
         print(f"  {shown:<11} {unit + '/' + name:<32} {seconds:6.1f} s{note}", flush=True)
 
     def prepare_step(unit, work):
-        if not prepare(unit, work):
+        if not run_hook(unit, work, "prepare"):
             broken.add(unit)
+
+    def models_step(unit, work):
+        if unit not in broken and not run_hook(unit, work, "models"):
+            broken.add((unit, "models"))
 
     def compile_step(unit, files, top, work):
         if unit in broken:
@@ -245,6 +254,8 @@ def command_run(args):
     def run_step(unit, files, test, work):
         if unit in broken:
             outcome, seconds = ("BUILD-ERROR", "prepare failed"), 0.0
+        elif (unit, "models") in broken:
+            outcome, seconds = ("BUILD-ERROR", "models failed"), 0.0
         elif (unit, test["top"]) in broken:
             outcome, seconds = ("BUILD-ERROR", "compile failed"), 0.0
         else:
@@ -268,6 +279,7 @@ def command_run(args):
         print(f"unit {unit}: {len(tests)} runs", flush=True)
         size = source_bytes(files)
         ready = schedule.add(partial(prepare_step, unit, work), rank=fixed(0))
+        modelled = schedule.add(partial(models_step, unit, work), after=[ready], rank=fixed(1, -size))
         firsts = {}
         for test in tests:
             top = test["top"]
@@ -277,7 +289,7 @@ def command_run(args):
             else:
                 built = schedule.add(partial(compile_step, unit, files, top, work), after=[ready],
                                      rank=fixed(1, -size))
-                firsts[top] = schedule.add(step, after=[built], rank=fixed(2, -size))
+                firsts[top] = schedule.add(step, after=[built, modelled], rank=fixed(2, -size))
     schedule.run()
 
     failed = 0
@@ -336,8 +348,12 @@ def command_verilate(args):
         return work / "obj" if not args.all_runs else work / top
 
     def prepare_step(unit):
-        if not prepare(unit, BUILD_DIR / unit):
+        if not run_hook(unit, BUILD_DIR / unit, "prepare"):
             broken[unit] = "prepare failed"
+
+    def models_step(unit):
+        if unit not in broken and not run_hook(unit, BUILD_DIR / unit, "models"):
+            broken[unit] = "models failed"
 
     # The build holds one slot, and the make that Verilator starts takes
     # further ones from the same jobserver for its compiler runs
@@ -374,18 +390,21 @@ def command_verilate(args):
         else:
             show(unit, test["name"], *judge(code, log))
 
-    # Build every top, the largest first, and run each line once its top is built
+    # Build every top, the largest first, and run each line once its top is
+    # built and its unit's models are written
     for unit, (tests, files) in plans.items():
         (BUILD_DIR / unit / "verilator").mkdir(parents=True, exist_ok=True)
         size = source_bytes(files)
         ready = schedule.add(partial(prepare_step, unit), rank=fixed(0))
+        modelled = schedule.add(partial(models_step, unit), after=[ready], rank=fixed(1, -size))
         built = {}
         for test in tests:
             top = test["top"]
             if top not in built:
                 built[top] = schedule.add(partial(build_step, unit, files, top), after=[ready], rank=fixed(1, -size),
                                           group="build")
-            schedule.add(partial(run_step, unit, test), after=[built[top]], rank=partial(timing.rank, 2, top, size))
+            schedule.add(partial(run_step, unit, test), after=[built[top], modelled],
+                         rank=partial(timing.rank, 2, top, size))
     schedule.run()
 
     failed = 0
