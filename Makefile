@@ -196,6 +196,7 @@ test:
 	fi; \
 	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) \
 	  $(if $(filter 0,$(TEST_VERILATOR)),--no-verilator) || status=1; \
+	if [ $$status -eq 0 ]; then echo "PASS: make test"; else echo "FAIL: make test"; fi; \
 	exit $$status
 
 # Lint
