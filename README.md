@@ -140,14 +140,21 @@ This lints both tops, runs every unit test and both top-level testbenches in
 the simulator and in Verilator, checks the design for latches, loops and
 undriven or multiply driven nets, runs the formal proofs and the planted
 faults of their simulator twins, measures line and branch coverage, and runs
-the mutants of the units listed in `MUTANT_UNITS`. The Verilator runs of
-`make ci` are those of the coverage step, which builds every testbench in
-Verilator and runs every line, so `make test` is called there with
-`TEST_VERILATOR=0`. The formal proofs run side by side. On this
-project's machine (eight cores, 23 GiB) the steps up to and including
-coverage took about an hour, with other jobs on the machine, which is over
-the half-hour aim (see Known issues). `make help` lists the other targets, and
-`tools/README.rst` names the tool behind each step.
+the mutants of the units listed in `MUTANT_UNITS` with the equivalence proofs
+of their survivors. The Verilator runs of `make ci` are those of the coverage
+step, which builds every testbench in Verilator and runs every line, so
+`make test` is called there with `TEST_VERILATOR=0`. The steps run side by
+side in one make jobserver of `JOBS` slots (one per core unless you give
+`JOBS`). The unit runner, the model hooks, the compiler runs of the Verilator
+builds, the proofs and the mutant runs take a slot for each job they start,
+so `JOBS` bounds the whole run. Each step writes its output to
+`build/ci/<step>.log` and prints a line when it starts and when it ends, with
+its result, wall time and processor seconds. A failed step does not stop the
+others, and at the end `make ci` prints the log of every failed step and
+fails. On this project's machine (eight cores) `make ci` took 1,851 s (about
+31 minutes) and 12,949 processor seconds, measured under load by other jobs.
+`make help` lists the other targets, and `tools/README.rst` names the tool
+behind each step.
 
 These targets run outside CI, because they take longer or need more than the
 checks above:
