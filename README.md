@@ -159,7 +159,7 @@ checks above:
 |---|---|
 | `make synth` | synthesis of one top at the slow corner (`SYNTH_TOP=gr_train_top` for the train top) |
 | `make pnr` | synthesis, place and route under the stock OpenROAD-flow-scripts, the report check and the equivalence proof of the routed netlist, for both tops |
-| `make gates` | `cont_top/smoke` and `train_top/smoke` on the synthesized netlists, started from unknown values |
+| `make gates` | `cont_top/smoke`, `cont_top/fine_random` and `train_top/smoke` on the synthesized netlists, started from unknown values |
 | `make model` | the Murphi models (Debian package `rumur`) |
 | `make loss`, `make stats-k10`, `make train-full` | the long target runs |
 | `make conv-time`, `make fine-bounds` | the column period at the top for both time sources, and the bounds of the fine time stamps |
@@ -177,7 +177,9 @@ simulator exits with 0 and its log holds a PASS line and no FAIL line. Logs are
 written to `build/test/<unit>/<run-name>.log`. Give `BUILD=build/<name>` to
 keep your outputs apart from other runs in the same tree. A unit folder may
 also hold an executable `prepare`, which is run first with `build/test/<unit>`
-as its argument, to generate files that the testbench includes.
+as its argument, to generate files that the testbench includes. It may also
+hold an executable `models`, which writes the reference outputs that its
+runs read. It runs beside the builds and before the first run.
 
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
