@@ -11,3 +11,4 @@ rtl/core/gr_fine.sv
 dv/units/fine/fine_model.sv
 dv/units/fine/fine_write_probe.sv
 dv/units/fine/tb_fine_unit.sv
+dv/units/fine/tb_fine_place.sv
