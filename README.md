@@ -147,8 +147,9 @@ so `JOBS` bounds the whole run. Each step writes its output to
 `build/ci/<step>.log` and prints a line when it starts and when it ends, with
 its result, wall time and processor seconds. A failed step does not stop the
 others, and at the end `make ci` prints the log of every failed step and
-fails. On this project's machine (eight cores) `make ci` took 1,851 s (about
-31 minutes) and 12,949 processor seconds, measured under load by other jobs.
+fails. On this project's machine (eight cores, 23 GiB) `make ci` took
+1,997 s (about 33 minutes) and 14,938 processor seconds, over the half-hour
+aim (see Known issues).
 `make help` lists the other targets, and `tools/README.rst` names the tool
 behind each step.
 
@@ -217,7 +218,7 @@ at present.
 | Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (3,468 of 3,468, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,310 of 1,310) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 202 of 202 reached | all | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 216 of 216 reached, one for every run case of the fine time stamps at the top among them | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
@@ -324,9 +325,13 @@ at present.
 
 ## Known issues
 
-- `make ci` runs its steps one after another and takes about an hour on
-  eight cores, over the half-hour aim, most of it in the Verilator builds
-  and runs of the coverage step (`make ci`, `make coverage`).
+- `make ci` takes more than the half-hour aim on eight cores: 1,997 s
+  (about 33 minutes) and 14,938 processor seconds with the steps side by
+  side, after about 51 minutes with the steps one after another (`make ci`).
+  The processor time alone, spread evenly over eight cores, comes to about
+  31 minutes. Most of it is the coverage step (9,011 processor seconds), in
+  which every testbench is built and every run made again in Verilator,
+  and the top-level runs take longer there than in the simulator.
 - The Verilator builds start from zeros and ignore `+random_state`, so the
   `fine_random_state` run reaches its random start only in the simulator,
   and its cover point counts the option in the Verilator build.
