@@ -148,7 +148,7 @@ so `JOBS` bounds the whole run. Each step writes its output to
 its result, wall time and processor seconds. A failed step does not stop the
 others, and at the end `make ci` prints the log of every failed step and
 fails. On this project's machine (eight cores, 23 GiB) `make ci` took
-1,997 s (about 33 minutes) and 14,938 processor seconds, over the half-hour
+1,909 s (about 32 minutes) and 14,502 processor seconds, over the half-hour
 aim (see Known issues).
 `make help` lists the other targets, and `tools/README.rst` names the tool
 behind each step.
@@ -325,11 +325,11 @@ at present.
 
 ## Known issues
 
-- `make ci` takes more than the half-hour aim on eight cores: 1,997 s
-  (about 33 minutes) and 14,938 processor seconds with the steps side by
+- `make ci` takes more than the half-hour aim on eight cores: 1,909 s
+  (about 32 minutes) and 14,502 processor seconds with the steps side by
   side, after about 51 minutes with the steps one after another (`make ci`).
   The processor time alone, spread evenly over eight cores, comes to about
-  31 minutes. Most of it is the coverage step (9,011 processor seconds), in
+  31 minutes. Most of it is the coverage step (9,130 processor seconds), in
   which every testbench is built and every run made again in Verilator,
   and the top-level runs take longer there than in the simulator.
 - The Verilator builds start from zeros and ignore `+random_state`, so the
