@@ -329,7 +329,7 @@ at present.
   (about 32 minutes) and 14,502 processor seconds with the steps side by
   side, after about 51 minutes with the steps one after another (`make ci`).
   The processor time alone, spread evenly over eight cores, comes to about
-  31 minutes. Most of it is the coverage step (9,130 processor seconds), in
+  30 minutes. Most of it is the coverage step (9,130 processor seconds), in
   which every testbench is built and every run made again in Verilator,
   and the top-level runs take longer there than in the simulator.
 - The Verilator builds start from zeros and ignore `+random_state`, so the
