@@ -316,9 +316,9 @@ at present.
   never after its drain). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 60 rows across every unit, nine of them in the
-  trigger-primitive units `gr_tp` and `gr_tplink` and thirteen in the fine
-  time stamps (seven in `gr_fine`, six on the lines that the feature added
+- Mutants (`dv/mutants`): 61 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink` and fourteen in the fine
+  time stamps (seven in `gr_fine`, seven on the lines that the feature added
   to `gr_wilk`, `gr_xdom`, `gr_colmgr`, `gr_evb` and `gr_cfg`). Each is
   killed by its recorded test, proved equivalent (`make mutants-eqy`) or,
   for two rows, waived with its reason. CI runs all of them.
