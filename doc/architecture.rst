@@ -955,6 +955,113 @@ The unit testbench in ``dv/units/fine`` (``make test-unit UNIT=fine``) runs
 completion and store rules, with bursts, edges close to the reference
 edges, bubbles, lock loss and resets in traffic.
 
+Automatic gain selection
+------------------------
+
+The analog memory keeps a high-gain and a low-gain sample in every cell. In
+the dual modes of ``GAIN_CTRL`` the charge run converts both against one
+ramp, and the drain picks the gain of each channel. The mode and the switch
+level travel in the CONFIG entry (``core_cfg_t.gain_mode`` and
+``gain_switch``), so no unit reads ``GAIN_CTRL`` itself, and EXTERNAL, the
+reset value, leaves every path as it was.
+
+.. code-block:: text
+
+   i_cmp     --> sync --> high-gain bank --+
+   i_cmp_low --> sync --> low-gain bank  --+--> drain: pick, scale --> gr_ped --> gr_evb
+                 (ignored while o_rd_dual is 0)      |                 (picked   (gain bit and
+   o_rd_dual <-- run sequencer                       +--> CNT_GAIN_LOW  gain)    mode field)
+
+Conversion
+~~~~~~~~~~
+
+``gr_wilk`` is split by function. ``gr_wilk`` keeps the stream handshakes,
+the run sequencer, the counter and the pins. ``gr_wilk_bank`` holds one
+capture bank with its synchronizers, fired, timeout and stuck flags and is
+instantiated twice, once per gain, so both banks see the same counter copy
+and the same arming window. ``gr_wilk_drain`` holds the charge hold bank,
+the drain order, the pick and the formatting of the drained channel, with
+the stamp reads of the interpolator mode left in ``gr_wilk_stamps``.
+
+The low-gain bank is armed only in a dual charge run: its synchronizer
+output is ANDed with the run's dual bit before it reaches the bank, so
+``i_cmp_low`` is never captured while ``o_rd_dual`` is 0. The run ends when
+every enabled channel has fired in each armed bank, or at full count, as for
+one bank. The time run reuses the high-gain bank, whose charge results are
+copied to the hold bank as before. The low-gain bank is not armed or cleared
+in the time run and keeps its codes until the drain, so it needs no hold
+copy. In a dual interpolator column the drain reads both capture banks
+directly.
+
+The pick needs the scaled high-gain code, which the drain already forms in
+the cycle of the output register. Both Gray codes of the drained channel
+are converted in parallel, the high-gain code is compared with
+``gain_switch``, and the compare selects the code, the gain bit and the
+timeout flag. The compare adds a 12-bit comparator and two multiplexers to
+that cycle and no stage.
+
+.. list-table:: Drained channel entry (``core_channel_t``)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Content
+   * - ``gain``
+     - EXTERNAL: the COLUMN entry's gain bit; AUTO: the rule; HIGH: 1; LOW: 0
+   * - ``charge``
+     - the picked gain's code, scaled to 12-bit weight
+   * - ``other_code``
+     - the other gain's code, scaled, in the dual modes; 0 in EXTERNAL
+   * - ``timeout``
+     - the picked gain's charge timeout, or the time run's
+   * - ``stuck``
+     - either charge comparator's stuck flag in the dual modes, or the time
+       run's
+   * - ``ch``, ``hit``, ``time_code``, ``ped_stale``
+     - as before
+
+``gr_wilk`` has a new output ``o_cnt_gain_low``, one cycle for each drained
+channel that AUTO picked low, registered with the drained entry. The column
+fault pulses ``o_cnt_timeout`` and ``o_cnt_stuck`` take the new flags, and
+so does the column end entry.
+
+Pedestals, events and counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gr_ped`` keeps the mode of the last CONFIG entry it passed. The table
+index, the enables and the ``ped_stale`` check use the entry's ``gain``. A
+statistics sample is the entry's ``charge`` when the run's gain equals
+``gain``, and in a dual mode its ``other_code`` otherwise, where EXTERNAL
+drops that channel. A CONFIG entry whose ``gain_mode`` differs from the kept
+one aborts a busy run in the cycle that aborts it for a resolution change,
+and sets status bit 9.
+
+``gr_evb`` writes the entry's gain bit into the channel word and the train
+map as before, and never reads the COLUMN entry's gain bits. It keeps the
+mode of the current CONFIG entry for the column words and the mode of the
+train event for the map reader, which writes it into bits 15:14 of every
+time and charge word.
+
+``gr_cfg`` holds ``GAIN_CTRL`` in the triplicated register file and its
+snapshot in the triplicated core shadow, so the CONFIG entry of every phase
+boundary and the repeated one after a soft reset carry it. The count
+crossing of ``gr_xdom`` gets one more count, ``CNT_GAIN_LOW``, in both
+builds. ``gr_l1m`` passes the wider ``core_cfg_t`` unchanged.
+
+.. list-table:: Added storage
+   :header-rows: 1
+
+   * - Item
+     - Continuous
+     - Train
+   * - Low-gain code, two synchronizer flops, fired, timeout and stuck flags
+     - 64 × 17 flops
+     - 36 × 17 flops
+   * - Second code on the drain path to ``gr_ped``, mode in ``gr_ped`` and
+       ``gr_evb``, ``GAIN_CTRL`` and its shadow (three copies each)
+     - about 100 flops
+     - about 100 flops
+
 Train build
 -----------
 

@@ -534,3 +534,106 @@ The review found the 12-bit field wide enough for the two-sided range.
    * - ``fine/*``
      - ``gr_fine`` alone against an interpolator model (``make test-unit
        UNIT=fine``)
+
+Automatic gain selection
+------------------------
+
+The plan for automatic gain selection was reviewed before its RTL by working
+it through the CONFIG entry, ``gr_wilk``, ``gr_ped``, ``gr_evb``,
+``gr_cfg``, the analog contract, the statistics run, the soft resets and
+the train build, and by recomputing its budgets. Each finding that held was
+fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-49
+     - high as reported
+     - AUTO and 10 bits are loaded at run start, then a core soft reset
+       comes in traffic. If the core's settings returned to their reset
+       values, every later event would convert in EXTERNAL until the next
+       resync.
+     - Already prevented: the first CONFIG entry after every soft reset
+       repeats the last one sent to the core, and ``GAIN_CTRL`` is part of
+       it. The runs check that the first event after each soft reset still
+       converts in AUTO.
+     - ``cont_top/gain_sreset_core``, ``cont_top/gain_sreset_bunch``,
+       ``train_top/gain_sreset``
+   * - DR-50
+     - high
+     - A low-gain statistics run in AUTO during beam, then a resync loads
+       EXTERNAL with the resolution unchanged. The run goes on, the
+       low-gain bucket takes only the channels the analog half switched for
+       large signals, and finalization writes a wrong pedestal, rms and
+       threshold for the low gain.
+     - A CONFIG entry that changes the mode aborts the run with its flag,
+       as a resolution change does. The specification states that
+       pedestals measured in EXTERNAL and in the dual modes are not
+       interchangeable.
+     - ``cont_top/gain_stats_abort``, ``ped/gain_mode_abort``
+   * - DR-51
+     - low
+     - The train figure of 134,352 cycles left out the ADC settling, the
+       handshake and the crossings that the 139,000-cycle target includes.
+     - The figure is restated from the measured full-memory conversion
+       plus at most one drain cycle per column. The pick adds no drain
+       cycle.
+     - ``train_top/gain_full`` (``make train-full``)
+   * - DR-52
+     - low
+     - The storage figure counted only the 12-bit codes and left out the
+       synchronizers, the flags and the second code on the drain path.
+     - Restated as about 17 flops per channel plus a second 12-bit code on
+       the drain path to ``gr_ped``.
+     - ``make synth`` (register counts of both tops)
+
+.. list-table:: Runs of automatic gain selection
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - What it covers
+   * - ``cont_top/gain_switch``
+     - the switch level at every resolution, on and off the 8-bit step,
+       with high-gain codes one below, at and one above it
+   * - ``cont_top/gain_overflow``
+     - a high-gain overflow with the low gain in range, and an overflow of
+       both gains
+   * - ``cont_top/gain_cmp_faults``
+     - a stuck comparator and a comparator that never fires, of each gain
+   * - ``cont_top/gain_modes``
+     - each of the four modes
+   * - ``cont_top/gain_random``
+     - random traffic in AUTO with charges spanning both gains
+   * - ``cont_top/gain_mode_change``
+     - the mode changed with events in flight, alone and at the same
+       boundary as a resolution change
+   * - ``cont_top/gain_stats``
+     - a statistics run of each gain in AUTO
+   * - ``cont_top/gain_stats_abort``
+     - a statistics run aborted by a mode change
+   * - ``cont_top/gain_suppression``
+     - suppression with different thresholds per gain in AUTO
+   * - ``cont_top/gain_sreset_bunch``, ``cont_top/gain_sreset_core``
+     - each soft reset alone in traffic in AUTO, an access in the first
+       cycle after it, and the first event after it converted in AUTO
+   * - ``cont_top/gain_interp``
+     - the interpolator as time source together with AUTO
+   * - ``train_top/gain_full``
+     - a full memory at 12 bits in AUTO, converted within 139,000 core
+       cycles and read out within 4 ms
+   * - ``train_top/gain_saturation``
+     - saturation in the middle of a train in AUTO
+   * - ``train_top/gain_chain``
+     - the four-chip chain in AUTO with random trains and modes
+   * - ``train_top/gain_sreset``
+     - each soft reset alone in a train in AUTO, the next train converted
+       in AUTO
+   * - ``wilk/gain_*``, ``ped/gain_*``
+     - the conversion unit and the pedestal unit alone

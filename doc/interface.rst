@@ -330,11 +330,22 @@ unless stated. All outputs are registered.
      - core
      - resolution of the column being converted, ``R - 8``, which sets the ramp
        slope
+   * - ``o_rd_dual``
+     - out
+     - 1
+     - core
+     - 1 during a dual charge run: ``i_cmp`` compares the high-gain and
+       ``i_cmp_low`` the low-gain sample (see `Automatic gain selection`_)
    * - ``i_cmp``
      - in
      - 64
      - async
      - comparator outputs, high once the ramp passes the stored value
+   * - ``i_cmp_low``
+     - in
+     - 64
+     - async
+     - low-gain comparator outputs, used only while ``o_rd_dual`` is 1
    * - ``o_up_data``
      - out
      - 32
@@ -416,7 +427,7 @@ Ports of gr_train_top
 ---------------------
 
 ``gr_train_top`` has the ports of ``gr_cont_top`` with 36-bit ``i_disc``,
-``i_gain`` and ``i_cmp``, 4-bit ``o_col_sel`` and ``o_rd_col``, and 16-bit
+``i_gain``, ``i_cmp`` and ``i_cmp_low``, 4-bit ``o_col_sel`` and ``o_rd_col``, and 16-bit
 ``o_col_erase``. It has no ``o_up_data``, ``i_up_throttle``, ``o_tp_data`` and interpolator
 ports, and adds the
 DAQ handshake and the chain line. The bunch clock is 5 MHz.
@@ -878,8 +889,9 @@ word, the kept channel words and, at the event's end, the end-of-event word
 and the two header words into the derandomizer. Each column is returned to
 ``gr_colmgr`` once its channels are written, and is then erased and freed.
 
-A channel word carries the channel's hit and gain bits from the COLUMN entry.
-Channels masked in the event's ``CH_MASK`` are neither waited for nor
+A channel word carries the channel's hit bit from the COLUMN entry and the
+gain of its charge code: the gain bit of the COLUMN entry in EXTERNAL, the
+picked gain in the other modes (see `Automatic gain selection`_). Channels masked in the event's ``CH_MASK`` are neither waited for nor
 written.
 
 Pedestal subtraction and suppression
@@ -942,12 +954,13 @@ Pedestal statistics
 
 A statistics run measures every enabled channel's pedestal for one gain over
 ``2^K`` samples, ``K`` from 4 to 10. Start it through the indirect window
-(target 2). Each charge code drained from a column whose gain bit for that
-channel equals the run's gain, and whose bucket has fewer than ``2^K``
-samples, is added to the bucket's sum and sum of squares, before
-subtraction. Events are built as usual meanwhile. The run ends when every
+(target 2). In EXTERNAL each charge code drained from a column whose gain
+bit for that channel equals the run's gain, and in the dual modes the code
+of the run's gain of every drained channel (see `Pedestals and
+statistics`_), is added to the bucket's sum and sum of squares while the
+bucket has fewer than ``2^K`` samples, before subtraction. Events are built as usual meanwhile. The run ends when every
 enabled bucket holds ``2^K`` samples, or on an abort. A run aborts with a
-flag when a CONFIG entry changes the resolution. At the end every full bucket
+flag when a CONFIG entry changes the resolution or the gain mode. At the end every full bucket
 is finalized, in integer arithmetic, with ``n = 2^K``, ``S = Σq`` and
 ``Q = Σq²``:
 
@@ -1006,8 +1019,8 @@ word inside it:
      - ``[31:20]`` BCID, ``[19:9]`` flags, ``[8:0]`` total word count
    * - column word
      - one per matched column
-     - ``[31:28]`` 0xC, ``[20:16]`` column, ``[9:8]`` bunch offset,
-       ``[6:0]`` kept channel count, other bits 0
+     - ``[31:28]`` 0xC, ``[27:26]`` gain mode, ``[20:16]`` column,
+       ``[9:8]`` bunch offset, ``[6:0]`` kept channel count, other bits 0
    * - channel word
      - one per kept channel, after its column word
      - ``[31:26]`` channel, ``[25]`` hit, ``[24]`` gain, ``[23:12]`` charge,
@@ -1808,6 +1821,188 @@ by the conversion drain, one per hit channel of a converted column (not
 masked in ``CH_MASK``), a channel later suppressed or truncated included.
 The other three are counted by ``gr_fine`` whatever ``TIME_SRC`` is.
 
+Automatic gain selection
+------------------------
+
+Every cell of the analog memory holds a high-gain and a low-gain charge
+sample. In the EXTERNAL mode the analog half chooses the gain at capture,
+reports it on ``i_gain`` and puts only the chosen sample on the comparator,
+as described under `Conversion pins`_. In the three dual modes (AUTO, HIGH
+and LOW) both samples are converted in the same charge run, against the same
+ramp, and the gain of each channel of each converted column is picked in the
+drain. The frame, the train map and the chain record keep their sizes. A
+kept channel still has one word, and its gain bit names the gain of its
+charge code. Both builds have the feature.
+
+Modes
+~~~~~
+
+``GAIN_CTRL`` holds the mode and the switch level ``SWITCH``. It is a
+*config* register, so every event is converted with the mode and level in
+force when it was accepted, and the first CONFIG entry after every soft reset
+repeats them with the other core settings (see `Clocks and resets`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODE``
+     - Name
+     - Comparators of the charge run
+     - Gain of a channel
+   * - 0
+     - EXTERNAL
+     - ``i_cmp`` only, the sample the analog half chose
+     - the ``i_gain`` bit captured with the column
+   * - 1
+     - AUTO
+     - ``i_cmp`` high gain, ``i_cmp_low`` low gain
+     - low when the high-gain comparator timed out or its code is at least
+       ``SWITCH``, high otherwise
+   * - 2
+     - HIGH
+     - both
+     - high
+   * - 3
+     - LOW
+     - both
+     - low
+
+``SWITCH`` is at 12-bit weight and is compared with the high-gain code after
+scaling (shifted left by ``12 - R``) and before pedestal subtraction. A
+timed-out high-gain comparator has the full-scale code ``(2^R - 1) << (12 -
+R)``, so with ``SWITCH`` at or below it the timeout alone already picks the
+low gain. A stuck high-gain comparator has code 0 and is picked high in AUTO
+unless ``SWITCH`` is 0, which picks the low gain for every channel. The rule
+applies to every converted channel, hit or not. In the dual modes ``i_gain``
+is ignored for the conversion, although ``gr_colmgr`` still captures it.
+
+Dual conversion pins
+~~~~~~~~~~~~~~~~~~~~
+
+``o_rd_dual`` tells the analog half which samples to put on the
+comparators. It is registered and changes only on the edge where
+``o_ramp_reset`` rises, like ``o_ramp_range``. While it is 1, ``i_cmp``
+compares the high-gain sample and ``i_cmp_low`` the low-gain sample of the
+column on ``o_rd_col`` against the same ramp, at the slope that
+``o_ramp_range`` selects. While it is 0, the analog half puts its chosen
+sample (or the time, while ``o_rd_time`` is 1) on ``i_cmp`` as before, and
+``i_cmp_low`` may take any value.
+
+.. list-table:: Value of ``o_rd_dual``
+   :header-rows: 1
+
+   * - Condition
+     - Value
+   * - after ``i_rst_n``, before the first column
+     - 0
+   * - charge run of a column whose CONFIG entry selects AUTO, HIGH or LOW
+     - 1
+   * - charge run of a column in EXTERNAL, and every time run
+     - 0
+   * - between columns, through an abort and through a core soft reset
+     - the value of the last run started
+
+In interpolator mode a column has a charge run only, so ``o_rd_dual`` stays
+1 after a dual column until the next run starts.
+
+``i_cmp_low`` is asynchronous and has the timing of ``i_cmp`` in
+`Conversion pins`_, for the low-gain sample: with a stored low-gain value
+``v`` it rises ``(v + d)`` core periods after the ramp starts, with its own
+sub-cycle delay ``0 <= d < 1``, and falls during the next ``o_ramp_reset``.
+Its captured code satisfies ``|c - v| <= 1`` for ``0 <= v <= 2^R - 2``. It
+passes through its own two-flop synchronizer. ``gr_wilk`` ignores
+``i_cmp_low`` whenever ``o_rd_dual`` is 0, and so in every time run.
+
+A dual charge run ends when both comparators of every enabled channel have
+fired, or when the counter reaches ``2^R - 1``. A comparator that never
+fired gets the full-scale code and a timeout, and one already high in the
+first synchronized sample after the ramp starts gets code 0 and is stuck,
+each gain on its own. The time run is unchanged. The worst-case column time
+is therefore the same as in EXTERNAL, and the formulas and figures of
+`Conversion time`_ and `Conversion in interpolator mode`_ hold in every
+mode: the pick is made in the existing drain stage and adds no cycle.
+
+Flags and the drained channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel's charge code and gain bit in the frame and in the train map are
+the picked gain and its code. In the dual modes the flags of the charge run
+are taken as follows, and the time run adds its own as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - EXTERNAL
+     - AUTO, HIGH, LOW
+   * - ``conv_timeout``
+     - the comparator of the charge or the time run timed out
+     - the picked gain's comparator timed out, or the time run's did
+   * - ``conv_stuck``
+     - the comparator of the charge or the time run was stuck
+     - either comparator of the charge run was stuck, or the time run's was
+
+In AUTO a high-gain timeout is therefore the normal switch to the low gain
+and not a fault. A channel with both comparators timed out is picked low
+and flagged. ``CNT_CONV_TIMEOUT``, ``CNT_CONV_STUCK`` and the core counters
+of the indirect window count these flags.
+
+``CNT_GAIN_LOW`` counts the converted channels (not masked in ``CH_MASK``)
+for which AUTO picked the low gain, hit or not, before suppression and
+truncation. HIGH and LOW add nothing. The count is made in the drain and
+reaches ``gr_cfg`` through the count crossing like the ``CNT_FINE_*``
+counts, at most one count per core cycle: it reaches the register within
+eight bunch clocks, counts close together are never merged, a soft reset
+never adds or drops a count already made, and ``i_rst_n`` clears it.
+
+Mode fields
+~~~~~~~~~~~
+
+Bits 27:26 of every column word of the continuous frame and bits 15:14 of
+every time and charge word of the chain record carry the ``MODE`` of the
+event or train. They read 0 in EXTERNAL, as before the feature. The header
+words of the frame and of the chain record have no spare bit, and the mode
+matters only where channel codes are sent, so an empty event or a record
+without a map does not carry it.
+
+Pedestals and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gr_ped`` takes the picked gain as ``g`` in `Pedestal subtraction and
+suppression`_. The pedestal entry, the threshold, the subtraction and
+suppression enables and the ``ped_stale`` check are all those of the picked
+gain.
+
+A statistics run takes its samples by the mode of each column's CONFIG
+entry:
+
+* in EXTERNAL, the charge code of each enabled channel whose gain bit equals
+  the run's gain, as before;
+* in AUTO, HIGH and LOW, the code of the run's gain from every enabled
+  channel, whichever gain was picked, so a low-gain pedestal can be measured
+  in AUTO, where pedestal events pick the high gain.
+
+A CONFIG entry that changes ``MODE`` aborts a statistics run in the same way
+as a resolution change, with ``aborted`` and bit 9 of the statistics status
+set. Any change of ``MODE`` aborts it, between two dual modes as well, and a
+CONFIG entry that repeats the mode does not. A pedestal measured in EXTERNAL
+does not hold in the dual modes, and the reverse, because the two measure
+through different comparator paths. Measure the pedestals again after you
+change between EXTERNAL and a dual mode. The entry's ``res_tag`` does not
+record the mode, so ``ped_stale`` does not show such a mismatch.
+
+Resets
+~~~~~~
+
+``GAIN_CTRL`` and ``CNT_GAIN_LOW`` are in ``gr_cfg`` and are reset only by
+``i_rst_n``, to MODE 0 (EXTERNAL), ``SWITCH`` 0xF00 and a count of 0. A
+bunch soft reset changes nothing of the feature. A core soft reset aborts
+the conversion and clears both capture banks with their flags, aborts a
+statistics run as before and keeps ``o_rd_dual``. The first CONFIG entry
+after either soft reset repeats the mode and level of the last CONFIG entry
+sent to the core, so the events queued before it and the first event after
+it are converted in that mode.
+
 Train build
 -----------
 
@@ -2032,7 +2227,7 @@ of the next one.
      - ``[15:12]`` wrap count, ``[11:0]`` BCID
    * - column data
      - 36 time words then 36 charge words per filled column, 16 bits each
-     - ``[15:14]`` 0, ``[13]`` hit, ``[12]`` gain, ``[11:0]`` code
+     - ``[15:14]`` gain mode, ``[13]`` hit, ``[12]`` gain, ``[11:0]`` code
    * - end of event
      - 32
      - ``[31:30]`` 0b11, ``[29]`` conversion fault, ``[28]`` stale
@@ -2364,6 +2559,15 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - config
      - bit 0 TIME_SRC: 0 Wilkinson time run, 1 interpolator stamp; reads 0
        in the train build
+   * - 0x3E
+     - GAIN_CTRL
+     - 15:0
+     - 0xF000
+     - RW
+     - config
+     - bits 1:0 MODE: 0 EXTERNAL, 1 AUTO, 2 HIGH, 3 LOW; bits 15:4 SWITCH,
+       the high-gain code at 12-bit weight from which AUTO picks the low
+       gain; bits 3:2 read 0
    * - 0x40
      - BCID
      - 11:0
@@ -2564,6 +2768,13 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - WC
      - now
      - falls of the interpolator lock; 0 in the train build
+   * - 0x7A
+     - CNT_GAIN_LOW
+     - 15:0
+     - 0
+     - WC
+     - now
+     - converted channels for which AUTO picked the low gain
 
 Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.
@@ -2700,7 +2911,7 @@ wait for up to one column's conversion (22 µs at 12 bits); poll ``BUSY``.
      - 0 control and status
      - write: bits 3:0 K, bit 4 gain, bit 8 start, bit 9 abort; read: bit 0
        busy, bit 1 done, bit 2 aborted, bit 3 aborted by a resolution
-       change, bits 7:4 K, bit 8 gain
+       change, bits 7:4 K, bit 8 gain, bit 9 aborted by a gain-mode change
      - read, write
    * -
      - 1 channel enable mask
@@ -2739,7 +2950,9 @@ outside 4 to 10 is clamped. After ``i_rst_n``, K is 4, the gain is 0 and the
 channel enable mask is 0.
 
 ``done`` is set at every end of a run, including an abort. ``aborted`` is set
-by every abort, and bit 3 as well when a resolution change caused it. The
+by every abort, bit 3 as well when a resolution change caused it, and bit 9
+when a change of ``GAIN_CTRL.MODE`` caused it. Both can be set by one
+CONFIG entry. The
 core counters of comparator timeouts and stuck comparators count a channel
 once per column.
 
@@ -2771,6 +2984,14 @@ Errors
      - run ends on abort, bucket listed as unfilled, entry unchanged
    * - resolution change during statistics
      - run aborted, flagged in the statistics status
+   * - gain-mode change during statistics
+     - run aborted, flagged in the statistics status
+   * - high-gain comparator never fires, AUTO
+     - low gain picked, not a fault; ``CNT_GAIN_LOW``
+   * - picked gain's comparator never fires, dual modes
+     - full-scale code, ``conv_timeout``, counted
+   * - either comparator high at ramp start, dual modes
+     - its code 0, ``conv_stuck``, counted
    * - pedestal entry of another resolution
      - entry used, ``ped_stale``, counted
    * - hold limit reached in the chain
@@ -2884,6 +3105,13 @@ Requests that meet
        a later one is read after the hold-off
    * - lock falls while registers are being read
      - reads from the cycle the synchronized lock is low are discarded
+   * - ``GAIN_CTRL`` changed at a boundary with events in flight
+     - each event follows the mode and level in its CONFIG entry
+   * - gain mode and resolution changed at one boundary
+     - both apply from the same CONFIG entry; a statistics run aborts with
+       bits 3 and 9 set
+   * - high-gain code exactly at ``SWITCH``
+     - the low gain is picked
 
 Column ownership
 ----------------

@@ -34,6 +34,7 @@
 #define GR_REG_IND_CMD          0x3Au
 #define GR_REG_IND_STATUS       0x3Bu
 #define GR_REG_FINE_CTRL        0x3Cu
+#define GR_REG_GAIN_CTRL        0x3Eu
 #define GR_REG_BCID             0x40u
 #define GR_REG_EVENT_COUNT      0x42u
 #define GR_REG_ORBIT            0x45u
@@ -61,6 +62,7 @@
 #define GR_REG_CNT_FINE_NO_STAMP  0x74u
 #define GR_REG_CNT_FINE_NO_BUNCH  0x76u
 #define GR_REG_CNT_FINE_LOCK_LOSS 0x78u
+#define GR_REG_CNT_GAIN_LOW     0x7Au
 
 /* Field bit positions */
 #define GR_BIT_PED_W                16u
@@ -132,5 +134,26 @@
 #define GR_BIT_HEADER0_TIME_SRC 27u
 #define GR_HEADER0_RES_MASK     0x07000000u
 #define GR_BIT_FLAG_NO_STAMP    19u
+
+/* Gain selection: GAIN_CTRL bits 1:0 mode, bits 15:4 switch level at 12-bit weight */
+#define GR_GAIN_MODE_EXTERNAL   0u
+#define GR_GAIN_MODE_AUTO       1u
+#define GR_GAIN_MODE_HIGH       2u
+#define GR_GAIN_MODE_LOW        3u
+#define GR_GAIN_CTRL_MODE_MASK  0x0003u
+#define GR_GAIN_CTRL_SWITCH_SHIFT 4u
+#define GR_GAIN_CTRL_SWITCH_MASK 0xFFF0u
+#define GR_GAIN_CTRL_RESET      0xF000u
+#define GR_GAIN_CTRL(mode, level) \
+  ((((level) & 0xFFFu) << GR_GAIN_CTRL_SWITCH_SHIFT) | ((mode) & GR_GAIN_CTRL_MODE_MASK))
+
+/* Gain mode in the column word of the frame and in the chain's time and charge words */
+#define GR_COLUMN_WORD_MODE_SHIFT 26u
+#define GR_COLUMN_WORD_MODE_MASK  0x0C000000u
+#define GR_CHAIN_DATA_MODE_SHIFT  14u
+#define GR_CHAIN_DATA_MODE_MASK   0xC000u
+
+/* Statistics status: aborted by a gain-mode change */
+#define GR_BIT_STAT_ABORT_MODE  9u
 
 #endif

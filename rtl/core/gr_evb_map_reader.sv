@@ -206,7 +206,7 @@ module gr_evb_map_reader
 
   always_comb begin
     s2_data = '{
-        zero: 2'b00,
+        gain_mode: GAIN_MODE_EXTERNAL,
         hit: s2_word.hit,
         gain: s2_word.gain,
         code: (s2_item_r == ITEM_TIME) ? s2_word.time_code : s2_word.charge

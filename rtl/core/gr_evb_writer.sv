@@ -417,6 +417,7 @@ module gr_evb_writer
 
   assign column_word = '{
           marker: COLUMN_MARKER,
+          gain_mode: GAIN_MODE_EXTERNAL,
           reserved_hi: '0,
           col: col_r,
           reserved_mid: '0,

@@ -541,6 +541,7 @@ module gr_wilk
     // Take the charge from the capture bank and the time from the store in interpolator mode
     charge_bin = gray_to_bin(col_fine ? cap_gray : hold_gray);
     time_bin = gray_to_bin(cap_gray);
+    channel_word.other_code = '0;
     channel_word.ch = d0_ch_r;
     channel_word.hit = hit_r[d0_ch_r];
     channel_word.gain = gain_r[d0_ch_r];

@@ -113,6 +113,19 @@ package gr_pkg;
     TIME_SRC_FINE = 1'b1
   } time_src_e;
 
+  // Gain selection: the analog half's gain, or both gains converted with the
+  // pick by the switch level or fixed
+  typedef enum logic [1:0] {
+    GAIN_MODE_EXTERNAL = 2'd0,
+    GAIN_MODE_AUTO     = 2'd1,
+    GAIN_MODE_HIGH     = 2'd2,
+    GAIN_MODE_LOW      = 2'd3
+  } gain_mode_e;
+
+  localparam logic GAIN_LOW = 1'b0;
+  localparam logic GAIN_HIGH = 1'b1;
+  localparam code_t GAIN_SWITCH_RESET = 12'hF00;
+
   // Core settings carried by a CONFIG entry; index 0 of the per-gain enables is the low gain
   typedef struct packed {
     chmask_t ch_mask;
@@ -124,6 +137,8 @@ package gr_pkg;
     wcnt_t trunc_limit;
     wcnt_t derand_high_water;
     time_src_e time_src;
+    gain_mode_e gain_mode;
+    code_t gain_switch;
   } core_cfg_t;
 
   localparam int CORE_CFG_W = $bits(core_cfg_t);
@@ -137,7 +152,9 @@ package gr_pkg;
       ped_sup_en: '0,
       trunc_limit: wcnt_t'(511),
       derand_high_water: wcnt_t'(384),
-      time_src: TIME_SRC_WILK
+      time_src: TIME_SRC_WILK,
+      gain_mode: GAIN_MODE_EXTERNAL,
+      gain_switch: GAIN_SWITCH_RESET
   };
 
   // Tagged stream entries, bunch domain to core
@@ -225,7 +242,8 @@ package gr_pkg;
 
   typedef struct packed {
     logic [3:0] marker;
-    logic [6:0] reserved_hi;
+    gain_mode_e gain_mode;
+    logic [4:0] reserved_hi;
     col_t col;
     logic [5:0] reserved_mid;
     offset_t offset;
@@ -259,7 +277,9 @@ package gr_pkg;
     CORE_COL_END = 3'd4
   } core_tag_e;
 
+  // The picked gain and its code, and the other gain's code for a statistics run
   typedef struct packed {
+    code_t other_code;
     ch_t   ch;
     logic  hit;
     logic  gain;
@@ -381,6 +401,7 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_IND_CMD = 8'h3A;
   localparam logic [7:0] GR_REG_IND_STATUS = 8'h3B;
   localparam logic [7:0] GR_REG_FINE_CTRL = 8'h3C;
+  localparam logic [7:0] GR_REG_GAIN_CTRL = 8'h3E;
   localparam logic [7:0] GR_REG_BCID = 8'h40;
   localparam logic [7:0] GR_REG_EVENT_COUNT = 8'h42;
   localparam logic [7:0] GR_REG_ORBIT = 8'h45;
@@ -408,6 +429,7 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_CNT_FINE_NO_STAMP = 8'h74;
   localparam logic [7:0] GR_REG_CNT_FINE_NO_BUNCH = 8'h76;
   localparam logic [7:0] GR_REG_CNT_FINE_LOCK_LOSS = 8'h78;
+  localparam logic [7:0] GR_REG_CNT_GAIN_LOW = 8'h7A;
 
   // Register fields
   localparam int CTRL_RUN = 0;
@@ -434,6 +456,9 @@ package gr_pkg;
   localparam int STATUS_TRAIN_PHASE = 4;
   localparam int STATUS_FINE_LOCK = 5;
   localparam int FINE_CTRL_TIME_SRC = 0;
+  localparam int GAIN_CTRL_MODE_LSB = 0;
+  localparam int GAIN_CTRL_SWITCH_LSB = 4;
+  localparam logic [15:0] GAIN_CTRL_RESET = {GAIN_SWITCH_RESET, 4'h0};
   localparam int TP_CTRL_ENABLE = 0;
   localparam int TP_CTRL_LATENCY_LSB = 8;
 
@@ -499,7 +524,7 @@ package gr_pkg;
   } chain_bcid_t;
 
   typedef struct packed {
-    logic [1:0] zero;
+    gain_mode_e gain_mode;
     logic hit;
     logic gain;
     code_t code;

@@ -129,7 +129,7 @@ module tb_dchain;
     end
     words = ncol * 2 * TRAIN_CHANNELS;
     for (int index = 0; index < words; index++) begin
-      data = '{zero: 2'b00, hit: 1'($urandom), gain: 1'($urandom), code: CODE_W'($urandom)};
+      data = '{gain_mode: GAIN_MODE_EXTERNAL, hit: 1'($urandom), gain: 1'($urandom), code: CODE_W'($urandom)};
       map_words.push_back('{sof: 1'b0, eof: index == words - 1, data: word_t'(data)});
     end
     produced = 0;

@@ -335,6 +335,7 @@ module tb_evb #(
       if (keep_column) begin
         column_word = '{
             marker: COLUMN_MARKER,
+            gain_mode: GAIN_MODE_EXTERNAL,
             reserved_hi: '0,
             col: column_entry.col,
             reserved_mid: '0,
