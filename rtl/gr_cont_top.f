@@ -28,6 +28,9 @@ rtl/bx/gr_cfg_counters.sv
 rtl/bx/gr_cfg.sv
 rtl/bx/gr_tplink.sv
 rtl/core/gr_wilk_stamps.sv
+rtl/core/gr_wilk_run.sv
+rtl/core/gr_wilk_bank.sv
+rtl/core/gr_wilk_drain.sv
 rtl/core/gr_wilk.sv
 rtl/core/gr_ped_isqrt.sv
 rtl/core/gr_ped_stats.sv

@@ -24,6 +24,9 @@ rtl/bx/gr_cfg_i2c.sv
 rtl/bx/gr_cfg_regs.sv
 rtl/bx/gr_cfg_counters.sv
 rtl/bx/gr_cfg.sv
+rtl/core/gr_wilk_run.sv
+rtl/core/gr_wilk_bank.sv
+rtl/core/gr_wilk_drain.sv
 rtl/core/gr_wilk.sv
 rtl/core/gr_ped_isqrt.sv
 rtl/core/gr_ped_stats.sv
