@@ -151,6 +151,7 @@ module gr_evb
     chain_header_t map_header;
     chain_eoe_t map_eoe;
     logic [COLUMNS-1:0][CHANNELS-1:0] map_written;
+    gain_mode_e map_mode;
 
     // Read side
     logic rd_take;
@@ -169,24 +170,25 @@ module gr_evb
         .CHANNELS(CHANNELS),
         .COLUMNS (COLUMNS)
     ) u_map_writer (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_abort   (i_abort),
-        .i_c_valid (i_c_valid),
-        .o_c_ready (o_c_ready),
-        .i_c_data  (i_c_data),
-        .i_map_busy(map_busy),
-        .o_wr_req  (wr_req),
-        .o_wr_addr (wr_addr),
-        .o_wr_data (wr_data),
-        .o_map_done(map_done),
-        .o_ncol    (map_ncol),
-        .o_header  (map_header),
-        .o_eoe     (map_eoe),
-        .o_written (map_written),
-        .o_r_valid (o_r_valid),
-        .i_r_ready (i_r_ready),
-        .o_r_data  (o_r_data)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_abort    (i_abort),
+        .i_c_valid  (i_c_valid),
+        .o_c_ready  (o_c_ready),
+        .i_c_data   (i_c_data),
+        .i_map_busy (map_busy),
+        .o_wr_req   (wr_req),
+        .o_wr_addr  (wr_addr),
+        .o_wr_data  (wr_data),
+        .o_map_done (map_done),
+        .o_ncol     (map_ncol),
+        .o_header   (map_header),
+        .o_eoe      (map_eoe),
+        .o_written  (map_written),
+        .o_gain_mode(map_mode),
+        .o_r_valid  (o_r_valid),
+        .i_r_ready  (i_r_ready),
+        .o_r_data   (o_r_data)
     );
 
     // Stream the complete map to the uplink FIFO
@@ -194,21 +196,22 @@ module gr_evb
         .CHANNELS(CHANNELS),
         .COLUMNS (COLUMNS)
     ) u_map_reader (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_abort  (i_abort),
-        .i_start  (map_done),
-        .i_ncol   (map_ncol),
-        .i_header (map_header),
-        .i_eoe    (map_eoe),
-        .i_written(map_written),
-        .o_busy   (map_busy),
-        .o_rd_take(rd_take),
-        .o_rd_addr(rd_addr),
-        .i_rd_data(rd_data),
-        .o_u_valid(o_u_valid),
-        .i_u_ready(i_u_ready),
-        .o_u_data (o_u_data)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_abort    (i_abort),
+        .i_start    (map_done),
+        .i_ncol     (map_ncol),
+        .i_header   (map_header),
+        .i_eoe      (map_eoe),
+        .i_written  (map_written),
+        .i_gain_mode(map_mode),
+        .o_busy     (map_busy),
+        .o_rd_take  (rd_take),
+        .o_rd_addr  (rd_addr),
+        .i_rd_data  (rd_data),
+        .o_u_valid  (o_u_valid),
+        .i_u_ready  (i_u_ready),
+        .o_u_data   (o_u_data)
     );
 
     // Writer and reader hold the port in turn, never in the same map

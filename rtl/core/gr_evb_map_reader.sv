@@ -22,6 +22,7 @@ module gr_evb_map_reader
     input  chain_header_t                                  i_header,
     input  chain_eoe_t                                     i_eoe,
     input  logic          [     COLUMNS-1:0][CHANNELS-1:0] i_written,
+    input  gain_mode_e                                     i_gain_mode,
     output logic                                           o_busy,
 
     // Map RAM port
@@ -201,18 +202,20 @@ module gr_evb_map_reader
     s2_written_r <= s1_row[s1_ch_r];
   end
 
-  // Format the word, zero for a slot the train did not write
+  // Format the word with the train's mode, zero for a slot the train did not write
   assign s2_word = map_word_t'(i_rd_data);
 
   always_comb begin
     s2_data = '{
-        gain_mode: GAIN_MODE_EXTERNAL,
+        gain_mode: i_gain_mode,
         hit: s2_word.hit,
         gain: s2_word.gain,
         code: (s2_item_r == ITEM_TIME) ? s2_word.time_code : s2_word.charge
     };
     if (!s2_written_r) begin
-      s2_data = '0;
+      s2_data.hit  = 1'b0;
+      s2_data.gain = 1'b0;
+      s2_data.code = '0;
     end
     s2_out = '{sof: 1'b0, eof: s2_eof_r, data: word_t'(s2_data)};
     case (s2_item_r)
@@ -268,7 +271,7 @@ module gr_evb_map_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) (busy_r && !i_start && $past(
       busy_r
   )) |-> $stable(
-      {i_ncol, i_header, i_eoe, i_written}
+      {i_ncol, i_header, i_eoe, i_written, i_gain_mode}
   ))
   else $error("gr_evb_map_reader: map changed while it is read");
 
@@ -282,6 +285,24 @@ module gr_evb_map_reader
       o_rd_take |-> int'(o_rd_addr) < DEPTH && (item_r == ITEM_BCID ||
                     (int'(ch_r) < CHANNELS && int'(index_r) < int'(i_ncol))))
   else $error("gr_evb_map_reader: read of slot %0d outside the map", o_rd_addr);
+
+  // Mode field of every time and charge word, 0 in EXTERNAL
+  /* verilator lint_off UNUSEDSIGNAL */
+  chain_data_t sent_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign sent_data = chain_data_t'(s2_out.data[$bits(chain_data_t)-1:0]);
+
+  a_word_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (s2_valid_r && s2_item_r inside {ITEM_TIME, ITEM_CHARGE}) |->
+      (sent_data.gain_mode == i_gain_mode))
+  else $error("gr_evb_map_reader: data word without the train's mode");
+
+  a_external_mode_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (s2_valid_r && s2_item_r inside {ITEM_TIME, ITEM_CHARGE} && i_gain_mode == GAIN_MODE_EXTERNAL)
+      |-> (sent_data.gain_mode == GAIN_MODE_EXTERNAL))
+  else $error("gr_evb_map_reader: mode field not 0 in EXTERNAL");
 
   a_fifo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

@@ -32,6 +32,7 @@ module gr_evb_map_writer
     output chain_header_t                                  o_header,
     output chain_eoe_t                                     o_eoe,
     output logic          [     COLUMNS-1:0][CHANNELS-1:0] o_written,
+    output gain_mode_e                                     o_gain_mode,
 
     // Return FIFO
     output logic o_r_valid,
@@ -55,6 +56,7 @@ module gr_evb_map_writer
   localparam int CHANNEL_W = $bits(core_channel_t);
   localparam int EVENT_W = $bits(ent_event_t);
   localparam int COLUMN_W = $bits(ent_column_t);
+  localparam int CONFIG_W = $bits(ent_config_t);
 
   // Input queue
   logic pop;
@@ -71,7 +73,13 @@ module gr_evb_map_writer
   core_channel_t channel;
   ent_event_t event_entry;
   ent_column_t column_entry;
+  ent_config_t config_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gain mode of the last CONFIG entry and of the train in the map
+  gain_mode_e config_mode_r;
+  gain_mode_e map_mode_r;
+  logic event_taken;
 
   // Train in progress
   state_e state_r;
@@ -138,6 +146,7 @@ module gr_evb_map_writer
   assign channel = core_channel_t'(head.payload[CHANNEL_W-1:0]);
   assign event_entry = ent_event_t'(head.payload[EVENT_W-1:0]);
   assign column_entry = ent_column_t'(head.payload[COLUMN_W-1:0]);
+  assign config_entry = ent_config_t'(head.payload[CONFIG_W-1:0]);
   assign end_col = head.payload[COL_W-1:0];
   assign end_timeout = head.payload[COL_END_TIMEOUT];
   assign end_stuck = head.payload[COL_END_STUCK];
@@ -293,6 +302,26 @@ module gr_evb_map_writer
     end
   end
 
+  // Take the mode of each CONFIG entry and hold it with the next train's map. CONFIG
+  // entries arrive only between trains. The modes are kept across an abort.
+  assign event_taken = pop && (state_r == ST_IDLE) && (head_tag == CORE_EVENT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_mode_r <= CORE_CFG_RESET.gain_mode;
+    end else if (pop && !i_abort && head_tag == CORE_CONFIG) begin
+      config_mode_r <= config_entry.cfg.gain_mode;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_mode_r <= CORE_CFG_RESET.gain_mode;
+    end else if (event_taken && !i_abort) begin
+      map_mode_r <= config_mode_r;
+    end
+  end
+
   // Train and column fields
   always_ff @(posedge i_clk) begin
     ncol_r <= ncol_nxt;
@@ -336,6 +365,7 @@ module gr_evb_map_writer
           train: train_r
       };
   assign o_written = written_r;
+  assign o_gain_mode = map_mode_r;
   assign o_r_valid = ret_valid_r;
   assign o_r_data = ret_data_r;
 
@@ -404,6 +434,21 @@ module gr_evb_map_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       mark_written |-> !written_r[index_r][channel.ch])
   else $error("gr_evb_map_writer: channel %0d written twice in one column", channel.ch);
+
+  // Gain bit from the drained entry, and the train's mode held with its map
+  /* verilator lint_off UNUSEDSIGNAL */
+  map_word_t written_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign written_word = map_word_t'(o_wr_data);
+
+  a_gain_from_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      mark_written |-> (written_word.gain == channel.gain))
+  else $error("gr_evb_map_writer: map word with a gain bit other than the drained entry's");
+
+  a_mode_with_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !event_taken |=> $stable(map_mode_r))
+  else $error("gr_evb_map_writer: train mode changed without an EVENT entry");
 
   // The map and the reader never meet on the port
   a_write_while_idle :

@@ -97,6 +97,8 @@ module gr_evb_writer
   res_t res_nxt;
   time_src_e time_src_r;
   time_src_e time_src_nxt;
+  gain_mode_e mode_r;
+  gain_mode_e mode_nxt;
 
   // Event in progress
   state_e state_r;
@@ -207,6 +209,7 @@ module gr_evb_writer
     high_water_nxt = high_water_r;
     res_nxt = res_r;
     time_src_nxt = time_src_r;
+    mode_nxt = mode_r;
     open_nxt = open_r;
     base_nxt = base_r;
     evnum_nxt = evnum_r;
@@ -246,6 +249,7 @@ module gr_evb_writer
               high_water_nxt = config_entry.derand_high_water;
               res_nxt = (config_entry.res_code > RES_TOP) ? RES_TOP : config_entry.res_code;
               time_src_nxt = config_entry.time_src;
+              mode_nxt = config_entry.gain_mode;
             end
 
             // Open an event and reserve its header slots
@@ -417,7 +421,7 @@ module gr_evb_writer
 
   assign column_word = '{
           marker: COLUMN_MARKER,
-          gain_mode: GAIN_MODE_EXTERNAL,
+          gain_mode: mode_r,
           reserved_hi: '0,
           col: col_r,
           reserved_mid: '0,
@@ -454,11 +458,13 @@ module gr_evb_writer
       high_water_r <= CORE_CFG_RESET.derand_high_water;
       res_r <= CORE_CFG_RESET.res_code;
       time_src_r <= CORE_CFG_RESET.time_src;
+      mode_r <= CORE_CFG_RESET.gain_mode;
     end else if (!i_abort) begin
       payload_limit_r <= payload_limit_nxt;
       high_water_r <= high_water_nxt;
       res_r <= res_nxt;
       time_src_r <= time_src_nxt;
+      mode_r <= mode_nxt;
     end
   end
 
@@ -610,6 +616,32 @@ module gr_evb_writer
       o_r_data
   )))
   else $error("gr_evb_writer: return entry dropped before it was taken");
+
+  // Gain bit from the drained entry and mode field from the CONFIG entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  channel_word_t written_channel;
+  column_word_t  written_column;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign written_channel = channel_word_t'(o_wr_data.data);
+  assign written_column  = column_word_t'(o_wr_data.data);
+
+  a_gain_from_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (o_wr_req && state_r == ST_RUN && head_tag == CORE_CHANNEL) |->
+      (written_channel.gain == channel.gain))
+  else $error("gr_evb_writer: channel word with a gain bit other than the drained entry's");
+
+  a_column_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (o_wr_req && state_r == ST_RUN && head_tag == CORE_COL_END) |->
+      (written_column.gain_mode == mode_r))
+  else $error("gr_evb_writer: column word without the mode of the CONFIG entry");
+
+  a_external_mode_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (o_wr_req && state_r == ST_RUN && head_tag == CORE_COL_END && mode_r == GAIN_MODE_EXTERNAL)
+      |-> (written_column.gain_mode == GAIN_MODE_EXTERNAL))
+  else $error("gr_evb_writer: mode field not 0 in EXTERNAL");
 
   a_built_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_truncated |-> o_evt_built)

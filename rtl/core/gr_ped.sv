@@ -59,8 +59,10 @@ module gr_ped
   logic [GAINS-1:0] sub_en_r;
   logic [GAINS-1:0] sup_en_r;
   res_t res_r;
+  gain_mode_e mode_r;
   ent_config_t in_config;
   logic res_change;
+  logic mode_change;
 
   // Input and service arbitration
   logic init_busy_r;
@@ -188,12 +190,14 @@ module gr_ped
 
   assign in_config = ent_config_t'(i_c_data.payload);
   assign res_change = take && (i_c_data.tag == CORE_CONFIG) && (in_config.cfg.res_code != res_r);
+  assign mode_change = take && (i_c_data.tag == CORE_CONFIG) && (in_config.cfg.gain_mode != mode_r);
 
   // Fields used by the conversion and the event builder, or read only through the window
   logic unused_fields;
   assign unused_fields = ^{in_config.pad, in_config.cfg.ch_mask, in_config.cfg.ramp_reset,
                            in_config.cfg.ramp_settle, in_config.cfg.trunc_limit,
-                           in_config.cfg.derand_high_water, s0_channel.hit, s0_channel.time_code,
+                           in_config.cfg.derand_high_water, in_config.cfg.gain_switch,
+                           s0_channel.hit, s0_channel.time_code,
                            s0_channel.timeout, s0_channel.stuck, s0_channel.ped_stale,
                            s1_entry.reserved, s1_entry.nsig, s1_entry.rms};
 
@@ -202,6 +206,7 @@ module gr_ped
       sub_en_r <= CORE_CFG_RESET.ped_sub_en;
       sup_en_r <= CORE_CFG_RESET.ped_sup_en;
       res_r <= CORE_CFG_RESET.res_code;
+      mode_r <= CORE_CFG_RESET.gain_mode;
       in_column_r <= 1'b0;
       phase_r <= 1'b0;
     end else begin
@@ -214,6 +219,7 @@ module gr_ped
             sub_en_r <= in_config.cfg.ped_sub_en;
             sup_en_r <= in_config.cfg.ped_sup_en;
             res_r <= in_config.cfg.res_code;
+            mode_r <= in_config.cfg.gain_mode;
           end
           CORE_COLUMN: in_column_r <= 1'b1;
           CORE_COL_END: in_column_r <= 1'b0;
@@ -406,10 +412,13 @@ module gr_ped
       .o_running      (stats_running),
       .i_res_code     (res_r),
       .i_res_change   (res_change),
+      .i_mode_change  (mode_change),
       .i_sample_valid (s0_valid_r && (s0_data_r.tag == CORE_CHANNEL)),
+      .i_sample_dual  (mode_r != GAIN_MODE_EXTERNAL),
       .i_sample_ch    (s0_channel.ch),
       .i_sample_gain  (s0_channel.gain),
       .i_sample_code  (s0_channel.charge),
+      .i_sample_other (s0_channel.other_code),
       .o_fin_request  (fin_request),
       .i_fin_grant    (fin_grant),
       .o_tab_en       (fin_tab_en),
@@ -581,6 +590,34 @@ module gr_ped
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take |-> (i_c_data.tag inside {CORE_EVENT, CORE_CONFIG, CORE_COLUMN, CORE_CHANNEL, CORE_COL_END}))
   else $error("gr_ped: unknown core stream tag");
+
+  // Finalization of a full run before the next column
+  a_final_before_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && i_c_data.tag == CORE_COLUMN) |-> !fin_request)
+  else $error("gr_ped: column taken while a statistics run waits for finalization");
+
+  // Gain mode from the CONFIG entries only
+  a_mode_from_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(take && i_c_data.tag == CORE_CONFIG) |=> $stable(
+      mode_r
+  ))
+  else $error("gr_ped: gain mode changed without a CONFIG entry");
+
+  a_mode_change_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mode_change && stats_running) |=> !stats_running)
+  else $error("gr_ped: statistics run survived a gain-mode change");
+
+  // Table entry of the picked gain
+  a_index_by_gain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tab_en && !init_busy_r && !fin_grant && mb_state_r == MB_IDLE) |->
+      (tab_addr == table_index(
+      s0_channel.gain, s0_channel.ch
+  )))
+  else $error("gr_ped: pedestal entry of the other gain read");
 `endif
 
 endmodule

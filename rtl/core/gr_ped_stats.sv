@@ -20,15 +20,18 @@ module gr_ped_stats
     output chmask_t        o_unfilled,
     output logic           o_running,
 
-    // Resolution of the stream
+    // Resolution and gain mode of the stream
     input res_t i_res_code,
     input logic i_res_change,
+    input logic i_mode_change,
 
     // Channel entry in the first stage of the stream pipeline
     input logic  i_sample_valid,
+    input logic  i_sample_dual,
     input ch_t   i_sample_ch,
     input logic  i_sample_gain,
     input code_t i_sample_code,
+    input code_t i_sample_other,
 
     // Table port, lent by the stream between columns
     output logic                    o_fin_request,
@@ -61,6 +64,7 @@ module gr_ped_stats
   localparam int STAT_BIT_RES_ABORT = 3;
   localparam int STAT_BIT_K = 4;
   localparam int STAT_BIT_GAIN = 8;
+  localparam int STAT_BIT_MODE_ABORT = 9;
 
   // Control bits of index 0
   localparam int CONTROL_GAIN = 4;
@@ -93,6 +97,7 @@ module gr_ped_stats
   logic done_r;
   logic aborted_r;
   logic res_abort_r;
+  logic mode_abort_r;
   logic [3:0] k_r;
   logic gain_r;
   res_t run_res_r;
@@ -109,6 +114,8 @@ module gr_ped_stats
 
   // Sample pipeline
   logic take;
+  logic run_gain;
+  code_t sample;
   logic first;
   logic a1_valid_r;
   ch_t a1_ch_r;
@@ -176,7 +183,7 @@ module gr_ped_stats
 
   assign start = i_control_write && i_control_data[CONTROL_START] && !o_status[STAT_BIT_BUSY];
   assign all_full = &(full_r | ~run_mask_r);
-  assign stop = running_r && (all_full || !i_rst_n || i_res_change
+  assign stop = running_r && (all_full || !i_rst_n || i_res_change || i_mode_change
                               || (i_control_write && i_control_data[CONTROL_ABORT]));
 
   always_ff @(posedge i_clk) begin
@@ -185,6 +192,7 @@ module gr_ped_stats
       done_r <= 1'b0;
       aborted_r <= 1'b0;
       res_abort_r <= 1'b0;
+      mode_abort_r <= 1'b0;
       k_r <= 4'(K_MIN);
       gain_r <= 1'b0;
       run_res_r <= '0;
@@ -200,6 +208,7 @@ module gr_ped_stats
         done_r <= 1'b0;
         aborted_r <= 1'b0;
         res_abort_r <= 1'b0;
+        mode_abort_r <= 1'b0;
         k_r <= k_clamped;
         gain_r <= i_control_data[CONTROL_GAIN];
         run_res_r <= res_clamped;
@@ -210,10 +219,11 @@ module gr_ped_stats
         gain_r <= i_control_data[CONTROL_GAIN];
       end
       if (stop) begin
-        running_r   <= 1'b0;
-        aborted_r   <= !all_full;
+        running_r <= 1'b0;
+        aborted_r <= !all_full;
         res_abort_r <= !all_full && i_res_change && i_rst_n;
-        unfilled_r  <= run_mask_r & ~full_r;
+        mode_abort_r <= !all_full && i_mode_change && i_rst_n;
+        unfilled_r <= run_mask_r & ~full_r;
       end
       if (fin_state_r != FIN_IDLE && fin_state_nxt == FIN_IDLE) begin
         done_r <= 1'b1;
@@ -224,7 +234,11 @@ module gr_ped_stats
   // ---------------------------------------------------------------------------
   // Sample counts
 
-  assign take = i_sample_valid && running_r && i_rst_n && (i_sample_gain == gain_r)
+  // Take the run's gain from every channel in a dual mode, and in EXTERNAL only
+  // the channels whose picked gain is the run's
+  assign run_gain = (i_sample_gain == gain_r);
+  assign sample = run_gain ? i_sample_code : i_sample_other;
+  assign take = i_sample_valid && running_r && i_rst_n && (run_gain || i_sample_dual)
       && (int'(i_sample_ch) < CHANNELS) && run_mask_r[i_sample_ch] && !full_r[i_sample_ch];
   assign target = COUNT_W'(1) << k_r;
 
@@ -271,7 +285,7 @@ module gr_ped_stats
 
   always_ff @(posedge i_clk) begin
     a1_ch_r <= i_sample_ch;
-    a1_code_r <= i_sample_code;
+    a1_code_r <= sample;
     a1_first_r <= first;
     a2_ch_r <= a1_ch_r;
     a2_code_r <= a1_code_r;
@@ -479,7 +493,11 @@ module gr_ped_stats
   assign o_tab_en = (fin_state_r == FIN_READ) || (fin_state_r == FIN_WRITE);
   assign o_tab_we = (fin_state_r == FIN_WRITE);
   assign o_tab_addr = fin_tab_addr;
-  assign o_fin_request = (fin_state_r != FIN_IDLE);
+
+  // Ask for the port as soon as the last bucket fills, one cycle before the stop takes effect.
+  // The sample pipeline is one stage longer than the stream's, so a column's last sample can
+  // fill the run just as the stream would take the next column.
+  assign o_fin_request = (fin_state_r != FIN_IDLE) || (running_r && all_full);
 
   // ---------------------------------------------------------------------------
   // Status
@@ -492,6 +510,7 @@ module gr_ped_stats
     o_status[STAT_BIT_RES_ABORT] = res_abort_r;
     o_status[STAT_BIT_K+:4] = k_r;
     o_status[STAT_BIT_GAIN] = gain_r;
+    o_status[STAT_BIT_MODE_ABORT] = mode_abort_r;
   end
 
   assign o_mask = mask_r;
@@ -525,6 +544,30 @@ module gr_ped_stats
   assert property (@(posedge i_clk) disable iff (!i_hard_rst_n)
       (fin_state_r == FIN_READ) |-> !(a3_valid_r || take))
   else $error("gr_ped_stats: finalization read meets a sample");
+
+  // Sample of the run's gain, by the rule of the mode
+  a_external_gain_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && !i_sample_dual) |-> (i_sample_gain == gain_r))
+  else $error("gr_ped_stats: EXTERNAL sample of the other gain");
+
+  a_sample_of_run_gain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> (a1_code_r == $past(
+      (i_sample_gain == gain_r) ? i_sample_code : i_sample_other
+  )))
+  else $error("gr_ped_stats: sample is not the code of the run's gain");
+
+  a_dual_every_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sample_valid && i_sample_dual && running_r && int'(i_sample_ch) < CHANNELS
+       && run_mask_r[i_sample_ch] && !full_r[i_sample_ch]) |-> take)
+  else $error("gr_ped_stats: enabled channel skipped in a dual mode");
+
+  // A gain-mode change ends a busy run with its flags
+  a_mode_change_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (running_r && i_mode_change && !all_full) |=> (!running_r && aborted_r && mode_abort_r))
+  else $error("gr_ped_stats: gain-mode change left the run or its flags");
 
   a_variance_fits :
   assert property (@(posedge i_clk) disable iff (!i_hard_rst_n)
