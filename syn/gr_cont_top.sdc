@@ -93,14 +93,14 @@ set bx_fall_inputs [get_ports i_noise_veto]
 set bx_outputs [get_ports {o_sda_oe o_col_sel_en o_col_sel[*] o_col_erase[*] o_chip_sat o_cal_pulse
   o_pwr_analog o_pwr_adc o_pwr_link o_up_data[*] o_tp_data[*] o_busy}]
 set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]
-  o_fine_sel[*] o_fine_clear o_fine_clear_sel[*] o_fine_count_rise[*]}]
+  o_rd_dual o_fine_sel[*] o_fine_clear o_fine_clear_sel[*] o_fine_count_rise[*]}]
 set core_fall_outputs [get_ports {o_fine_count_fall[*]}]
 set fine_data_inputs [get_ports {i_fine_taps[*] i_fine_coarse_rise[*] i_fine_coarse_fall[*]}]
 
 # Asynchronous inputs are timed against the clock of their synchronizer, which
 # keeps the wire to its first flop short.
 set bx_async_inputs [get_ports {i_rst_n i_scl i_sda i_disc[*] i_gain[*] i_ext_trig i_trig_valid}]
-set core_async_inputs [get_ports {i_cmp[*] i_fine_ready[*] i_fine_lock}]
+set core_async_inputs [get_ports {i_cmp[*] i_cmp_low[*] i_fine_ready[*] i_fine_lock}]
 
 # Bunch-domain delays
 set_input_delay -clock clk_bx -max 10000 $bx_inputs

@@ -72,12 +72,13 @@ set bx_inputs [get_ports {i_fcmd[*] i_chip_id[*] i_start_acq i_start_conv_n i_st
 set bx_fall_inputs [get_ports i_noise_veto]
 set bx_outputs [get_ports {o_sda_oe o_col_sel_en o_col_sel[*] o_col_erase[*] o_chip_sat o_cal_pulse
   o_pwr_analog o_pwr_adc o_pwr_link o_end_readout o_dout o_dout_oe o_busy}]
-set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]}]
+set core_outputs [get_ports {o_rd_col_en o_rd_col[*] o_rd_time o_ramp_reset o_ramp_start o_ramp_range[*]
+  o_rd_dual}]
 
 # Asynchronous inputs are timed against the clock of their synchronizer, which
 # keeps the wire to its first flop short.
 set bx_async_inputs [get_ports {i_rst_n i_scl i_sda i_disc[*] i_gain[*] i_ext_trig i_trig_valid}]
-set core_async_inputs [get_ports {i_cmp[*]}]
+set core_async_inputs [get_ports {i_cmp[*] i_cmp_low[*]}]
 
 # Bunch-domain delays, two fifths of the 200 ns period
 set_input_delay -clock clk_bx -max 80000 $bx_inputs

@@ -53,6 +53,7 @@ module gr_cfg
     input  logic                          i_cnt_tp_missing,
     input  logic                          i_status_fine_lock,
     input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine,
+    input  pulse_count_t                  i_cnt_gain_low,
     output logic                          o_req_valid,
     input  logic                          i_req_ready,
     output ind_req_t                      o_req_data,
@@ -232,7 +233,8 @@ module gr_cfg
       .i_cnt_dropped_hits(i_cnt_dropped_hits),
       .i_cnt_tp_lost     (i_cnt_tp_lost),
       .i_cnt_tp_missing  (i_cnt_tp_missing),
-      .i_cnt_fine        (i_cnt_fine)
+      .i_cnt_fine        (i_cnt_fine),
+      .i_cnt_gain_low    (i_cnt_gain_low)
   );
 
   // ---------------------------------------------------------------------------

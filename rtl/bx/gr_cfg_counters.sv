@@ -31,11 +31,12 @@ module gr_cfg_counters
     input  logic                          i_cnt_dropped_hits,
     input  fault_count_t                  i_cnt_tp_lost,
     input  logic                          i_cnt_tp_missing,
-    input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine
+    input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine,
+    input  pulse_count_t                  i_cnt_gain_low
 );
 
   localparam int STEP_W = 16;
-  localparam int COUNTERS = 20;
+  localparam int COUNTERS = 21;
 
   // The first counters exist in the continuous build only
   localparam int CONT_ONLY = 6;
@@ -61,6 +62,7 @@ module gr_cfg_counters
       GR_REG_CNT_SRESET_LOST,
       GR_REG_CNT_FRAMES,
       GR_REG_CNT_PED_STALE,
+      GR_REG_CNT_GAIN_LOW,
       GR_REG_CNT_DROPPED_HITS
   };
 
@@ -83,6 +85,7 @@ module gr_cfg_counters
       16,
       16,
       32,
+      16,
       16,
       16
   };
@@ -115,6 +118,7 @@ module gr_cfg_counters
           i_cnt_lost_valid ? i_cnt_lost_count : '0,
           step_t'(i_cnt_frame),
           step_t'(i_cnt_ped_stale),
+          step_t'(i_cnt_gain_low),
           step_t'(i_cnt_dropped_hits)
       };
 

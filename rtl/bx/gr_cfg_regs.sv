@@ -35,7 +35,13 @@ module gr_cfg_regs
   localparam int DEPTH_MIN = 4;
   localparam int TRUNC_MIN = 4;
   localparam int TIME_SRC_W = $bits(time_src_e);
+  localparam int GAIN_MODE_W = $bits(gain_mode_e);
+  localparam int GAIN_FIELD_W = CODE_W + GAIN_MODE_W;
+  localparam int GAIN_CTRL_BYTES = 2;
   localparam int CORE_SHADOW_W = (BUILD == BUILD_CONT) ? CORE_CFG_W : CORE_CFG_W - TIME_SRC_W;
+
+  // TIME_SRC sits in core_cfg_t just above the two gain fields
+  localparam int TIME_SRC_LSB = GAIN_MODE_W + CODE_W;
 
   // Fields held in the register file
   localparam int F_CTRL = 0;
@@ -155,6 +161,19 @@ module gr_cfg_regs
       hold_limit: 16'(FIELD_RESET[F_HOLD_LIMIT])
   };
 
+  // GAIN_CTRL stores SWITCH and MODE, and its bits 3:2 read 0
+  localparam logic [GAIN_FIELD_W-1:0] GAIN_FIELD_RESET = {
+    GAIN_CTRL_RESET[GAIN_CTRL_SWITCH_LSB+:CODE_W], GAIN_CTRL_RESET[GAIN_CTRL_MODE_LSB+:GAIN_MODE_W]
+  };
+
+  // Core snapshot reset, with TIME_SRC left out of the train build's copies
+  localparam logic [CORE_CFG_W-1:0] CORE_RESET_BITS = CORE_CFG_RESET;
+  localparam logic [CORE_CFG_W-1:0] CORE_RESET_KEPT = (BUILD == BUILD_CONT) ? CORE_RESET_BITS : {
+    TIME_SRC_W'(0),
+    CORE_RESET_BITS[CORE_CFG_W-1:TIME_SRC_LSB+TIME_SRC_W],
+    CORE_RESET_BITS[TIME_SRC_LSB-1:0]
+  };
+
   typedef logic [VALUE_W-1:0] value_t;
 
   value_t field_q[FIELDS];
@@ -170,6 +189,16 @@ module gr_cfg_regs
   logic [7:0] tp_rd_data;
   time_src_e time_src;
   logic [7:0] fine_rd_data;
+  logic [GAIN_FIELD_W-1:0] gain_field;
+  logic [8*GAIN_CTRL_BYTES-1:0] gain_stored;
+  logic [8*GAIN_CTRL_BYTES-1:0] gain_merged;
+  logic [GAIN_FIELD_W-1:0] gain_next;
+  logic gain_written;
+  gain_mode_e gain_mode;
+  code_t gain_switch;
+  logic [7:0] gain_rd_data;
+  logic unused_gain_reserved;
+  logic [CORE_SHADOW_W-1:0] core_shadow_d;
   logic [CORE_SHADOW_W-1:0] core_shadow_q;
 
   // Register file, one triplicated register per field
@@ -220,7 +249,7 @@ module gr_cfg_regs
 
   // Read one byte; bits above a field's width read 0
   always_comb begin
-    o_rd_data = tp_rd_data | fine_rd_data;
+    o_rd_data = tp_rd_data | fine_rd_data | gain_rd_data;
     for (int field = 0; field < FIELDS; field++) begin
       for (int index = 0; index < MAX_BYTES; index++) begin
         if (index < (FIELD_WIDTH[field] + 7) / 8 && i_rd_addr == 8'(FIELD_ADDR[field] + index)) begin
@@ -274,6 +303,8 @@ module gr_cfg_regs
     if (core_next.trunc_limit < wcnt_t'(TRUNC_MIN)) core_next.trunc_limit = wcnt_t'(TRUNC_MIN);
     core_next.derand_high_water = wcnt_t'(field_q[F_DERAND_HW]);
     core_next.time_src = time_src;
+    core_next.gain_mode = gain_mode;
+    core_next.gain_switch = gain_switch;
   end
 
   // Hold a boundary that falls inside a transaction until its STOP
@@ -301,17 +332,17 @@ module gr_cfg_regs
       .o_q    (bx_shadow)
   );
 
-  // Leave TIME_SRC, the lowest core field, out of the train build's copies.
-  // It is fixed there, and the kept copies would otherwise hold three
-  // constant flops that the logic behind them cannot fold.
+  // Leave TIME_SRC out of the train build's copies. It is fixed there, and
+  // the kept copies would otherwise hold three constant flops that the logic
+  // behind them cannot fold.
   gr_cfg_tmr #(
       .WIDTH      (CORE_SHADOW_W),
-      .RESET_VALUE(CORE_CFG_RESET[CORE_CFG_W-1-:CORE_SHADOW_W])
+      .RESET_VALUE(CORE_RESET_KEPT[CORE_SHADOW_W-1:0])
   ) u_core_shadow (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (load),
-      .i_d    (core_next[CORE_CFG_W-1-:CORE_SHADOW_W]),
+      .i_d    (core_shadow_d),
       .o_q    (core_shadow_q)
   );
 
@@ -435,6 +466,7 @@ module gr_cfg_regs
     );
 
     assign time_src = time_src_e'(field);
+    assign core_shadow_d = core_next;
     assign core_shadow = core_shadow_q;
     assign fine_rd_data = (i_rd_addr == GR_REG_FINE_CTRL) ? 8'(field) << FINE_CTRL_TIME_SRC : '0;
   end else begin : g_no_fine_ctrl
@@ -442,8 +474,61 @@ module gr_cfg_regs
 
     assign time_src = TIME_SRC_WILK;
     assign fine_rd_data = '0;
-    assign core_shadow = {core_shadow_q, TIME_SRC_WILK};
+    assign core_shadow_d = {
+      core_next[CORE_CFG_W-1:TIME_SRC_LSB+TIME_SRC_W], core_next[TIME_SRC_LSB-1:0]
+    };
+    assign core_shadow = {
+      core_shadow_q[CORE_SHADOW_W-1:TIME_SRC_LSB], TIME_SRC_WILK, core_shadow_q[TIME_SRC_LSB-1:0]
+    };
     assign unused_time_src = core_next.time_src;
+  end
+
+  // Gain selection, in both builds, at its register bits
+  always_comb begin
+    gain_stored = '0;
+    gain_stored[GAIN_CTRL_MODE_LSB+:GAIN_MODE_W] = gain_mode;
+    gain_stored[GAIN_CTRL_SWITCH_LSB+:CODE_W] = gain_switch;
+  end
+
+  // Merge a written byte
+  always_comb begin
+    gain_merged  = gain_stored;
+    gain_written = 1'b0;
+    for (int index = 0; index < GAIN_CTRL_BYTES; index++) begin
+      if (i_wr_valid && i_wr_addr == 8'(GR_REG_GAIN_CTRL + index)) begin
+        gain_merged[8*index+:8] = i_wr_data;
+        gain_written = 1'b1;
+      end
+    end
+  end
+
+  assign gain_next = {
+    gain_merged[GAIN_CTRL_SWITCH_LSB+:CODE_W], gain_merged[GAIN_CTRL_MODE_LSB+:GAIN_MODE_W]
+  };
+  assign unused_gain_reserved = ^gain_merged[GAIN_CTRL_SWITCH_LSB-1:GAIN_CTRL_MODE_LSB+GAIN_MODE_W];
+
+  gr_cfg_tmr #(
+      .WIDTH      (GAIN_FIELD_W),
+      .RESET_VALUE(GAIN_FIELD_RESET)
+  ) u_gain_field (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (gain_written),
+      .i_d    (gain_next),
+      .o_q    (gain_field)
+  );
+
+  assign gain_switch = gain_field[GAIN_MODE_W+:CODE_W];
+  assign gain_mode   = gain_mode_e'(gain_field[GAIN_MODE_W-1:0]);
+
+  // Read one byte of GAIN_CTRL
+  always_comb begin
+    gain_rd_data = '0;
+    for (int index = 0; index < GAIN_CTRL_BYTES; index++) begin
+      if (i_rd_addr == 8'(GR_REG_GAIN_CTRL + index)) begin
+        gain_rd_data = gain_stored[8*index+:8];
+      end
+    end
   end
 
   assign o_bx_cfg   = bx_shadow;
@@ -484,6 +569,16 @@ module gr_cfg_regs
       o_core_cfg.res_code <= res_t'(RES_MAX - RES_MIN) && o_core_cfg.ramp_reset != '0
       && o_core_cfg.trunc_limit >= wcnt_t'(TRUNC_MIN)
       && (o_core_cfg.ch_mask & ~CHANNEL_MASK) == '0);
+
+  // The snapshot takes every core field as it stood at the load
+  a_core_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_load |-> o_core_cfg == $past(
+      core_next
+  ));
+
+  a_gain_reserved_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_addr == GR_REG_GAIN_CTRL |->
+      o_rd_data[GAIN_CTRL_SWITCH_LSB-1:GAIN_CTRL_MODE_LSB+GAIN_MODE_W] == '0);
 
   a_direct_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct.uplink_gap != '0);

@@ -38,6 +38,7 @@ package gr_pkg;
   localparam int DERAND_DEPTH = 512;
   localparam int UPLINK_FIFO_DEPTH = 16;
   localparam int FAULT_COUNT_W = 4;
+  localparam int PULSE_COUNT_W = 7;
   localparam int AQ_LEVEL_W = 5;
 
   typedef logic [TS_W-1:0] ts_t;
@@ -55,6 +56,9 @@ package gr_pkg;
   typedef logic [COL_MAX-1:0] colmask_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [FAULT_COUNT_W-1:0] fault_count_t;
+
+  // Count step with room for a pulse in every core cycle of a 5 MHz bunch period
+  typedef logic [PULSE_COUNT_W-1:0] pulse_count_t;
 
   // Fast command codes (data nibble of the extended Hamming code)
   typedef enum logic [3:0] {

@@ -33,7 +33,9 @@ module gr_cont_top
     output logic                                o_ramp_reset,
     output logic                                o_ramp_start,
     output res_t                                o_ramp_range,
+    output logic                                o_rd_dual,
     input  logic          [       CHANNELS-1:0] i_cmp,
+    input  logic          [       CHANNELS-1:0] i_cmp_low,
     output logic          [         WORD_W-1:0] o_up_data,
     input  logic                                i_up_throttle,
     output logic          [         WORD_W-1:0] o_tp_data,
@@ -112,7 +114,9 @@ module gr_cont_top
       .o_ramp_reset      (o_ramp_reset),
       .o_ramp_start      (o_ramp_start),
       .o_ramp_range      (o_ramp_range),
+      .o_rd_dual         (o_rd_dual),
       .i_cmp             (i_cmp),
+      .i_cmp_low         (i_cmp_low),
       .o_busy            (o_busy),
       .o_bx_rst_n        (bx_rst_n),
       .o_bx_srst_n       (bx_srst_n),
@@ -180,6 +184,15 @@ module gr_cont_top
   endproperty
   a_busy_known :
   assert property (p_busy_known);
+
+  // The dual pin moves only with the rise of the ramp reset. The check waits
+  // for a known reset, because the pin is unknown until the first core edge.
+  a_rd_dual_at_ramp_reset :
+  assert property (@(posedge i_clk_core) disable iff (bx_rst_n !== 1'b1) $changed(
+      o_rd_dual
+  ) |-> $rose(
+      o_ramp_reset
+  ));
 `endif
 
 endmodule

@@ -36,7 +36,9 @@ module gr_core
     output logic                       o_ramp_reset,
     output logic                       o_ramp_start,
     output res_t                       o_ramp_range,
+    output logic                       o_rd_dual,
     input  logic [       CHANNELS-1:0] i_cmp,
+    input  logic [       CHANNELS-1:0] i_cmp_low,
     output logic                       o_busy,
 
     // Readout resets and soft-reset handshake
@@ -134,6 +136,7 @@ module gr_core
   chmask_t disc_wide;
   chmask_t gain_wide;
   chmask_t cmp_wide;
+  chmask_t cmp_low_wide;
   chmask_t hit;
   chmask_t hit_gain;
   logic hit_any;
@@ -237,11 +240,16 @@ module gr_core
   localparam int FAULT_STALE = 2;
   localparam int FAULTS = 3;
 
-  // Core counts: the column faults, then the lost closures and the fine
-  // counts of the continuous build
-  localparam int COUNT_TP_LOST = FAULTS;
-  localparam int COUNT_FINE = FAULTS + 1;
-  localparam int COUNTS = (BUILD == BUILD_CONT) ? COUNT_FINE + FCNT_COUNT : FAULTS;
+  // Core counts: the column faults and the low-gain picks of both builds,
+  // then the lost closures and the fine counts of the continuous build
+  localparam int COUNT_GAIN_LOW = FAULTS;
+  localparam int COUNT_TP_LOST = FAULTS + 1;
+  localparam int COUNT_FINE = FAULTS + 2;
+  localparam int COUNTS = (BUILD == BUILD_CONT) ? COUNT_FINE + FCNT_COUNT : COUNT_GAIN_LOW + 1;
+
+  // The drain can pick the low gain in every core cycle, 77 of them in a
+  // bunch period of the train build, so the counts cross wider there
+  localparam int COUNT_W = (BUILD == BUILD_CONT) ? FAULT_COUNT_W : PULSE_COUNT_W;
 
   // Core levels: the derandomizer high water, then the fine lock of the continuous build
   localparam int LEVEL_DERAND_HW = 0;
@@ -252,7 +260,7 @@ module gr_core
   logic [LEVELS_C2B-1:0] levels_c2b_bx;
 
   logic [COUNTS-1:0] fault_pulse;
-  fault_count_t [COUNTS-1:0] fault_step;
+  logic [COUNTS-1:0][COUNT_W-1:0] fault_step;
 
   // Trigger primitives; the masks cross as one level per channel
   localparam int LEVELS_B2C = (BUILD == BUILD_CONT) ? CH_MAX : 1;
@@ -290,7 +298,8 @@ module gr_core
   // Widen channel vectors
   assign disc_wide = chmask_t'(i_disc);
   assign gain_wide = chmask_t'(i_gain);
-  assign cmp_wide  = chmask_t'(i_cmp);
+  assign cmp_wide = chmask_t'(i_cmp);
+  assign cmp_low_wide = chmask_t'(i_cmp_low);
 
   // Crossings, resets and the soft-reset handshake
   gr_xdom #(
@@ -302,7 +311,7 @@ module gr_core
       .LEVELS_C2B         (LEVELS_C2B),
       .LEVELS_B2C         (LEVELS_B2C),
       .COUNTS_C2B         (COUNTS),
-      .COUNT_W            (FAULT_COUNT_W),
+      .COUNT_W            (COUNT_W),
       .TP_ARRAY           (BUILD == BUILD_CONT),
       .TS_W               (TS_W),
       .TP_SLOT_W          (TP_SLOT_W),
@@ -435,19 +444,20 @@ module gr_core
       .i_cnt_overflow    (cnt_overflow),
       .i_cnt_veto        (cnt_veto),
       .i_cnt_automask_n  (cnt_automask_n),
-      .i_cnt_timeout     (fault_step[FAULT_TIMEOUT]),
-      .i_cnt_stuck       (fault_step[FAULT_STUCK]),
+      .i_cnt_timeout     (fault_count_t'(fault_step[FAULT_TIMEOUT])),
+      .i_cnt_stuck       (fault_count_t'(fault_step[FAULT_STUCK])),
       .i_cnt_truncated   (i_cnt_trunc),
       .i_cnt_wrong_phase (cnt_wrong_phase),
       .i_cnt_lost_valid  (i_cnt_lost_valid),
       .i_cnt_lost_count  (i_cnt_lost_count),
       .i_cnt_frame       (i_cnt_frame),
-      .i_cnt_ped_stale   (fault_step[FAULT_STALE]),
+      .i_cnt_ped_stale   (fault_count_t'(fault_step[FAULT_STALE])),
       .i_cnt_dropped_hits(cnt_dropped),
       .i_cnt_tp_lost     (tp_lost_step),
       .i_cnt_tp_missing  (tp_missing),
       .i_status_fine_lock(status_fine_lock),
       .i_cnt_fine        (fine_step),
+      .i_cnt_gain_low    (pulse_count_t'(fault_step[COUNT_GAIN_LOW])),
       .o_req_valid       (mb_req_valid),
       .i_req_ready       (mb_req_ready),
       .o_req_data        (mb_req_data),
@@ -690,6 +700,7 @@ module gr_core
       .o_s_ready        (b2c_r_ready),
       .i_s_data         (b2c_r_data),
       .i_cmp            (cmp_wide),
+      .i_cmp_low        (cmp_low_wide),
       .i_abort          (core_abort),
       .i_evb_room       (evb_room),
       .i_drain_ready    (ped_drain_ready),
@@ -699,11 +710,13 @@ module gr_core
       .o_ramp_reset     (o_ramp_reset),
       .o_ramp_start     (o_ramp_start),
       .o_ramp_range     (o_ramp_range),
+      .o_rd_dual        (o_rd_dual),
       .o_c_valid        (wilk_c_valid),
       .i_c_ready        (wilk_c_ready),
       .o_c_data         (wilk_c_data),
       .o_cnt_timeout    (fault_pulse[FAULT_TIMEOUT]),
       .o_cnt_stuck      (fault_pulse[FAULT_STUCK]),
+      .o_cnt_gain_low   (fault_pulse[COUNT_GAIN_LOW]),
       .i_fine_done      (fine_done),
       .o_stamp_req_valid(stamp_req_valid),
       .o_stamp_req      (stamp_req),
@@ -926,6 +939,16 @@ module gr_core
   endproperty
   a_col_sel_in_range :
   assert property (p_col_sel_in_range);
+
+  // A column fault count steps by at most 7 in a bunch period, so its
+  // narrower counter input loses nothing in the train build
+  if (COUNT_W > FAULT_COUNT_W) begin : g_fault_checks
+    for (genvar fault = 0; fault < FAULTS; fault++) begin : g_fault
+      a_fault_step_fits :
+      assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n)
+          fault_step[fault][COUNT_W-1:FAULT_COUNT_W] == '0);
+    end
+  end
 
   if (BUILD == BUILD_CONT) begin : g_tp_checks
     a_one_answer :

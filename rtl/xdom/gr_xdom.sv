@@ -445,6 +445,38 @@ module gr_xdom #(
       (core_xclr_past && !core_xclr) |-> bx_xclr)
   else $error("gr_xdom: core side released after the bunch side");
 
+  // The bunch side takes the advance of a count between two of its samples
+  // modulo 2^COUNT_W, so every advance must stay below that. Exact totals
+  // sampled at the bunch edges check it, which the synchronizer only delays.
+  for (genvar count = 0; count < COUNTS_C2B; count++) begin : g_count_checks
+    longint total_exact;
+    longint sample_now;
+    longint sample_last;
+
+    always_ff @(posedge i_clk_core) begin
+      if (!core_rst_n) begin
+        total_exact <= 0;
+      end else begin
+        total_exact <= total_exact + longint'(i_counts_c2b[count]);
+      end
+    end
+
+    always_ff @(posedge i_clk_bx) begin
+      sample_now  <= total_exact;
+      sample_last <= sample_now;
+    end
+
+    a_count_step_fits :
+    assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n)
+        sample_now - sample_last < (longint'(1) << COUNT_W))
+    else
+      $error(
+          "gr_xdom: count %0d advanced by %0d within one bunch clock",
+          count,
+          sample_now - sample_last
+      );
+  end
+
   if (FINE_MSG) begin : g_fmsg_checks
     // Every message offered outside a handshake finds room
     a_fmsg_never_full :

@@ -27,6 +27,8 @@ bind gr_train_top tb_gate_check #(.NAME("o_ramp_start"), .WIDTH($bits(o_ramp_sta
     u_known_ramp_start (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_ramp_start));
 bind gr_train_top tb_gate_check #(.NAME("o_ramp_range"), .WIDTH($bits(o_ramp_range)))
     u_known_ramp_range (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_ramp_range));
+bind gr_train_top tb_gate_check #(.NAME("o_rd_dual"), .WIDTH($bits(o_rd_dual)))
+    u_known_rd_dual (.i_clk_bx, .i_clk_core, .i_rst_n, .i_value(o_rd_dual));
 
 // Power pulsing
 bind gr_train_top tb_gate_check #(.NAME("o_pwr_analog"), .WIDTH($bits(o_pwr_analog)))
