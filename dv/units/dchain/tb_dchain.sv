@@ -85,6 +85,7 @@ module tb_dchain;
 
   upw_t map_words[$];
   int map_ncol;
+  gain_mode_e map_mode;
   chain_eoe_t map_eoe;
   int maps_made;
   int produce_from;
@@ -127,9 +128,18 @@ module tb_dchain;
       bcid = '{wrap: WRAP_W'($urandom), bcid: BCID_W'($urandom)};
       map_words.push_back('{sof: 1'b0, eof: 1'b0, data: word_t'(bcid)});
     end
+
+    // Give each map the next gain mode, which its time and charge words carry to the line. The
+    // first map takes LOW, so that a run with a single map sets both bits.
+    map_mode = gain_mode_e'((maps_made + 3) % 4);
     words = ncol * 2 * TRAIN_CHANNELS;
     for (int index = 0; index < words; index++) begin
-      data = '{gain_mode: GAIN_MODE_EXTERNAL, hit: 1'($urandom), gain: 1'($urandom), code: CODE_W'($urandom)};
+      data = '{
+          gain_mode: map_mode,
+          hit: 1'($urandom),
+          gain: 1'($urandom),
+          code: CODE_W'($urandom)
+      };
       map_words.push_back('{sof: 1'b0, eof: index == words - 1, data: word_t'(data)});
     end
     produced = 0;
@@ -373,8 +383,8 @@ module tb_dchain;
     check_pulse(what, "truncated", trunc_pulses, trunc_edge, expect_trunc);
     check_pulse(what, "lost-map", lost_pulses, lost_edge, expect_lost);
     records++;
-    $display("tb_dchain: %s: %0d bits, end-readout %0d bunch clocks after the token", what, length,
-             end_edge - token_edge);
+    $display("tb_dchain: %s: %0d bits, gain mode %0d, end-readout %0d bunch clocks after the token",
+             what, length, map_mode, end_edge - token_edge);
   endtask
 
   // One counter pulse per record that needs it, in the bunch clock the line is released

@@ -116,6 +116,7 @@ module tb_evb #(
   wcnt_t model_high_water;
   res_t model_res;
   time_src_e model_time_src;
+  gain_mode_e model_gain_mode;
   evnum_t model_evnum;
   int events_made;
 
@@ -142,6 +143,8 @@ module tb_evb #(
   int room_low_seen;
   int events_fine;
   int events_no_stamp;
+  int columns_by_mode[4];
+  int gains_from_entry;
 
   function automatic void fail(string message);
     errors++;
@@ -184,6 +187,7 @@ module tb_evb #(
     model_high_water = cfg.derand_high_water;
     model_res = cfg.res_code;
     model_time_src = cfg.time_src;
+    model_gain_mode = cfg.gain_mode;
     if (model_res > res_t'(RES_MAX - RES_MIN)) model_res = res_t'(RES_MAX - RES_MIN);
     entry = '{pad: '0, cfg: cfg};
     add_entry(CORE_CONFIG, PAYLOAD_W'(entry), -1, 1'b0, 0, 1'b0, '0);
@@ -286,9 +290,12 @@ module tb_evb #(
         core_channel_t entry;
         bit keep;
         if (!chosen[channel]) continue;
+        // Draw the drained gain apart from the COLUMN entry's bit, which the frame never carries
         entry.ch = ch_t'(channel);
         entry.hit = column_entry.hit[channel];
-        entry.gain = column_entry.gain[channel];
+        entry.gain = 1'($urandom);
+        entry.other_code = code_t'($urandom);
+        gains_from_entry += int'(entry.gain != column_entry.gain[channel]);
         entry.charge = code_t'($urandom);
         entry.time_code = code_t'($urandom);
         entry.timeout = $urandom_range(99) == 0;
@@ -333,9 +340,10 @@ module tb_evb #(
       ret = '{kind: RET_COLUMN, col: column_entry.col};
       add_entry(CORE_COL_END, end_payload, event_index, column == ncol - 1, 0, 1'b1, ret);
       if (keep_column) begin
+        columns_by_mode[int'(model_gain_mode)]++;
         column_word = '{
             marker: COLUMN_MARKER,
-            gain_mode: GAIN_MODE_EXTERNAL,
+            gain_mode: model_gain_mode,
             reserved_hi: '0,
             col: column_entry.col,
             reserved_mid: '0,
@@ -676,6 +684,9 @@ module tb_evb #(
     model_high_water = CORE_CFG_RESET.derand_high_water;
     model_res = CORE_CFG_RESET.res_code;
     model_time_src = CORE_CFG_RESET.time_src;
+    model_gain_mode = CORE_CFG_RESET.gain_mode;
+    columns_by_mode = '{default: 0};
+    gains_from_entry = 0;
     events_fine = 0;
     events_no_stamp = 0;
     accept_pending = 1'b0;
@@ -751,12 +762,22 @@ module tb_evb #(
     if (fine_mode && (events_fine == 0 || events_fine == events_made || events_no_stamp == 0)) begin
       fail("fine run missed an event of either time source or a no-stamp flag");
     end
+    if (gains_from_entry == 0) fail("no channel whose drained gain differs from its COLUMN bit");
+    foreach (columns_by_mode[mode]) begin
+      if (events_target >= 1000 && !abort_mode && !empty_mode && columns_by_mode[mode] == 0) begin
+        fail($sformatf("no column word in gain mode %0d", mode));
+      end
+    end
 
     $display(
         "tb_evb: %0d frames (%0d truncated, %0d empty, %0d columns dropped, longest %0d words)",
         frames_received, frames_truncated, frames_empty, columns_dropped, max_wcount);
     $display("  cover events with the interpolator time source: %0d", events_fine);
     $display("  cover events with no_stamp: %0d", events_no_stamp);
+    $display("  cover column words by gain mode: %0d EXTERNAL, %0d AUTO, %0d HIGH, %0d LOW",
+             columns_by_mode[0], columns_by_mode[1], columns_by_mode[2], columns_by_mode[3]);
+    $display("  cover channel words whose gain differs from the COLUMN entry: %0d",
+             gains_from_entry);
     $display(
         "tb_evb: %0d built, %0d truncated pulses, %0d aborts, %0d stalls, %0d words at bunch rate",
         built_count, truncated_count, aborts_done, ready_stalls, dry_checks);

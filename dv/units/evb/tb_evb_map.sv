@@ -105,6 +105,7 @@ module tb_evb_map #(
   bit eof_seen[int];
 
   chmask_t model_mask;
+  gain_mode_e model_gain_mode;
   evnum_t model_evnum;
   int trains_made;
   int last_train;
@@ -129,6 +130,8 @@ module tb_evb_map #(
   int aborts_mid_readout;
   int stall_cycles;
   int longest_stall;
+  int maps_by_mode[4];
+  int gains_from_entry;
 
   function automatic void fail(string message);
     errors++;
@@ -188,6 +191,7 @@ module tb_evb_map #(
     cfg.ch_mask = model_mask;
     if (trunc_mode) cfg.trunc_limit = wcnt_t'($urandom_range(40, 4));
     cfg.derand_high_water = wcnt_t'($urandom_range(20));
+    model_gain_mode = cfg.gain_mode;
     entry = '{pad: '0, cfg: cfg};
     add_entry(CORE_CONFIG, PAYLOAD_W'(entry), -1, 1'b0, 1'b0, '0);
   endfunction
@@ -227,9 +231,10 @@ module tb_evb_map #(
     // Settings for this train
     if (config_needed || chance(30)) add_config();
     config_needed = 1'b0;
+    maps_by_mode[int'(model_gain_mode)]++;
 
     train = trains_made;
-    ncol = draw_ncol();
+    ncol  = draw_ncol();
     trains_made++;
     predecessor[train] = last_train;
     last_train = train;
@@ -284,10 +289,13 @@ module tb_evb_map #(
         hit_gain_row[channel] = '0;
         if (model_mask[channel]) continue;
 
-        // A channel suppressed by gr_ped arrives with zero codes, hit clear and its gain
+        // A channel suppressed by gr_ped arrives with zero codes, hit clear and its gain. The
+        // drained gain is drawn apart from the COLUMN entry's bit, which the map never carries.
         entry.ch = ch_t'(channel);
         entry.hit = column_entry.hit[channel];
-        entry.gain = column_entry.gain[channel];
+        entry.gain = 1'($urandom);
+        entry.other_code = code_t'($urandom);
+        gains_from_entry += int'(entry.gain != column_entry.gain[channel]);
         entry.charge = code_t'($urandom);
         entry.time_code = code_t'($urandom);
         if (chance(suppress_percent)) begin
@@ -327,6 +335,7 @@ module tb_evb_map #(
 
     // Record in FIFO order: header, end of event, BCID words, time then charge words.
     // The fault flags come from the columns only, whatever the EVENT entry's flags say.
+    // Every time and charge word carries the train's gain mode, a masked slot's as well.
     header = '{marker: CHAIN_START_MARKER, ncol: CHAIN_NCOL_W'(ncol), chip_id: 8'h00};
     eoe = '{
         marker: CHAIN_EOE_MARKER,
@@ -351,6 +360,7 @@ module tb_evb_map #(
         for (int channel = 0; channel < CHANNELS; channel++) begin
           chain_data_t data;
           data = '0;
+          data.gain_mode = model_gain_mode;
           if (written[k][channel]) begin
             data.hit  = hit_gain[k][channel][1];
             data.gain = hit_gain[k][channel][0];
@@ -580,6 +590,9 @@ module tb_evb_map #(
     config_needed = 1'b1;
     model_evnum = evnum_t'($urandom);
     model_mask = '0;
+    model_gain_mode = CORE_CFG_RESET.gain_mode;
+    maps_by_mode = '{default: 0};
+    gains_from_entry = 0;
     accept_pending = 1'b0;
     uplink_pending = 1'b0;
     return_pending = 1'b0;
@@ -648,6 +661,7 @@ module tb_evb_map #(
            "aborts: %0d in conversion and %0d in readout", aborts_mid_conversion, aborts_mid_readout
            ));
     end
+    if (gains_from_entry == 0) fail("no channel whose drained gain differs from its COLUMN bit");
     if (stall_mode && longest_stall < 1000) begin
       fail($sformatf("longest wait for the reader %0d cycles in the stall run", longest_stall));
     end
@@ -659,6 +673,8 @@ module tb_evb_map #(
              aborts_mid_conversion, aborts_mid_readout, longest_stall);
     $display("tb_evb_map: %0d maps with a conversion fault, %0d with a stale pedestal, %0d clean",
              fault_maps, stale_maps, clean_maps);
+    $display("tb_evb_map: maps by gain mode: %0d EXTERNAL, %0d AUTO, %0d HIGH, %0d LOW",
+             maps_by_mode[0], maps_by_mode[1], maps_by_mode[2], maps_by_mode[3]);
     if (errors == 0) $display("PASS: tb_evb_map");
     else $display("FAIL: tb_evb_map, %0d errors", errors);
     $finish;

@@ -49,6 +49,7 @@ module tb_ped #(
   logic [GAINS-1:0] model_sub;
   logic [GAINS-1:0] model_sup;
   res_t model_res;
+  gain_mode_e model_mode;
   bit model_in_column;
   bit column_stale;
   longint model_counter[CCNT_COUNT];
@@ -69,6 +70,7 @@ module tb_ped #(
   chmask_t model_unfilled;
   bit model_aborted;
   bit model_res_abort;
+  bit model_mode_abort;
   bit model_done;
   int model_k;
   bit model_gain;
@@ -84,6 +86,14 @@ module tb_ped #(
   ind_rsp_t mb_answer;
   bit mb_in_column;
   int mb_column_ends;
+
+  // Gain mode of the CONFIG entries pushed, and how the modes are drawn
+  gain_mode_e config_mode;
+  gain_mode_e stream_mode;
+  bit random_modes;
+  int samples_by_mode[4];
+  int other_samples;
+  int mode_aborts;
 
   int errors;
   int checked;
@@ -204,10 +214,11 @@ module tb_ped #(
     model_done = 1'b1;
   endtask
 
-  task automatic model_stop(bit aborted, bit by_resolution);
+  task automatic model_stop(bit aborted, bit by_resolution, bit by_mode = 1'b0);
     run_active = 1'b0;
     model_aborted = aborted;
     model_res_abort = by_resolution;
+    model_mode_abort = by_mode;
     model_unfilled = '0;
     for (int channel = 0; channel < channel_count; channel++) begin
       if (run_mask[channel] && bucket_count[channel] < (1 << run_k)) begin
@@ -237,12 +248,16 @@ module tb_ped #(
       CORE_CONFIG: begin
         ent_config_t config_entry;
         config_entry = ent_config_t'(entry.payload);
-        if (run_active && config_entry.cfg.res_code != model_res) begin
-          model_stop(1'b1, 1'b1);
+        if (run_active && (config_entry.cfg.res_code != model_res
+                           || config_entry.cfg.gain_mode != model_mode)) begin
+          model_stop(1'b1, config_entry.cfg.res_code != model_res,
+                     config_entry.cfg.gain_mode != model_mode);
+          mode_aborts += int'(config_entry.cfg.gain_mode != model_mode);
         end
-        model_sub = config_entry.cfg.ped_sub_en;
-        model_sup = config_entry.cfg.ped_sup_en;
-        model_res = config_entry.cfg.res_code;
+        model_sub  = config_entry.cfg.ped_sub_en;
+        model_sup  = config_entry.cfg.ped_sup_en;
+        model_res  = config_entry.cfg.res_code;
+        model_mode = config_entry.cfg.gain_mode;
         expect_queue.push_back(expected);
       end
       CORE_COLUMN: begin
@@ -299,12 +314,18 @@ module tb_ped #(
           expect_queue.push_back(expected);
         end
 
-        // Sample the raw code into its bucket
-        if (run_active && channel_word.gain == run_gain && run_mask[channel_word.ch]
-            && bucket_count[channel_word.ch] < (1 << run_k)) begin
+        // Sample the raw code of the run's gain into its bucket. In EXTERNAL only a channel whose
+        // gain bit is the run's gain is taken. A dual mode takes the other code where the other
+        // gain was picked.
+        if (run_active && run_mask[channel_word.ch] && bucket_count[channel_word.ch] < (1 << run_k)
+            && (channel_word.gain == run_gain || model_mode != GAIN_MODE_EXTERNAL)) begin
+          int sample_code;
+          sample_code = (channel_word.gain == run_gain) ? charge : int'(channel_word.other_code);
+          other_samples += int'(channel_word.gain != run_gain);
+          samples_by_mode[int'(model_mode)]++;
           bucket_count[channel_word.ch]++;
-          bucket_sum[channel_word.ch] += charge;
-          bucket_sqsum[channel_word.ch] += longint'(charge) * charge;
+          bucket_sum[channel_word.ch] += sample_code;
+          bucket_sqsum[channel_word.ch] += longint'(sample_code) * sample_code;
           if (all_full()) begin
             model_stop(1'b0, 1'b0);
           end
@@ -365,6 +386,7 @@ module tb_ped #(
                 model_done = 1'b0;
                 model_aborted = 1'b0;
                 model_res_abort = 1'b0;
+                model_mode_abort = 1'b0;
                 model_unfilled = '0;
                 for (int channel = 0; channel < channel_count; channel++) begin
                   bucket_count[channel] = 0;
@@ -386,6 +408,7 @@ module tb_ped #(
             expect_data[3] = model_res_abort;
             expect_data[7:4] = 4'(model_k);
             expect_data[8] = model_gain;
+            expect_data[9] = model_mode_abort;
           end
         end else if (index == STAT_MASK) begin
           if (request.write) begin
@@ -456,7 +479,7 @@ module tb_ped #(
         end else begin
           expected = expect_queue.pop_front();
           checked++;
-          if (out_data != expected) begin
+          if (without_other(out_data) != without_other(expected)) begin
             $error("output tag %0d payload %h, expected tag %0d payload %h", out_data.tag,
                    out_data.payload, expected.tag, expected.payload);
             errors++;
@@ -480,6 +503,17 @@ module tb_ped #(
       end
     end
   end
+
+  // The other gain's code serves the statistics only and is not checked at the output
+  function automatic core_ent_t without_other(core_ent_t entry);
+    core_channel_t channel_word;
+    if (entry.tag == CORE_CHANNEL) begin
+      channel_word = core_channel_t'(entry.payload[CHANNEL_W-1:0]);
+      channel_word.other_code = '0;
+      entry.payload[CHANNEL_W-1:0] = channel_word;
+    end
+    return entry;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Mailbox
@@ -518,10 +552,17 @@ module tb_ped #(
   // Poll the statistics status until the run and its finalization are over
   task automatic wait_stats_idle();
     logic [63:0] status;
+    int polls;
+    polls = 0;
     do begin
       repeat (20) @(posedge clk);
       read_access(IND_STATISTICS, STAT_CONTROL, status);
-    end while (status[0]);
+      polls++;
+    end while (status[0] && polls < 2000);
+    if (status[0]) begin
+      $error("statistics run still busy after %0d status reads", polls);
+      errors++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -546,6 +587,11 @@ module tb_ped #(
     config_entry.cfg.ped_sub_en = sub;
     config_entry.cfg.ped_sup_en = sup;
     config_entry.cfg.res_code = res_t'(resolution - RES_MIN);
+    if (random_modes) begin
+      config_mode = gain_mode_e'($urandom_range(3));
+    end
+    config_entry.cfg.gain_mode = config_mode;
+    stream_mode = config_mode;
     entry.tag = CORE_CONFIG;
     entry.payload = PAYLOAD_W'(config_entry);
     source_queue.push_back(entry);
@@ -595,6 +641,8 @@ module tb_ped #(
         channel_word.gain = gains[channel];
         channel_word.charge = use_codes ? code_t'(codes[channel]) :
             pick_code(gains[channel], channel, resolution);
+        channel_word.other_code = (stream_mode == GAIN_MODE_EXTERNAL) ? '0 :
+            pick_code(!gains[channel], channel, resolution);
         channel_word.time_code = code_t'($urandom);
         channel_word.timeout = ($urandom_range(99) < 3);
         channel_word.stuck = ($urandom_range(99) < 3);
@@ -686,6 +734,7 @@ module tb_ped #(
     model_sub = CORE_CFG_RESET.ped_sub_en;
     model_sup = CORE_CFG_RESET.ped_sup_en;
     model_res = CORE_CFG_RESET.res_code;
+    model_mode = CORE_CFG_RESET.gain_mode;
     model_in_column = 1'b0;
     run_active = 1'b0;
     finalize_pending = 1'b0;
@@ -693,6 +742,7 @@ module tb_ped #(
     model_unfilled = '0;
     model_aborted = 1'b0;
     model_res_abort = 1'b0;
+    model_mode_abort = 1'b0;
     model_done = 1'b0;
     model_k = 4;
     model_gain = 1'b0;
@@ -739,6 +789,7 @@ module tb_ped #(
     model_sub = CORE_CFG_RESET.ped_sub_en;
     model_sup = CORE_CFG_RESET.ped_sup_en;
     model_res = CORE_CFG_RESET.res_code;
+    model_mode = CORE_CFG_RESET.gain_mode;
     model_in_column = 1'b0;
     if (run_active) begin
       model_stop(1'b1, 1'b0);
@@ -1096,6 +1147,182 @@ module tb_ped #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Gain selection tests
+
+  function automatic chmask_t mode_gains(gain_mode_e mode);
+    case (mode)
+      GAIN_MODE_HIGH: return '1;
+      GAIN_MODE_LOW: return '0;
+      GAIN_MODE_AUTO: return random_mask(85);
+      default: return random_mask(50);
+    endcase
+  endfunction
+
+  task automatic start_run(int k_value, bit gain, chmask_t mask);
+    write_access(IND_STATISTICS, STAT_MASK, mask);
+    write_access(IND_STATISTICS, STAT_CONTROL, 64'(k_value) | (64'(gain) << 4) | (64'd1 << 8));
+  endtask
+
+  // Read the status after a run and check its end against the case
+  task automatic check_run_end(bit aborted, bit by_resolution, bit by_mode, string when);
+    logic [63:0] data;
+    read_access(IND_STATISTICS, STAT_CONTROL, data);
+    if (data[0] || !data[1] || data[2] != aborted || data[3] != by_resolution
+        || data[9] != by_mode) begin
+      $error("%s: status %h, expected done, aborted %0d, by resolution %0d, by gain mode %0d",
+             when, data, aborted, by_resolution, by_mode);
+      errors++;
+    end
+    read_access(IND_STATISTICS, STAT_UNFILLED, data);
+    check_table(when);
+  endtask
+
+  // Push columns until the model's run has ended, at most the given number
+  task automatic feed_run(int columns, chmask_t present, int resolution);
+    int dummy[];
+    for (int column = 0; column < columns && (run_active || finalize_pending); column++) begin
+      if (column % 4 == 0) begin
+        push_event();
+      end
+      push_column(present, mode_gains(stream_mode), resolution, 1'b0, dummy);
+      wait_source(20);
+    end
+  endtask
+
+  // Statistics runs of both gains in every mode
+  task automatic test_gain_stats();
+    gain_mode_e modes[4];
+    modes = '{GAIN_MODE_EXTERNAL, GAIN_MODE_AUTO, GAIN_MODE_HIGH, GAIN_MODE_LOW};
+    for (int index = 0; index < entry_count; index++) begin
+      write_access(IND_PED_TABLE, index, random_entry());
+    end
+    for (int index = 0; index < 4; index++) begin
+      for (int gain = 0; gain < 2; gain++) begin
+        int resolution;
+        int samples_before;
+        int other_before;
+        chmask_t mask;
+        resolution  = $urandom_range(RES_MAX, RES_MIN);
+        config_mode = modes[index];
+        push_config(2'($urandom), 2'($urandom), resolution);
+        wait_drained();
+        mask = random_mask(70) | chmask_t'(64'h1 << $urandom_range(CHANNELS - 1));
+        $display("statistics run in %s, gain %0d, %0d bits, mask %h", config_mode.name(), gain,
+                 resolution, mask);
+        samples_before = samples_by_mode[index];
+        other_before   = other_samples;
+        start_run(4 + index % 2, gain[0], mask);
+        feed_run(120, all_channels(), resolution);
+        wait_drained();
+        wait_stats_idle();
+        check_run_end(1'b0, 1'b0, 1'b0, $sformatf("after a run in %s", config_mode.name()));
+        $display("  %0d samples, %0d of them the other gain's code",
+                 samples_by_mode[index] - samples_before, other_samples - other_before);
+      end
+    end
+    for (int index = 0; index < 4; index++) begin
+      if (samples_by_mode[index] == 0) begin
+        $error("no statistics sample in %s", modes[index].name());
+        errors++;
+      end
+    end
+    if (other_samples == 0) begin
+      $error("no statistics sample taken from the other gain's code");
+      errors++;
+    end
+  endtask
+
+  // Gain-mode changes during statistics runs, with and without a resolution change, and a CONFIG
+  // entry that repeats the mode
+  task automatic test_gain_mode_abort();
+    chmask_t present;
+    present = random_mask(60) | chmask_t'(1);
+
+    $display("statistics: AUTO to LOW at the same resolution aborts with bit 9");
+    config_mode = GAIN_MODE_AUTO;
+    push_config(2'b11, 2'b01, 12);
+    wait_drained();
+    start_run(5, 1'b0, all_channels());
+    feed_run(40, present, 12);
+    config_mode = GAIN_MODE_LOW;
+    push_config(2'b01, 2'b10, 12);
+    feed_run(4, all_channels(), 12);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b1, 1'b0, 1'b1, "after a change from AUTO to LOW");
+
+    $display("statistics: a CONFIG entry that repeats LOW does not abort");
+    start_run(4, 1'b1, all_channels());
+    feed_run(6, present, 12);
+    push_config(2'b10, 2'b11, 12);
+    feed_run(6, present, 12);
+    push_config(2'b00, 2'b00, 12);
+    feed_run(60, all_channels(), 12);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b0, 1'b0, 1'b0, "after CONFIG entries that repeat LOW");
+
+    $display("statistics: LOW at 12 bits to AUTO at 10 bits aborts with bits 3 and 9");
+    start_run(6, 1'b1, all_channels());
+    feed_run(20, present, 12);
+    config_mode = GAIN_MODE_AUTO;
+    push_config(2'b11, 2'b11, 10);
+    feed_run(3, all_channels(), 10);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b1, 1'b1, 1'b1, "after a change of gain mode and resolution");
+
+    $display("statistics: AUTO to EXTERNAL, EXTERNAL to HIGH and HIGH to AUTO abort with bit 9");
+    for (int step = 0; step < 3; step++) begin
+      gain_mode_e next_mode;
+      next_mode = (step == 0) ? GAIN_MODE_EXTERNAL : (step == 1) ? GAIN_MODE_HIGH : GAIN_MODE_AUTO;
+      start_run(4, step[0], all_channels());
+      feed_run(8, present, 10);
+      config_mode = next_mode;
+      push_config(2'($urandom), 2'($urandom), 10);
+      feed_run(2, all_channels(), 10);
+      wait_drained();
+      wait_stats_idle();
+      check_run_end(1'b1, 1'b0, 1'b1, $sformatf("after a change to %s", next_mode.name()));
+    end
+
+    $display("statistics: a resolution change alone in AUTO sets bit 3 only");
+    start_run(4, 1'b0, all_channels());
+    feed_run(8, present, 10);
+    push_config(2'b01, 2'b01, 11);
+    feed_run(2, all_channels(), 11);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b1, 1'b1, 1'b0, "after a resolution change in AUTO");
+
+    $display("statistics: a new run clears bit 9");
+    start_run(4, 1'b1, all_channels());
+    feed_run(60, all_channels(), 11);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b0, 1'b0, 1'b0, "after a full run in AUTO");
+
+    // Repeat the CONFIG entry after a core soft reset before the run starts, as the core does
+    $display("statistics: after a core soft reset, a run in AUTO goes on through a repeated mode");
+    push_config(2'b10, 2'b01, 12);
+    wait_drained();
+    soft_reset();
+    push_config(2'b10, 2'b01, 12);
+    wait_drained();
+    start_run(4, 1'b0, all_channels());
+    feed_run(6, all_channels(), 12);
+    push_config(2'b01, 2'b10, 12);
+    feed_run(60, all_channels(), 12);
+    wait_drained();
+    wait_stats_idle();
+    check_run_end(1'b0, 1'b0, 1'b0, "after a run across a core soft reset");
+    if (mode_aborts != 5) begin
+      $error("%0d runs aborted by a gain-mode change, expected 5", mode_aborts);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -1116,6 +1343,12 @@ module tb_ped #(
     last_was_channel = 1'b0;
     hard_rst_n = 1'b0;
     rst_n = 1'b0;
+    config_mode = GAIN_MODE_EXTERNAL;
+    stream_mode = GAIN_MODE_EXTERNAL;
+    random_modes = $test$plusargs("random_modes");
+    other_samples = 0;
+    mode_aborts = 0;
+    samples_by_mode = '{default: 0};
     if (!$value$plusargs("test=%s", test)) begin
       test = "stream";
     end
@@ -1130,11 +1363,15 @@ module tb_ped #(
         test_precision();
       end
       "control": test_control();
-      default:   test_stream(160);
+      "gain_stats": test_gain_stats();
+      "gain_mode_abort": test_gain_mode_abort();
+      default: test_stream(160);
     endcase
     wait_drained();
     $display("checked %0d output entries, %0d columns with a stale pedestal", checked,
              stale_columns);
+    $display("statistics samples by gain mode: %0d EXTERNAL, %0d AUTO, %0d HIGH, %0d LOW",
+             samples_by_mode[0], samples_by_mode[1], samples_by_mode[2], samples_by_mode[3]);
     if (errors == 0 && checked > 0) begin
       $display("PASS: tb_ped");
     end else begin

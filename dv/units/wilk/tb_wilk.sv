@@ -15,6 +15,19 @@ module tb_wilk #(
   localparam int MODE_STUCK = 2;
   localparam int WATCHDOG_CYCLES = 3_000_000;
 
+  // Samples of a cell: the charge run's comparator (high gain in a dual run), the time run's
+  // comparator and the low-gain comparator of a dual charge run
+  localparam int SAMPLE_CHARGE = 0;
+  localparam int SAMPLE_TIME = 1;
+  localparam int SAMPLE_LOW = 2;
+  localparam int SAMPLES = 3;
+  localparam real RANDOM_DELAY = -1.0;
+
+  // Gain mode choice of the runs
+  localparam int GAIN_CHOICE_FIXED = 0;
+  localparam int GAIN_CHOICE_RANDOM = 1;
+  localparam int GAIN_CHOICE_DUAL = 2;
+
   // Worst-case cycles per column from the specification table, R = 8 to 12
   localparam int SPEC_CYCLES[5] = '{743, 1255, 2279, 4327, 8423};
 
@@ -40,6 +53,13 @@ module tb_wilk #(
     bit fine;
     fine_stamp_t time_expected;
     int no_stamps;
+    int gain_mode;
+    code_t gain_switch;
+    real low_value;
+    int low_mode;
+    int charge_exact;
+    int low_exact;
+    int gain_lows;
   } expect_t;
 
   // Column waiting for conversion
@@ -54,6 +74,7 @@ module tb_wilk #(
     time_src_e time_src;
     int done_plan;
     int done_delay;
+    bit dual;
   } conversion_t;
 
   logic clk;
@@ -62,6 +83,7 @@ module tb_wilk #(
   logic s_ready;
   stream_t s_data;
   logic [CH_MAX-1:0] cmp;
+  logic [CH_MAX-1:0] cmp_low;
   logic rd_col_en;
   col_t rd_col;
   logic rd_time;
@@ -76,6 +98,8 @@ module tb_wilk #(
   core_ent_t c_data;
   logic cnt_timeout;
   logic cnt_stuck;
+  logic rd_dual;
+  logic cnt_gain_low;
   colmask_t fine_done;
   logic stamp_req_valid;
   fine_rd_req_t stamp_req;
@@ -116,13 +140,16 @@ module tb_wilk #(
   stream_t source_queue[$];
   expect_t expect_queue[$];
   conversion_t conversion_queue[$];
-  real stored_value[COLUMNS][2][CHANNELS];
-  int stored_mode[COLUMNS][2][CHANNELS];
+  real stored_value[COLUMNS][SAMPLES][CHANNELS];
+  int stored_mode[COLUMNS][SAMPLES][CHANNELS];
+  real stored_delay[COLUMNS][SAMPLES][CHANNELS];
   chmask_t model_mask;
   int model_resolution;
   int model_reset;
   int model_settle;
   time_src_e model_time_src;
+  gain_mode_e model_gain_mode;
+  code_t model_switch;
   int next_column;
   int outstanding_columns;
 
@@ -139,6 +166,13 @@ module tb_wilk #(
   int stuck_columns;
   int timeout_expected;
   int stuck_expected;
+
+  // Gain selection settings and the low-gain counts seen and expected
+  int gain_choice;
+  gain_mode_e config_mode;
+  code_t config_switch;
+  int gain_low_seen;
+  int gain_low_expected;
 
   // Fine side model
   fine_rd_rsp_t stamp_table[COL_MAX][CH_MAX];
@@ -168,6 +202,18 @@ module tb_wilk #(
   int cover_switch_to_wilk;
   int cover_abort_reads_in_flight;
   int cover_soft_reset_reads_in_flight;
+  int cover_gain_columns[4];
+  int cover_gain_auto_low;
+  int cover_gain_auto_high;
+  int cover_gain_at_switch;
+  int cover_gain_below_switch;
+  int cover_gain_high_timeout_low;
+  int cover_gain_both_timeout;
+  int cover_gain_stuck_high;
+  int cover_gain_stuck_low;
+  int cover_gain_interp_dual;
+  int cover_gain_dual_abort;
+  int cover_gain_dual_idle;
 
   // ---------------------------------------------------------------------------
   // Clock, watchdog and device
@@ -191,26 +237,29 @@ module tb_wilk #(
       .CHANNELS(CHANNELS),
       .COLUMNS (COLUMNS)
   ) dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_s_valid    (s_valid),
-      .o_s_ready    (s_ready),
-      .i_s_data     (s_data),
-      .i_cmp        (cmp),
-      .o_rd_col_en  (rd_col_en),
-      .o_rd_col     (rd_col),
-      .o_rd_time    (rd_time),
-      .o_ramp_reset (ramp_reset),
-      .o_ramp_start (ramp_start),
-      .o_ramp_range (ramp_range),
-      .i_abort      (abort),
-      .i_evb_room   (evb_room),
-      .i_drain_ready(drain_ready),
-      .o_c_valid    (c_valid),
-      .i_c_ready    (c_ready),
-      .o_c_data     (c_data),
-      .o_cnt_timeout(cnt_timeout),
-      .o_cnt_stuck  (cnt_stuck),
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_s_valid        (s_valid),
+      .o_s_ready        (s_ready),
+      .i_s_data         (s_data),
+      .i_cmp            (cmp),
+      .i_cmp_low        (cmp_low),
+      .o_rd_col_en      (rd_col_en),
+      .o_rd_col         (rd_col),
+      .o_rd_time        (rd_time),
+      .o_ramp_reset     (ramp_reset),
+      .o_ramp_start     (ramp_start),
+      .o_ramp_range     (ramp_range),
+      .o_rd_dual        (rd_dual),
+      .i_abort          (abort),
+      .i_evb_room       (evb_room),
+      .i_drain_ready    (drain_ready),
+      .o_c_valid        (c_valid),
+      .i_c_ready        (c_ready),
+      .o_c_data         (c_data),
+      .o_cnt_timeout    (cnt_timeout),
+      .o_cnt_stuck      (cnt_stuck),
+      .o_cnt_gain_low   (cnt_gain_low),
       .i_fine_done      (fine_done),
       .o_stamp_req_valid(stamp_req_valid),
       .o_stamp_req      (stamp_req),
@@ -266,6 +315,31 @@ module tb_wilk #(
     end
   end
 
+  // Count the low-gain picks, never made during an abort or a reset. Each pulse comes with a
+  // low-gain channel entry in the cycle it enters the output register. A pulse is seen one edge
+  // after the edge that made it, so it is checked against the abort and reset of that edge.
+  logic output_held_q;
+  logic quiet_q;
+
+  always @(posedge clk) begin
+    core_channel_t channel_word;
+    channel_word = core_channel_t'(c_data.payload[$bits(core_channel_t)-1:0]);
+    if (cnt_gain_low) begin
+      if (quiet_q) begin
+        $error("low-gain count made during an abort or a reset");
+        errors++;
+      end else if (!c_valid || output_held_q || c_data.tag != CORE_CHANNEL
+                   || channel_word.gain != GAIN_LOW) begin
+        $error("low-gain count off a new low-gain channel entry (valid %0d, held %0d, tag %0d)",
+               c_valid, output_held_q, c_data.tag);
+        errors++;
+      end
+      gain_low_seen++;
+    end
+    output_held_q <= rst_n && !abort && c_valid && !c_ready;
+    quiet_q <= !rst_n || abort;
+  end
+
   // Random flow control
   always @(posedge clk) begin
     c_ready <= ($urandom_range(99) < ready_percent);
@@ -277,10 +351,11 @@ module tb_wilk #(
   // Comparators: each rises (v + d) periods after the ramp starts and falls in the next ramp reset.
   // The ramp runs at the slope that o_ramp_range asks for, 2^(4 - r) times the 12-bit slope, so a
   // value stored at the column's resolution is crossed on time only when the pin gives that
-  // resolution.
+  // resolution. While o_rd_dual is high, i_cmp_low compares the low-gain sample the same way.
 
   initial begin
     cmp = '0;
+    cmp_low = '0;
     fire_token = 0;
     forever begin
       @(posedge ramp_reset or posedge ramp_start);
@@ -288,20 +363,39 @@ module tb_wilk #(
         fire_token++;
         #(PERIOD / 5);
         cmp = '0;
+        if (rd_dual) begin
+          cmp_low = '0;
+        end
         #(PERIOD / 5);
         for (int channel = 0; channel < channel_count; channel++) begin
           if (stored_mode[rd_col][rd_time][channel] == MODE_STUCK) begin
             cmp[channel] = 1'b1;
+          end
+          if (rd_dual && stored_mode[rd_col][SAMPLE_LOW][channel] == MODE_STUCK) begin
+            cmp_low[channel] = 1'b1;
           end
         end
       end else begin
         fire_token++;
         for (int channel = 0; channel < channel_count; channel++) begin
           if (stored_mode[rd_col][rd_time][channel] == MODE_NORMAL) begin
-            fire(channel, ramp_periods(stored_value[rd_col][rd_time][channel]), fire_token);
+            fire(channel, 1'b0, ramp_periods(stored_value[rd_col][rd_time][channel]),
+                 stored_delay[rd_col][rd_time][channel], fire_token);
+          end
+          if (rd_dual && !rd_time && stored_mode[rd_col][SAMPLE_LOW][channel] == MODE_NORMAL) begin
+            fire(channel, 1'b1, ramp_periods(stored_value[rd_col][SAMPLE_LOW][channel]),
+                 stored_delay[rd_col][SAMPLE_LOW][channel], fire_token);
           end
         end
       end
+    end
+  end
+
+  // Toggle the low-gain comparators at random while o_rd_dual is low, so that a capture of
+  // i_cmp_low outside a dual charge run shows in the codes, the flags or the run length
+  always @(negedge clk) begin
+    if (rd_dual !== 1'b1) begin
+      cmp_low = cmp_low ^ ({$urandom, $urandom} & {$urandom, $urandom});
     end
   end
 
@@ -316,10 +410,11 @@ module tb_wilk #(
     return charge / slope;
   endfunction
 
-  task automatic fire(int channel, real value, int token);
+  // A negative delay draws the sub-cycle delay at random
+  task automatic fire(int channel, bit low, real value, real delay_set, int token);
     real delay;
     longint offset;
-    delay  = real'($urandom) / 4294967296.0;
+    delay  = (delay_set < 0.0) ? real'($urandom) / 4294967296.0 : delay_set;
     offset = longint'((value + delay) * PERIOD);
     if (offset % PERIOD == 0) begin
       offset++;
@@ -328,7 +423,11 @@ module tb_wilk #(
       begin
         #(offset);
         if (fire_token == token) begin
-          cmp[channel] = 1'b1;
+          if (low) begin
+            cmp_low[channel] = 1'b1;
+          end else begin
+            cmp[channel] = 1'b1;
+          end
         end
       end
     join_none
@@ -419,6 +518,11 @@ module tb_wilk #(
           $error("read-time select %0d in run %0d", rd_time, run_index);
           errors++;
         end
+        if (rd_dual !== (run_index == 0 && current.dual)) begin
+          $error("o_rd_dual %0d in run %0d of column %0d, a %s column", rd_dual, run_index,
+                 current.column, current.dual ? "dual" : "single-gain");
+          errors++;
+        end
       end
       if (ramp_start && ramp_reset) begin
         $error("ramp reset and start together");
@@ -454,6 +558,7 @@ module tb_wilk #(
       end
     end
     check_ramp_range();
+    check_dual();
   end
 
   // Plan the completion of the column that has just connected
@@ -524,6 +629,30 @@ module tb_wilk #(
     end
     hard_reset_q <= !rst_n && !abort;
     ramp_range_q <= ramp_range;
+  endtask
+
+  // o_rd_dual reads 0 after a reset without an abort (i_rst_n), and changes only on the edge where
+  // o_ramp_reset rises, also through an abort and a core soft reset
+  logic dual_hard_reset_q;
+  logic rd_dual_q;
+  logic ramp_reset_seen_q;
+
+  task automatic check_dual();
+    if (dual_hard_reset_q && rd_dual !== 1'b0) begin
+      $error("o_rd_dual %0d in reset, expected 0", rd_dual);
+      errors++;
+    end
+    if (!dual_hard_reset_q && rd_dual !== rd_dual_q && !(ramp_reset && !ramp_reset_seen_q)) begin
+      $error("o_rd_dual changed from %0d to %0d off the rising edge of o_ramp_reset%s", rd_dual_q,
+             rd_dual, abort ? " during an abort" : "");
+      errors++;
+    end
+    if (rd_dual === 1'b1 && !rd_col_en && !abort) begin
+      cover_gain_dual_idle++;
+    end
+    dual_hard_reset_q <= !rst_n && !abort;
+    rd_dual_q <= rd_dual;
+    ramp_reset_seen_q <= ramp_reset;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -643,8 +772,9 @@ module tb_wilk #(
     return (scaled > value) ? scaled - value : value - scaled;
   endfunction
 
+  // An exact code (not negative) is the count in force when the comparator rose
   task automatic check_code(string name, int channel, code_t code, int mode, real value,
-                            int resolution);
+                            int resolution, int exact = -1);
     int  full_scale;
     real difference;
     full_scale = ((1 << resolution) - 1) << (RES_MAX - resolution);
@@ -652,6 +782,12 @@ module tb_wilk #(
       $error("channel %0d %s code %0d is not at 12-bit weight for %0d bits", channel, name, code,
              resolution);
       errors++;
+    end
+    if (mode == MODE_NORMAL && exact >= 0 && int'(code) != exact) begin
+      $error("channel %0d %s: code %0d at %0d bits, expected exactly %0d", channel, name, code,
+             resolution, exact);
+      errors++;
+      return;
     end
     case (mode)
       MODE_NEVER: begin
@@ -719,6 +855,80 @@ module tb_wilk #(
     end
   endtask
 
+  function automatic string mode_name(int mode);
+    return gain_mode_e'(mode) == GAIN_MODE_AUTO ? "AUTO" : gain_mode_e'(mode) == GAIN_MODE_HIGH ?
+        "HIGH" : gain_mode_e'(mode) == GAIN_MODE_LOW ? "LOW" : "EXTERNAL";
+  endfunction
+
+  // Check a drained channel: in a dual mode the picked gain's code is the charge and the other
+  // gain's code the other code, and the AUTO pick follows the high-gain code that came out
+  task automatic check_channel(expect_t expected, core_channel_t channel_word);
+    bit dual;
+    logic rule_gain;
+    code_t high_code;
+    code_t low_code;
+    int picked_mode;
+    bit timeout;
+    bit stuck;
+    dual = (expected.gain_mode != int'(GAIN_MODE_EXTERNAL));
+    if (int'(channel_word.ch) != expected.channel || channel_word.hit != expected.hit
+        || channel_word.gain != expected.gain || channel_word.ped_stale) begin
+      $error(
+          "channel word ch %0d hit %0d gain %0d stale %0d, expected ch %0d hit %0d gain %0d (%s)",
+          channel_word.ch, channel_word.hit, channel_word.gain, channel_word.ped_stale,
+          expected.channel, expected.hit, expected.gain, mode_name(expected.gain_mode));
+      errors++;
+    end
+    if (dual) begin
+      high_code = channel_word.gain ? channel_word.charge : channel_word.other_code;
+      low_code  = channel_word.gain ? channel_word.other_code : channel_word.charge;
+      check_code("high-gain charge", expected.channel, high_code, expected.charge_mode,
+                 expected.charge_value, expected.resolution, expected.charge_exact);
+      check_code("low-gain charge", expected.channel, low_code, expected.low_mode,
+                 expected.low_value, expected.resolution, expected.low_exact);
+      if (expected.gain_mode == int'(GAIN_MODE_AUTO)) begin
+        rule_gain = (expected.charge_mode == MODE_NEVER || high_code >= expected.gain_switch) ?
+            GAIN_LOW : GAIN_HIGH;
+        if (channel_word.gain != rule_gain) begin
+          $error("channel %0d picked gain %0d with high-gain code %0d, switch %0d, timeout %0d",
+                 expected.channel, channel_word.gain, high_code, expected.gain_switch,
+                 expected.charge_mode == MODE_NEVER);
+          errors++;
+        end
+      end
+      picked_mode = (expected.gain == GAIN_HIGH) ? expected.charge_mode : expected.low_mode;
+      stuck = (expected.charge_mode == MODE_STUCK || expected.low_mode == MODE_STUCK);
+    end else begin
+      check_code("charge", expected.channel, channel_word.charge, expected.charge_mode,
+                 expected.charge_value, expected.resolution, expected.charge_exact);
+      if (channel_word.other_code != '0) begin
+        $error("channel %0d other code %0d in EXTERNAL, expected 0", expected.channel,
+               channel_word.other_code);
+        errors++;
+      end
+      picked_mode = expected.charge_mode;
+      stuck = (expected.charge_mode == MODE_STUCK);
+    end
+    timeout = (picked_mode == MODE_NEVER || expected.time_mode == MODE_NEVER);
+    stuck |= (expected.time_mode == MODE_STUCK);
+    if (channel_word.timeout != timeout) begin
+      $error("channel %0d timeout flag %0d, expected %0d (%s)", expected.channel,
+             channel_word.timeout, timeout, mode_name(expected.gain_mode));
+      errors++;
+    end
+    if (channel_word.stuck != stuck) begin
+      $error("channel %0d stuck flag %0d, expected %0d (%s)", expected.channel, channel_word.stuck,
+             stuck, mode_name(expected.gain_mode));
+      errors++;
+    end
+    if (expected.fine) begin
+      check_stamp(expected, channel_word.time_code);
+    end else begin
+      check_code("time", expected.channel, channel_word.time_code, expected.time_mode,
+                 expected.time_value, expected.resolution);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && !abort && c_valid && c_ready) begin
       expect_t expected;
@@ -735,35 +945,11 @@ module tb_wilk #(
         end else if (expected.tag == CORE_CHANNEL) begin
           channel_word = core_channel_t'(c_data.payload[$bits(core_channel_t)-1:0]);
           checked_channels++;
-          if (int'(channel_word.ch) != expected.channel || channel_word.hit != expected.hit
-              || channel_word.gain != expected.gain || channel_word.ped_stale) begin
-            $error("channel word ch %0d hit %0d gain %0d, expected ch %0d hit %0d gain %0d",
-                   channel_word.ch, channel_word.hit, channel_word.gain, expected.channel,
-                   expected.hit, expected.gain);
-            errors++;
-          end
           if (c_data.payload[PAYLOAD_W-1:$bits(core_channel_t)] != '0) begin
             $error("channel entry has bits set above the channel word");
             errors++;
           end
-          if (channel_word.timeout != (expected.charge_mode == MODE_NEVER
-                                       || expected.time_mode == MODE_NEVER)) begin
-            $error("channel %0d timeout flag %0d", expected.channel, channel_word.timeout);
-            errors++;
-          end
-          if (channel_word.stuck != (expected.charge_mode == MODE_STUCK
-                                     || expected.time_mode == MODE_STUCK)) begin
-            $error("channel %0d stuck flag %0d", expected.channel, channel_word.stuck);
-            errors++;
-          end
-          check_code("charge", expected.channel, channel_word.charge, expected.charge_mode,
-                     expected.charge_value, expected.resolution);
-          if (expected.fine) begin
-            check_stamp(expected, channel_word.time_code);
-          end else begin
-            check_code("time", expected.channel, channel_word.time_code, expected.time_mode,
-                       expected.time_value, expected.resolution);
-          end
+          check_channel(expected, channel_word);
         end else if (c_data.payload != expected.payload) begin
           $error("output entry tag %0d payload %h, expected %h", c_data.tag, c_data.payload,
                  expected.payload);
@@ -771,6 +957,13 @@ module tb_wilk #(
         end
         if (expected.tag == CORE_COL_END) begin
           check_column_end(expected);
+          gain_low_expected += expected.gain_lows;
+          if (gain_low_seen != gain_low_expected) begin
+            $error("column %0d ended after %0d low-gain counts, expected %0d",
+                   c_data.payload[COL_W-1:0], gain_low_seen, gain_low_expected);
+            errors++;
+            gain_low_expected = gain_low_seen;
+          end
           outstanding_columns--;
           timeout_expected += int'(expected.payload[COL_END_TIMEOUT]);
           stuck_expected += int'(expected.payload[COL_END_STUCK]);
@@ -805,6 +998,9 @@ module tb_wilk #(
     config_entry.cfg.trunc_limit = wcnt_t'($urandom);
     config_entry.cfg.derand_high_water = wcnt_t'($urandom);
     config_entry.cfg.time_src = time_src;
+    choose_gain();
+    config_entry.cfg.gain_mode = config_mode;
+    config_entry.cfg.gain_switch = config_switch;
     entry.tag = ENT_CONFIG;
     entry.payload = PAYLOAD_W'(config_entry);
     source_queue.push_back(entry);
@@ -815,6 +1011,29 @@ module tb_wilk #(
     model_reset = reset_cycles;
     model_settle = settle_cycles;
     model_time_src = time_src;
+    model_gain_mode = config_mode;
+    model_switch = config_switch;
+  endtask
+
+  // Draw the mode and switch level of the next CONFIG entry in the random gain runs
+  task automatic choose_gain();
+    int pick;
+    if (gain_choice == GAIN_CHOICE_FIXED) begin
+      return;
+    end
+    if (gain_choice == GAIN_CHOICE_DUAL) begin
+      config_mode = gain_mode_e'($urandom_range(3, 1));
+    end else begin
+      config_mode = gain_mode_e'($urandom_range(3));
+    end
+    pick = $urandom_range(9);
+    case (pick)
+      0: config_switch = '0;
+      1: config_switch = GAIN_SWITCH_RESET;
+      2: config_switch = '1;
+      3: config_switch = code_t'(16 * $urandom_range(255));
+      default: config_switch = code_t'($urandom_range(4095));
+    endcase
   endtask
 
   task automatic push_event();
@@ -834,35 +1053,24 @@ module tb_wilk #(
   endtask
 
   // Push a column; kind 0 spreads values over the range, 1 keeps them low, 2 never fires,
-  // 3 fires early at any resolution
+  // 3 fires early at any resolution. The low-gain sample is drawn in a dual mode only.
   task automatic push_column(int kind, int never_percent, int stuck_percent);
-    ent_column_t column_entry;
-    stream_t entry;
-    expect_t expected;
-    conversion_t conversion;
-    chmask_t enable;
     int column;
     int top;
-    logic any_timeout;
-    logic any_stuck;
-    bit fine;
-    int no_stamps;
-    fine = (model_time_src == TIME_SRC_FINE);
+    int samples;
     column = next_column;
-    next_column = (next_column + 1) % COLUMNS;
     top = (1 << model_resolution) - 2;
-    enable = ~model_mask & chmask_t'((65'd1 << CHANNELS) - 65'd1);
-    column_entry.col = col_t'(column);
-    column_entry.bcid = bcid_t'($urandom);
-    column_entry.wrap = wrap_t'($urandom);
-    column_entry.offset = offset_t'($urandom);
-    column_entry.last = 1'($urandom);
-    column_entry.hit = force_hits ? '1 : {$urandom, $urandom};
-    column_entry.gain = {$urandom, $urandom};
-    for (int run = 0; run < run_count; run++) begin
+    samples = (model_gain_mode == GAIN_MODE_EXTERNAL) ? 2 : SAMPLES;
+    for (int sample_index = 0; sample_index < SAMPLES; sample_index++) begin
       for (int channel = 0; channel < channel_count; channel++) begin
         real value;
         int  pick;
+        stored_mode[column][sample_index][channel]  = MODE_NEVER;
+        stored_value[column][sample_index][channel] = 0.0;
+        stored_delay[column][sample_index][channel] = RANDOM_DELAY;
+        if (sample_index >= samples) begin
+          continue;
+        end
         pick = $urandom_range(999);
         case (kind)
           1: value = real'($urandom_range(40 * 1000)) / 1000.0;
@@ -877,15 +1085,92 @@ module tb_wilk #(
         end else if (pick < 40) begin
           value = real'(top);
         end
-        stored_value[column][run][channel] = value;
-        stored_mode[column][run][channel]  = MODE_NORMAL;
+        stored_value[column][sample_index][channel] = value;
+        stored_mode[column][sample_index][channel]  = MODE_NORMAL;
         if (kind == 2 || $urandom_range(99) < never_percent) begin
-          stored_mode[column][run][channel] = MODE_NEVER;
+          stored_mode[column][sample_index][channel] = MODE_NEVER;
         end else if ($urandom_range(99) < stuck_percent) begin
-          stored_mode[column][run][channel] = MODE_STUCK;
+          stored_mode[column][sample_index][channel] = MODE_STUCK;
         end
       end
     end
+    queue_column();
+  endtask
+
+  // Store a sample whose code is exact: v + d lies half a count above the code
+  task automatic set_exact(int column, int sample_index, int channel, int code);
+    stored_mode[column][sample_index][channel]  = MODE_NORMAL;
+    stored_value[column][sample_index][channel] = real'(code) + 0.3;
+    stored_delay[column][sample_index][channel] = 0.2;
+  endtask
+
+  task automatic set_sample(int column, int sample_index, int channel, int mode);
+    stored_mode[column][sample_index][channel]  = mode;
+    stored_value[column][sample_index][channel] = 0.0;
+    stored_delay[column][sample_index][channel] = RANDOM_DELAY;
+  endtask
+
+  // Code of a sample given in the model, or -1 where only the tolerance applies
+  function automatic int exact_code(int column, int sample_index, int channel);
+    real rise;
+    int  count;
+    if (stored_mode[column][sample_index][channel] != MODE_NORMAL
+        || stored_delay[column][sample_index][channel] < 0.0) begin
+      return -1;
+    end
+    rise = stored_value[column][sample_index][channel];
+    rise += stored_delay[column][sample_index][channel];
+    count = int'($floor(rise));
+    return count << (RES_MAX - model_resolution);
+  endfunction
+
+  // Make a high-gain sample within two counts of SWITCH exact, so that the AUTO pick is known
+  task automatic settle_switch(int column, int channel);
+    int  step;
+    real scaled;
+    int  code;
+    step   = 1 << (RES_MAX - model_resolution);
+    scaled = stored_value[column][SAMPLE_CHARGE][channel] * real'(step);
+    if (stored_mode[column][SAMPLE_CHARGE][channel] != MODE_NORMAL
+        || stored_delay[column][SAMPLE_CHARGE][channel] >= 0.0
+        || scaled < real'(model_switch) - 2.0 * real'(step)
+        || scaled > real'(model_switch) + 2.0 * real'(step)) begin
+      return;
+    end
+    code = int'($floor(stored_value[column][SAMPLE_CHARGE][channel]));
+    if (code > (1 << model_resolution) - 2) begin
+      code = (1 << model_resolution) - 2;
+    end
+    set_exact(column, SAMPLE_CHARGE, channel, code);
+  endtask
+
+  // Queue the next column from its stored samples with every expected output entry
+  task automatic queue_column();
+    ent_column_t column_entry;
+    stream_t entry;
+    expect_t expected;
+    conversion_t conversion;
+    chmask_t enable;
+    int column;
+    logic any_timeout;
+    logic any_stuck;
+    bit fine;
+    bit dual;
+    int no_stamps;
+    int gain_lows;
+    real value;
+    fine = (model_time_src == TIME_SRC_FINE);
+    dual = (model_gain_mode != GAIN_MODE_EXTERNAL);
+    column = next_column;
+    next_column = (next_column + 1) % COLUMNS;
+    enable = ~model_mask & chmask_t'((65'd1 << CHANNELS) - 65'd1);
+    column_entry.col = col_t'(column);
+    column_entry.bcid = bcid_t'($urandom);
+    column_entry.wrap = wrap_t'($urandom);
+    column_entry.offset = offset_t'($urandom);
+    column_entry.last = 1'($urandom);
+    column_entry.hit = force_hits ? '1 : {$urandom, $urandom};
+    column_entry.gain = {$urandom, $urandom};
     entry.tag = ENT_COLUMN;
     entry.payload = PAYLOAD_W'(column_entry);
     source_queue.push_back(entry);
@@ -894,10 +1179,18 @@ module tb_wilk #(
     if (fine) begin
       fill_stamps(column, enable);
     end
+    cover_gain_columns[int'(model_gain_mode)]++;
+    if (dual && fine) begin
+      cover_gain_interp_dual++;
+    end
     any_timeout = 1'b0;
     any_stuck   = 1'b0;
     no_stamps   = 0;
+    gain_lows   = 0;
     for (int channel = 0; channel < channel_count; channel++) begin
+      if (model_gain_mode == GAIN_MODE_AUTO) begin
+        settle_switch(column, channel);
+      end
       if (enable[channel]) begin
         expected = '{
             tag: CORE_CHANNEL,
@@ -905,15 +1198,26 @@ module tb_wilk #(
             channel: channel,
             hit: column_entry.hit[channel],
             gain: column_entry.gain[channel],
-            charge_value: stored_value[column][0][channel],
-            time_value: stored_value[column][1][channel],
-            charge_mode: stored_mode[column][0][channel],
-            time_mode: fine ? MODE_NORMAL : stored_mode[column][1][channel],
+            charge_value: stored_value[column][SAMPLE_CHARGE][channel],
+            time_value: stored_value[column][SAMPLE_TIME][channel],
+            charge_mode: stored_mode[column][SAMPLE_CHARGE][channel],
+            time_mode: fine ? MODE_NORMAL : stored_mode[column][SAMPLE_TIME][channel],
             resolution: model_resolution,
             fine: fine,
             time_expected: FINE_NO_STAMP,
-            no_stamps: 0
+            no_stamps: 0,
+            gain_mode: int'(model_gain_mode),
+            gain_switch: model_switch,
+            low_value: stored_value[column][SAMPLE_LOW][channel],
+            low_mode: stored_mode[column][SAMPLE_LOW][channel],
+            charge_exact: exact_code(column, SAMPLE_CHARGE, channel),
+            low_exact: exact_code(column, SAMPLE_LOW, channel),
+            gain_lows: 0
         };
+        if (dual) begin
+          expected.gain = model_pick(expected);
+          gain_lows += int'(model_gain_mode == GAIN_MODE_AUTO && expected.gain == GAIN_LOW);
+        end
         if (fine && column_entry.hit[channel]) begin
           if (stamp_table[column][channel].valid) begin
             expected.time_expected = stamp_table[column][channel].stamp;
@@ -925,8 +1229,9 @@ module tb_wilk #(
           cover_stamp_without_hit++;
         end
         expect_queue.push_back(expected);
-        any_timeout |= (expected.charge_mode == MODE_NEVER || expected.time_mode == MODE_NEVER);
-        any_stuck |= (expected.charge_mode == MODE_STUCK || expected.time_mode == MODE_STUCK);
+        any_timeout |= expected_timeout(expected);
+        any_stuck |= (expected.charge_mode == MODE_STUCK || expected.time_mode == MODE_STUCK
+                      || (dual && expected.low_mode == MODE_STUCK));
       end
     end
     expected = '{tag: CORE_COL_END, payload: '0, default: 0};
@@ -935,6 +1240,7 @@ module tb_wilk #(
     expected.payload[COL_END_STUCK] = any_stuck;
     expected.payload[COL_END_NO_STAMP] = (no_stamps > 0);
     expected.no_stamps = no_stamps;
+    expected.gain_lows = gain_lows;
     expect_queue.push_back(expected);
     conversion.column = column;
     conversion.resolution = model_resolution;
@@ -942,17 +1248,24 @@ module tb_wilk #(
     conversion.settle_cycles = model_settle;
     conversion.enable = enable;
     conversion.time_src = model_time_src;
+    conversion.dual = dual;
     plan_completion(conversion);
+
+    // A dual charge run waits for both comparators of every enabled channel
     for (int run = 0; run < run_count; run++) begin
       conversion.latest[run]   = 0.0;
       conversion.all_fire[run] = 1'b1;
       for (int channel = 0; channel < channel_count; channel++) begin
-        if (enable[channel]) begin
-          if (stored_mode[column][run][channel] == MODE_NEVER) begin
+        for (int sample_index = run; sample_index < SAMPLES; sample_index += 2) begin
+          if (!enable[channel] || (sample_index == SAMPLE_LOW && !dual)) begin
+            continue;
+          end
+          value = stored_value[column][sample_index][channel] + 1.0;
+          if (stored_mode[column][sample_index][channel] == MODE_NEVER) begin
             conversion.all_fire[run] = 1'b0;
-          end else if (stored_mode[column][run][channel] == MODE_NORMAL
-                       && stored_value[column][run][channel] + 1.0 > conversion.latest[run]) begin
-            conversion.latest[run] = stored_value[column][run][channel] + 1.0;
+          end else if (stored_mode[column][sample_index][channel] == MODE_NORMAL
+                       && value > conversion.latest[run]) begin
+            conversion.latest[run] = value;
           end
         end
       end
@@ -960,6 +1273,60 @@ module tb_wilk #(
     conversion_queue.push_back(conversion);
     outstanding_columns++;
   endtask
+
+  // Gain of a dual-mode channel from the specification's rule, on the model's high-gain code
+  function automatic logic model_pick(expect_t expected);
+    int step;
+    int code;
+    if (expected.gain_mode == int'(GAIN_MODE_HIGH)) begin
+      return GAIN_HIGH;
+    end
+    if (expected.gain_mode == int'(GAIN_MODE_LOW)) begin
+      return GAIN_LOW;
+    end
+    step = 1 << (RES_MAX - expected.resolution);
+    case (expected.charge_mode)
+      MODE_NEVER: begin
+        cover_gain_high_timeout_low++;
+        if (expected.low_mode == MODE_NEVER) begin
+          cover_gain_both_timeout++;
+        end
+        return GAIN_LOW;
+      end
+      MODE_STUCK: begin
+        cover_gain_stuck_high++;
+        code = 0;
+      end
+      default: begin
+        code = (expected.charge_exact >= 0) ? expected.charge_exact :
+            int'(expected.charge_value) * step;
+      end
+    endcase
+    if (expected.low_mode == MODE_STUCK) begin
+      cover_gain_stuck_low++;
+    end
+    if (code == int'(expected.gain_switch)) begin
+      cover_gain_at_switch++;
+    end else if (code < int'(expected.gain_switch) && code + step > int'(expected.gain_switch))
+    begin
+      cover_gain_below_switch++;
+    end
+    if (code >= int'(expected.gain_switch)) begin
+      cover_gain_auto_low++;
+      return GAIN_LOW;
+    end
+    cover_gain_auto_high++;
+    return GAIN_HIGH;
+  endfunction
+
+  function automatic bit expected_timeout(expect_t expected);
+    int picked_mode;
+    picked_mode = expected.charge_mode;
+    if (expected.gain_mode != int'(GAIN_MODE_EXTERNAL) && expected.gain == GAIN_LOW) begin
+      picked_mode = expected.low_mode;
+    end
+    return picked_mode == MODE_NEVER || expected.time_mode == MODE_NEVER;
+  endfunction
 
   // Fill the stamps of a column
   task automatic fill_stamps(int column, chmask_t enable);
@@ -1082,7 +1449,35 @@ module tb_wilk #(
     timeout_expected = timeout_columns;
     stuck_expected = stuck_columns;
     no_stamp_expected = no_stamp_seen;
+    gain_low_expected = gain_low_seen;
     abort = 1'b0;
+  endtask
+
+  // Reset without an abort, as i_rst_n does
+  task automatic do_hard_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    source_queue.delete();
+    expect_queue.delete();
+    conversion_queue.delete();
+    request_queue.delete();
+    outstanding_columns = 0;
+    for (int column = 0; column < column_slots; column++) begin
+      column_busy[column] = 1'b0;
+    end
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    if (rd_dual !== 1'b0 || rd_col_en || c_valid) begin
+      $error("o_rd_dual %0d, o_rd_col_en %0d, o_c_valid %0d after a reset", rd_dual, rd_col_en,
+             c_valid);
+      errors++;
+    end
+    timeout_expected = timeout_columns;
+    stuck_expected = stuck_columns;
+    no_stamp_expected = no_stamp_seen;
+    gain_low_expected = gain_low_seen;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1423,6 +1818,179 @@ module tb_wilk #(
     cycles = int'(column_accept_cycle[3] - column_accept_cycle[2]);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Gain selection tests
+
+  // AUTO picks at the switch level: the high-gain codes just below, at and just above SWITCH at
+  // every resolution, with SWITCH on the 8-bit step, on finer steps only and at the ends
+  task automatic test_gain_switch();
+    code_t levels[7];
+    levels = '{12'h800, 12'h7F9, 12'h3C4, 12'h000, GAIN_SWITCH_RESET, 12'hFF8, 12'h00A};
+    $display("AUTO pick at the switch level, resolutions 8 to 12");
+    for (int level = 0; level < 7; level++) begin
+      for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
+        chmask_t mask;
+        mask = (level == 2) ? random_mask(20) : '0;
+        config_mode = GAIN_MODE_AUTO;
+        config_switch = levels[level];
+        push_config(resolution, $urandom_range(6), $urandom_range(3), mask);
+        if ($urandom_range(1) == 0) begin
+          push_event();
+        end
+        push_switch_column();
+        wait_outstanding(2);
+      end
+      $display("  switch %03h: %0d columns queued, %0d channels checked", levels[level],
+               (level + 1) * 5, checked_channels);
+    end
+    wait_drained();
+  endtask
+
+  // Column of high-gain codes around SWITCH, with the timeout and stuck cases of each gain
+  task automatic push_switch_column();
+    int column;
+    int step;
+    int top;
+    int below;
+    int above;
+    int codes  [$];
+    int count;
+    column = next_column;
+    step = 1 << (RES_MAX - model_resolution);
+    top = (1 << model_resolution) - 2;
+    below = int'(model_switch) / step;
+    above = (int'(model_switch) + step - 1) / step;
+    for (int code = below - 1; code <= above + 1; code++) begin
+      if (code >= 0 && code <= top) begin
+        codes.push_back(code);
+      end
+    end
+    count = codes.size();
+    for (int channel = 0; channel < channel_count; channel++) begin
+      set_exact(column, SAMPLE_LOW, channel, $urandom_range(top));
+      set_exact(column, SAMPLE_TIME, channel, $urandom_range(top));
+      case (channel % 16)
+        10: begin
+          set_sample(column, SAMPLE_CHARGE, channel, MODE_NEVER);
+        end
+        11: begin
+          set_sample(column, SAMPLE_CHARGE, channel, MODE_NEVER);
+          set_sample(column, SAMPLE_LOW, channel, MODE_NEVER);
+        end
+        12: set_sample(column, SAMPLE_CHARGE, channel, MODE_STUCK);
+        13: begin
+          set_exact(column, SAMPLE_CHARGE, channel, codes[0]);
+          set_sample(column, SAMPLE_LOW, channel, MODE_STUCK);
+        end
+        14: begin
+          set_exact(column, SAMPLE_CHARGE, channel, codes[count-1]);
+          set_sample(column, SAMPLE_LOW, channel, MODE_NEVER);
+        end
+        default: set_exact(column, SAMPLE_CHARGE, channel, codes[channel%16%count]);
+      endcase
+    end
+    queue_column();
+  endtask
+
+  // Timeouts and stuck comparators of each gain in every mode
+  task automatic test_gain_flags();
+    gain_mode_e modes[4];
+    modes = '{GAIN_MODE_EXTERNAL, GAIN_MODE_AUTO, GAIN_MODE_HIGH, GAIN_MODE_LOW};
+    $display("timeout and stuck comparators of each gain in every mode");
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < 4; index++) begin
+        config_mode   = modes[index];
+        config_switch = (round == 0) ? GAIN_SWITCH_RESET : code_t'($urandom_range(4095));
+        push_config(RES_MIN + (round * 4 + index) % 4, $urandom_range(6), $urandom_range(3),
+                    (round == 2) ? random_mask(25) : '0);
+        push_flag_column();
+        push_column(0, 20, 20);
+        wait_outstanding(3);
+        $display("  %s at %0d bits, switch %03h: %0d channels checked", mode_name(config_mode),
+                 model_resolution, model_switch, checked_channels);
+      end
+    end
+    wait_drained();
+  endtask
+
+  task automatic push_flag_column();
+    int column;
+    int top;
+    column = next_column;
+    top = (1 << model_resolution) - 2;
+    for (int channel = 0; channel < channel_count; channel++) begin
+      set_exact(column, SAMPLE_CHARGE, channel, $urandom_range(top));
+      set_exact(column, SAMPLE_LOW, channel, $urandom_range(top));
+      set_exact(column, SAMPLE_TIME, channel, $urandom_range(top));
+      case (channel % 7)
+        1: set_sample(column, SAMPLE_CHARGE, channel, MODE_NEVER);
+        2: set_sample(column, SAMPLE_LOW, channel, MODE_NEVER);
+        3: begin
+          set_sample(column, SAMPLE_CHARGE, channel, MODE_NEVER);
+          set_sample(column, SAMPLE_LOW, channel, MODE_NEVER);
+        end
+        4: set_sample(column, SAMPLE_CHARGE, channel, MODE_STUCK);
+        5: set_sample(column, SAMPLE_LOW, channel, MODE_STUCK);
+        6: begin
+          set_sample(column, SAMPLE_CHARGE, channel, MODE_STUCK);
+          set_sample(column, SAMPLE_LOW, channel, MODE_STUCK);
+        end
+        default: ;
+      endcase
+      if (channel % 11 == 3) begin
+        set_sample(column, SAMPLE_TIME, channel, MODE_NEVER);
+      end else if (channel % 13 == 5) begin
+        set_sample(column, SAMPLE_TIME, channel, MODE_STUCK);
+      end
+    end
+    queue_column();
+  endtask
+
+  // Abort and core soft reset in dual runs, then i_rst_n in a dual charge run
+  task automatic test_gain_abort(int trials);
+    $display("abort and core soft reset in dual runs: %0d trials", trials);
+    for (int trial = 0; trial < trials; trial++) begin
+      int wait_cycles;
+      int resolution;
+      resolution = RES_MIN + trial % 5;
+      config_mode = gain_mode_e'(1 + trial % 3);
+      config_switch = code_t'($urandom_range(4095));
+      push_config(resolution, $urandom_range(8), $urandom_range(4), '0);
+      push_event();
+      push_column(0, 5, 5);
+      push_column(0, 5, 5);
+      wait_cycles = $urandom_range(20 + (1 << resolution) * 3);
+      repeat (wait_cycles) @(posedge clk);
+      if (rd_dual && ramp_start) begin
+        cover_gain_dual_abort++;
+      end
+      $display("  %s%s after %0d cycles at %0d bits (o_rd_dual %0d, o_rd_time %0d, ramp %0d)",
+               mode_name(config_mode), trial % 2 ? ", core soft reset" : ", abort", wait_cycles,
+               resolution, rd_dual, rd_time, ramp_start);
+      do_abort($urandom_range(12, 2), trial % 2 == 1);
+      repeat ($urandom_range(5)) @(posedge clk);
+      config_mode = (trial % 3 == 0) ? GAIN_MODE_EXTERNAL : gain_mode_e'(1 + (trial + 1) % 3);
+      push_config(RES_MIN + (trial + 2) % 5, $urandom_range(8), $urandom_range(4), '0);
+      push_column(0, 0, 0);
+      push_column(1, 0, 0);
+      wait_drained();
+    end
+
+    $display("  reset by i_rst_n in a dual charge run");
+    config_mode = GAIN_MODE_HIGH;
+    push_config(10, 4, 2, '0);
+    push_column(2, 0, 0);
+    while (!(rd_dual && ramp_start)) begin
+      @(posedge clk);
+    end
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    do_hard_reset($urandom_range(8, 2));
+    config_mode = GAIN_MODE_LOW;
+    push_config(9, 2, 1, '0);
+    push_column(0, 5, 5);
+    wait_drained();
+  endtask
+
   task automatic report_covers();
     $display("cover interp_columns: %0d", interp_columns);
     $display("cover interp_done_before_column: %0d", cover_done_before_column);
@@ -1442,6 +2010,20 @@ module tb_wilk #(
     $display("cover interp_switch_to_wilk: %0d", cover_switch_to_wilk);
     $display("cover interp_abort_reads_in_flight: %0d", cover_abort_reads_in_flight);
     $display("cover interp_soft_reset_reads_in_flight: %0d", cover_soft_reset_reads_in_flight);
+    for (int mode = 0; mode < 4; mode++) begin
+      $display("cover gain_columns_%s: %0d", mode_name(mode), cover_gain_columns[mode]);
+    end
+    $display("cover gain_auto_low: %0d", cover_gain_auto_low);
+    $display("cover gain_auto_high: %0d", cover_gain_auto_high);
+    $display("cover gain_at_switch: %0d", cover_gain_at_switch);
+    $display("cover gain_below_switch: %0d", cover_gain_below_switch);
+    $display("cover gain_high_timeout_low: %0d", cover_gain_high_timeout_low);
+    $display("cover gain_both_timeout: %0d", cover_gain_both_timeout);
+    $display("cover gain_stuck_high: %0d", cover_gain_stuck_high);
+    $display("cover gain_stuck_low: %0d", cover_gain_stuck_low);
+    $display("cover gain_interp_dual: %0d", cover_gain_interp_dual);
+    $display("cover gain_dual_abort: %0d", cover_gain_dual_abort);
+    $display("cover gain_dual_idle: %0d", cover_gain_dual_idle);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1451,6 +2033,8 @@ module tb_wilk #(
     bit measure;
     bit abort_test;
     string interp;
+    string gain;
+    string gain_test;
     errors = 0;
     checked_channels = 0;
     checked_entries = 0;
@@ -1479,6 +2063,13 @@ module tb_wilk #(
     no_stamp_expected = 0;
     interp_columns = 0;
     stamp_reads = 0;
+    gain_low_seen = 0;
+    gain_low_expected = 0;
+    gain_choice = GAIN_CHOICE_FIXED;
+    config_mode = GAIN_MODE_EXTERNAL;
+    config_switch = GAIN_SWITCH_RESET;
+    model_gain_mode = GAIN_MODE_EXTERNAL;
+    model_switch = GAIN_SWITCH_RESET;
     for (int column = 0; column < column_slots; column++) begin
       column_busy[column] = 1'b0;
       done_cycle[column] = -1;
@@ -1487,10 +2078,11 @@ module tb_wilk #(
       end
     end
     for (int column = 0; column < column_count; column++) begin
-      for (int run = 0; run < run_count; run++) begin
+      for (int sample_index = 0; sample_index < SAMPLES; sample_index++) begin
         for (int channel = 0; channel < channel_count; channel++) begin
-          stored_mode[column][run][channel]  = MODE_NEVER;
-          stored_value[column][run][channel] = 0.0;
+          stored_mode[column][sample_index][channel]  = MODE_NEVER;
+          stored_value[column][sample_index][channel] = 0.0;
+          stored_delay[column][sample_index][channel] = RANDOM_DELAY;
         end
       end
     end
@@ -1499,7 +2091,28 @@ module tb_wilk #(
     if (!$value$plusargs("interp=%s", interp)) begin
       interp = "";
     end
-    $display("tb_wilk: %0d channels, %0d columns", CHANNELS, COLUMNS);
+    if (!$value$plusargs("gain_test=%s", gain_test)) begin
+      gain_test = "";
+    end
+
+    // Take the gain mode of every CONFIG entry from the run's choice
+    if (!$value$plusargs("gain=%s", gain)) begin
+      gain = "external";
+    end
+    case (gain)
+      "external": config_mode = GAIN_MODE_EXTERNAL;
+      "auto": config_mode = GAIN_MODE_AUTO;
+      "high": config_mode = GAIN_MODE_HIGH;
+      "low": config_mode = GAIN_MODE_LOW;
+      "random": gain_choice = GAIN_CHOICE_RANDOM;
+      "dual": gain_choice = GAIN_CHOICE_DUAL;
+      default: begin
+        $error("unknown gain choice %s", gain);
+        errors++;
+      end
+    endcase
+    $display("tb_wilk: %0d channels, %0d columns, gain %s%s%s", CHANNELS, COLUMNS, gain,
+             (gain_test != "") ? ", gain test " : "", gain_test);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -1507,7 +2120,16 @@ module tb_wilk #(
     if (interp != "") begin
       require_interpolator();
     end
-    if (interp == "random") begin
+    if (gain_test == "switch") begin
+      test_gain_switch();
+    end else if (gain_test == "flags") begin
+      test_gain_flags();
+    end else if (gain_test == "abort") begin
+      test_gain_abort(10);
+    end else if (gain_test != "") begin
+      $error("unknown gain test %s", gain_test);
+      errors++;
+    end else if (interp == "random") begin
       test_interp_random(60);
       test_special();
     end else if (interp == "dr44") begin
@@ -1540,6 +2162,7 @@ module tb_wilk #(
              timeout_columns, stuck_columns);
     $display("interpolator mode: %0d columns, %0d stamp reads, %0d no-stamp counts",
              interp_columns, stamp_reads, no_stamp_seen);
+    $display("gain selection: %0d low-gain counts", gain_low_seen);
     report_covers();
     if (errors == 0 && checked_entries > 0) begin
       $display("PASS: tb_wilk");
