@@ -906,7 +906,7 @@ otherwise. The channel's flags come from the charge run. It sets
 ``o_cnt_no_stamp``, and ``gr_ped`` passes that bit on unchanged.
 
 The stamp reads sit in ``gr_wilk_stamps`` (``rtl/core/gr_wilk_stamps.sv``),
-which ``gr_wilk`` places in the continuous build only. They start as soon
+which ``gr_wilk_run`` places in the continuous build only. They start as soon
 as ``i_fine_done`` shows the column's bunch complete, which may be during
 the charge run. They follow the drain's channel order and run at most four
 channels ahead of it. An answer cannot be held back, so a read is requested
@@ -976,16 +976,19 @@ Conversion
 ~~~~~~~~~~
 
 ``gr_wilk`` is split by function. ``gr_wilk`` keeps the stream handshakes,
-the run sequencer, the counter and the pins. ``gr_wilk_bank`` holds one
-capture bank with its synchronizers, fired, timeout and stuck flags and is
+the settings of the CONFIG entry and the column, the ramp range and the
+output register. ``gr_wilk_run`` holds the run sequencer, the counter, the
+other pins and the drain order, and it instantiates ``gr_wilk_stamps`` for
+the stamp reads of the interpolator mode. ``gr_wilk_bank`` holds one capture
+bank with its synchronizers and its fired, timeout and stuck flags. It is
 instantiated twice, once per gain, so both banks see the same counter copy
 and the same arming window. ``gr_wilk_drain`` holds the charge hold bank,
-the drain order, the pick and the formatting of the drained channel, with
-the stamp reads of the interpolator mode left in ``gr_wilk_stamps``.
+the pick, the column's fault flags and counts, and the formatting of the
+drained channel.
 
-The low-gain bank is armed only in a dual charge run: its synchronizer
-output is ANDed with the run's dual bit before it reaches the bank, so
-``i_cmp_low`` is never captured while ``o_rd_dual`` is 0. The run ends when
+The low-gain bank is armed by ``o_rd_dual`` itself, so ``i_cmp_low`` is
+never captured while ``o_rd_dual`` is 0, whatever its synchronizers hold.
+The bank is cleared at the start of every charge run. The run ends when
 every enabled channel has fired in each armed bank, or at full count, as for
 one bank. The time run reuses the high-gain bank, whose charge results are
 copied to the hold bank as before. The low-gain bank is not armed or cleared
@@ -993,12 +996,19 @@ in the time run and keeps its codes until the drain, so it needs no hold
 copy. In a dual interpolator column the drain reads both capture banks
 directly.
 
-The pick needs the scaled high-gain code, which the drain already forms in
-the cycle of the output register. Both Gray codes of the drained channel
-are converted in parallel, the high-gain code is compared with
-``gain_switch``, and the compare selects the code, the gain bit and the
-timeout flag. The compare adds a 12-bit comparator and two multiplexers to
-that cycle and no stage.
+The AUTO rule is settled during the charge run, so that no unit compares
+codes with ``SWITCH``. When the column is taken, ``gr_wilk`` turns
+``gain_switch`` into the ramp tick at which the delayed counter copy first
+holds a code whose scaled value reaches it, or the tick of the stuck check
+when ``gain_switch`` is 0. At that tick the drain copies the high-gain fired
+flags into an under-switch mask. A channel outside the mask then either
+fires with a code at or above ``SWITCH`` or times out, and both cases pick
+the low gain. The pick of every channel is therefore known when the last
+run ends, and the column's ``conv_timeout`` for ``o_cnt_timeout`` and the
+column end entry needs no comparator per channel. In the drain both Gray
+codes of the drained channel are converted in parallel, and the channel's
+pick bit selects the code, the gain bit and the timeout flag. This adds one
+multiplexer to the cycle of the output register and no stage.
 
 .. list-table:: Drained channel entry (``core_channel_t``)
    :header-rows: 1
@@ -1057,6 +1067,10 @@ builds. ``gr_l1m`` passes the wider ``core_cfg_t`` unchanged.
    * - Low-gain code, two synchronizer flops, fired, timeout and stuck flags
      - 64 × 17 flops
      - 36 × 17 flops
+   * - Under-switch mask, mode and switch tick of the CONFIG entry and the
+       column, ``o_rd_dual`` and ``o_cnt_gain_low``
+     - 64 + 31 flops
+     - 36 + 31 flops
    * - Second code on the drain path to ``gr_ped``, mode in ``gr_ped`` and
        ``gr_evb``, ``GAIN_CTRL`` and its shadow (three copies each)
      - about 100 flops

@@ -2001,7 +2001,9 @@ the conversion and clears both capture banks with their flags, aborts a
 statistics run as before and keeps ``o_rd_dual``. The first CONFIG entry
 after either soft reset repeats the mode and level of the last CONFIG entry
 sent to the core, so the events queued before it and the first event after
-it are converted in that mode.
+it are converted in that mode. ``gr_ped`` takes the mode as EXTERNAL from the
+end of a core soft reset until that CONFIG entry passes, so a statistics run
+started in between is aborted by it when the repeated mode is a dual one.
 
 Train build
 -----------
@@ -2183,8 +2185,8 @@ channel slots with the hit bit set, each counted once), the train
 number and the saturated and soft-reset flags for the end-of-event word. A
 channel that ``gr_ped`` suppresses is written with zero charge and time and
 its hit bit clear, and keeps its gain bit. A channel masked in the event's
-``CH_MASK`` is not converted and reads as a zero word, whatever an earlier
-train left in its slot. The map's end-of-event word carries the conversion
+``CH_MASK`` is not converted and reads as a zero word apart from the gain
+mode field, whatever an earlier train left in its slot. The map's end-of-event word carries the conversion
 fault flag when any column of the train had a comparator timeout or a stuck
 comparator (the continuous header's ``conv_timeout`` or ``conv_stuck``) and
 the stale-pedestal flag when any column set ``ped_stale``. In the core

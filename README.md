@@ -10,14 +10,18 @@ also measures each discriminator pulse's time over threshold, adds the
 energies into four trigger cells and sends their sums for every bunch, at a
 fixed latency, on a second 32-bit link. It can stamp each hit with the time
 of its leading edge against its bunch, read from an interpolator in the
-analog half in units of 81.4 ps, in place of the Wilkinson time. The train
+analog half in units of 81.4 ps, in place of the Wilkinson time. Both builds
+can convert the high-gain and low-gain samples of every cell together and
+pick the gain of each channel. The train
 build keeps every column of a bunch train, converts them all after the
 train and reads the map out over a daisy-chained single line.
 
-This is release 1.0 with the trigger-primitive link and the fine time
-stamps added. Both tops are laid out at full size on ASAP7 with every net
-routed, no router DRC violation and no negative setup or hold slack at the
-slow and fast corners, and each routed netlist is proved equal to its RTL.
+This is release 1.0 with the trigger-primitive link, the fine time stamps
+and automatic gain selection added. Both tops were laid out at full size on
+ASAP7 with the fine time stamps, with every net routed, no router DRC
+violation and no negative setup or hold slack at the slow and fast corners,
+and each routed netlist proved equal to its RTL. Automatic gain selection
+has not yet been synthesized or laid out (see Known issues).
 
 Continuous build (`gr_cont_top`):
 
@@ -111,6 +115,16 @@ Train build (`gr_train_top`):
   interpolator mode the time run is skipped and a column is drained only
   after its bunch is complete. A missing stamp reads 0x800 and flags the
   event, and lock losses and lost stamps are counted.
+- Automatic gain selection in both builds: `GAIN_CTRL`, carried with each
+  event, selects EXTERNAL (the analog half's gain, as before), AUTO, HIGH or
+  LOW. In the three dual modes both charge samples of a cell are converted
+  in one charge run (`o_rd_dual`, `i_cmp_low`), and the drain picks the
+  gain of each channel: AUTO takes the low gain when the high-gain
+  comparator timed out or its code reached the switch level. The frame and
+  the train map keep their sizes, the gain bit names the gain of the code,
+  the column words and the chain's data words carry the mode, pedestals and
+  thresholds follow the picked gain, a statistics run can measure either
+  gain in AUTO, and `CNT_GAIN_LOW` counts the low picks.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side. The events a soft reset loses are counted from the
