@@ -1169,8 +1169,18 @@ addresses no longer reach 0x3C in the continuous build.
    * - ``train_indirect``
      - the indirect window, with the core in reset and a command while busy
      - passes
-   * - ``cont_upset``
-     - single upsets in every triplicated field and shadow
+   * - ``cont_upset``, ``train_upset``
+     - single upsets in every bit of every triplicated register, field and
+       shadow of the build (618 in the continuous build, 617 in the train
+       build, whose core snapshot leaves out ``TIME_SRC``), each copy's
+       width checked against the build's
+     - passes
+   * - ``cont_gain``, ``train_gain``
+     - ``GAIN_CTRL`` in every mode, a boundary inside a write over it, its
+       reserved bits reading 0, the mode and level in the core snapshot
+       checked every bunch clock, and ``CNT_GAIN_LOW`` at up to 10 (train
+       77) counts per bunch clock up to saturation, cleared by either byte,
+       through both soft resets and in traffic
      - passes
    * - ``cont_random_start``, ``train_random_start``
      - every test from a random register state
@@ -1187,8 +1197,9 @@ addresses no longer reach 0x3C in the continuous build.
      - passes
 
 Every run also passes in Verilator. The upset test reaches the register
-fields by their index in ``gr_cfg_regs``, so it covers ``FINE_CTRL`` through
-the core snapshot only.
+fields by their index in ``gr_cfg_regs`` and ``GAIN_CTRL`` through its own
+triplicated register, so it covers ``FINE_CTRL`` through the core snapshot
+only.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1295,7 +1306,11 @@ in the cycle that may be ``F + 1`` after a lock fall, an edge latched from a
 lock rise to the sixth rising core edge after it (the fifth after a core
 soft reset), a placement that a reset may cut off, and a candidate whose
 reference or message may arrive after the placement. Stamps are compared
-exactly. The DLL skew stays within the limit of 6 units in every run.
+exactly. The DLL skew stays within the limit of 6 units in every run. The
+32 taps are unequal: each run draws their offsets once from its seed, each
+within one unit of its place and later than the tap before, and the model
+decodes with the same taps. Every decoded time must also lie within one
+unit of the phase that equal taps would give, or two with a bubble.
 
 .. list-table::
    :header-rows: 1
@@ -1357,9 +1372,9 @@ cycles after the register's select. Every run prints its worst
 edge to write and its worst read age. A run without a lock loss or a core
 soft reset fails when a write matches no hit.
 
-Run the two runs that load the store port most and compare their figures
-with the bounds of 320 cycles from an edge to its write and 480 cycles of
-read age:
+Run the two unit runs that load the store port most, and the top-level run
+``fine_contention``, and compare their figures with the bounds of 320
+cycles from an edge to its write and 480 cycles of read age:
 
 .. code-block:: text
 
@@ -1417,8 +1432,9 @@ Interpolator model
 ``tb_fine`` holds the 64 hit registers and the reference register. A hit
 register latches at the rising edge of its ``i_disc`` bit, and the reference
 register at each rising bunch edge plus the reference skew. A register
-latches the 32 taps of a DLL of equal taps, locked to the core clock with
-tap 0 offset by the DLL skew, and both count pins as they stand at the
+latches the 32 taps of a DLL locked to the core clock, with tap 0 offset by
+the DLL skew and the other taps at the offsets of the ``taps`` line (equal
+taps without it), and both count pins as they stand at the
 edge. It raises its ready line 0.2 to 1.0 ns later, ignores edges while it
 is full, during its clear cycle and for 0.3 ns after it, and drops its
 ready line within 1.0 ns of the edge that starts the clear cycle. The data
@@ -1478,6 +1494,11 @@ lines below. A file without a ``clocks`` line keeps a random core phase, and
      - bunch period, core period, time from the start of bunch 0 to the
        next rising core edge, DLL skew of tap 0 and reference skew, all in
        ps. Bunch 0 only.
+   * - ``taps``
+     - 32 × ``%d``
+     - offset of each DLL tap from its place in ps, tap 0 first and 0,
+       each within 81 ps (one unit) and later than the tap before. Bunch 0
+       only. The generator draws them once per case from its seed.
    * - ``lock``
      - ``%f %d``
      - offset, level: ``i_fine_lock`` from the offset on
@@ -1582,6 +1603,14 @@ up. Each one ends by reading the counters,
      - eight bursts of an edge on every channel within the guard of one
        reference edge (128 writes each), split between two columns
      - ``fine_burst``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fine_contention``
+     - four rounds of seven single-column events converted back to back
+       (short ramp counts, latency 50), each followed by a burst on every
+       channel inside the guard while the uplink reads frames from the
+       shared derandomizer port; edge to write at most 260 and read age at
+       most 199 core cycles (``make fine-bounds``)
+     - ``fine_contention``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``fine_clear_edge``
      - a burst on every channel, then a second edge on each channel two to
@@ -1730,8 +1759,9 @@ every bubble next to each transition, patterns with no valid transition,
 the Gray codes, the count choice, exact times for DLL skews up to 7.9
 units, the count extension up to an age of 480 and its alias at 512, the
 guard and range over a whole bunch, a full register, an edge near a clear,
-a lost reference edge, and header 0 bit 27, ``no_stamp`` and the counters of
-a short case.
+a lost reference edge, unequal taps within their limit, a guard stamp
+decoded past 339 through the tap spread (not written, by the candidate
+rule), and header 0 bit 27, ``no_stamp`` and the counters of a short case.
 
 
 Loss target and conversion time
@@ -2610,7 +2640,7 @@ assertions and their helper logic. Any other line left out is listed in
 
 .. code-block:: text
 
-   rtl/core/gr_wilk.sv | default: state_nxt = ST_IDLE; | default arm: state_r steps only between the five named states
+   rtl/core/gr_wilk_run.sv | default: state_nxt = ST_IDLE; | default arm: state_r steps only between the five named states
 
 The middle field is text of the excluded line, so the exclusion follows the
 line when the file is edited. When the text occurs more than once, name a
@@ -2780,3 +2810,194 @@ loaded at the rise of start-acquisition, which a chip takes only in IDLE or
 DONE, once the previous train has been converted and read out. No event is
 in flight then, so ``resolution_next_train`` checks instead that the next
 train converts at the new resolution.
+
+
+Automatic gain selection at the top
+-----------------------------------
+
+The gain runs drive ``gr_cont_top`` with a high-gain and a low-gain sample in
+every capture and compare every frame, counter and pin with the model, which
+applies the rules of "Automatic gain selection" in ``doc/interface.rst``.
+Generate the cases and run them with:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_gain_cases.py --out dv/tests/cases --model-out build/model
+   make test-unit UNIT=cont_top RUNS=gain_switch,gain_modes
+
+Dual samples
+~~~~~~~~~~~~
+
+Two stimulus lines give both samples of a channel. Their fields are read as
+for ``amem``, with the low-gain sample and its delay after the high-gain
+sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Keyword
+     - Fields (``$sscanf``)
+     - Meaning
+   * - ``amdualdef``
+     - ``%d %f %f %f %f %f %f``
+     - channel, high-gain sample, its delay, low-gain sample, its delay, time,
+       time delay: the values stored in every capture from this bunch on
+   * - ``amdual``
+     - ``%d %f %f %f %f %f %f``
+     - as ``amdualdef``, for the capture of this bunch only
+
+An ``amem`` or ``amdef`` line stores its charge and delay as both samples,
+so the runs without the new lines see no change. ``tb_amem`` also keeps the
+``i_gain`` bits of each capture. ``tb_cmp`` reads ``o_rd_dual`` at each ramp
+start. While it is 1, ``i_cmp`` fires from the high-gain sample and
+``i_cmp_low`` from the low-gain sample, each at ``v + d`` core periods with
+its own delay, as under `Analog memory and comparators`_. A negative sample
+is stuck, a sample of 4096 or more never fires, and ``i_cmp_low`` falls in
+the ramp reset. While ``o_rd_dual`` is 0, ``i_cmp`` compares the sample of
+the captured gain bit (the high-gain sample for a 1) or the time, and
+``i_cmp_low`` takes a new random level every 0.7 to 9 ns, which the chip must
+ignore. The train testbench uses the same two models.
+
+``columns.txt`` has a fourth field, the ``MODE`` of the column's CONFIG
+entry. Every run fails when ``o_rd_dual`` changes while ``o_ramp_reset`` is
+low, when it is 1 between ``i_rst_n`` and the first ramp reset, or when at a
+ramp start it is not 1 for the charge run of a column in AUTO, HIGH or LOW
+and 0 for every other run. The frames are compared as under `Comparing
+frames`_, so the gain bit of each channel word must equal the model's pick and
+its code must lie within one LSB of the picked gain's sample.
+
+Front end of the generator
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gen_gain_cases.py`` draws for each channel a high-gain pedestal of 160 to
+320 LSB, a low-gain pedestal of 80 to 200 LSB and a gain ratio of 6 to 12,
+and lists them in the header of the stimulus file. Each hit has a charge,
+from which it computes the low-gain sample (pedestal plus charge) and the
+high-gain sample (pedestal plus ratio times charge). A sample is written at
+the nearest value whose code is exact at every resolution (see
+``stored_value`` in ``gr_stim.py``), a code next to ``SWITCH`` at the value
+whose code is exact at the column's resolution, and a sample from 4,064 LSB
+on as one that never fires. The model's pick is therefore exact, also within
+one LSB of ``SWITCH``, and no run has to accept either pick.
+
+The model counts ``CNT_GAIN_LOW`` when it builds the event, as the fault
+counters. The generator fails a case whose soft-reset window holds a column
+that picks the low gain, because such a count depends on when the reset
+lands. Status bit 9 of a statistics run clears at the next start, as bit 3
+does.
+
+Runs
+~~~~
+
+Each run has its own seed in ``dv/units/cont_top/tests.txt``, and each
+reads ``CNT_GAIN_LOW`` at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - What it covers
+   * - ``gain_switch``
+     - AUTO at 8 to 12 bits with ``SWITCH`` on the 8-bit step (0xA00) and off
+       it (0xA05), four channels each at the code one below the level, at it
+       (or the first code above it) and one above, the other channels spanning
+       both gains
+   * - ``gain_overflow``
+     - AUTO with the reset ``SWITCH``, high-gain overflows with the low gain
+       in range (no fault) and overflows of both gains (``conv_timeout``),
+       then ``SWITCH`` 0xFFF above the full-scale code at 10 bits and equal to
+       it at 12 bits, with codes two below full scale picked high
+   * - ``gain_cmp_faults``
+     - a stuck comparator and one that never fires on each gain and on both,
+       in AUTO, HIGH and LOW, then ``SWITCH`` 0, which picks the low gain for
+       a stuck high gain as well; the fault counters count columns
+   * - ``gain_modes``
+     - the same charges in EXTERNAL (with ``i_gain`` choosing the sample),
+       AUTO, HIGH and LOW, ``GAIN_CTRL`` written with bits 3:2 set and read
+       back
+   * - ``gain_random``
+     - random hits in AUTO at 10 bits, window 1, with charges spanning both
+       gains and channel defaults moved in traffic
+   * - ``gain_mode_change``
+     - the mode changed at RESYNCs with events queued on both sides, alone and
+       with the resolution at the same boundary, each event converted with
+       its own CONFIG entry
+   * - ``gain_stats``
+     - a low-gain and a high-gain statistics run in AUTO, where pedestal
+       events pick the high gain, then subtraction of both gains with the
+       measured pedestals and picks on both sides
+   * - ``gain_stats_abort``
+     - a run that a RESYNC repeating AUTO leaves going, a run aborted by AUTO
+       to EXTERNAL at an unchanged resolution (bit 9), one aborted by a mode
+       and a resolution change at one boundary (bits 3 and 9), and one
+       aborted by HIGH to LOW
+   * - ``gain_suppression``
+     - AUTO with subtraction and suppression of both gains, thresholds that
+       differ per channel and gain, each channel below and above the
+       threshold of the gain it picks, and a stale high-gain entry that flags
+       only the events that pick it
+   * - ``gain_sreset_bunch``, ``gain_sreset_core``
+     - each soft reset in AUTO with hits up to the write (for the core, a
+       column in conversion), an accept and a hit in the first bunch after
+       the handshake, ``GAIN_CTRL`` read as soon as the bus is free, and the
+       first event after the reset converted in AUTO with both gains picked
+   * - ``gain_interp``
+     - AUTO with the interpolator as the time source, random hits with
+       bubbles and charges spanning both gains
+
+Cover points
+~~~~~~~~~~~~
+
+``tb_cover_cont`` counts these from the entries that leave ``gr_wilk`` and
+from the comparator pins, and ``tb_cont_top`` counts the statistics points
+from the status reads it has checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Counted when
+     - Reached by
+   * - ``gain_external_columns`` to ``gain_low_columns``
+     - a column leaves ``gr_wilk`` in that mode
+     - ``gain_modes``, ``gain_cmp_faults``
+   * - ``gain_below_switch_8`` to ``_12``
+     - AUTO picks the high gain for a high-gain code one LSB or less below
+       ``SWITCH`` at that resolution
+     - ``gain_switch``
+   * - ``gain_at_switch_8`` to ``_12``
+     - AUTO picks the low gain for a high-gain code at ``SWITCH`` or less than
+       one LSB above it
+     - ``gain_switch``
+   * - ``gain_high_timeout_low``
+     - AUTO picks the low gain for a high-gain timeout, the low gain in range
+     - ``gain_overflow``, ``gain_random``
+   * - ``gain_both_timeout``
+     - AUTO picks the low gain with both comparators timed out
+     - ``gain_overflow``, ``gain_cmp_faults``
+   * - ``gain_stuck_high``, ``gain_stuck_low``
+     - a comparator of that gain is high when a dual ramp starts
+     - ``gain_cmp_faults``
+   * - ``gain_stats_auto_low``, ``gain_stats_auto_high``
+     - a status read shows a statistics run of that gain started in AUTO
+       done without an abort
+     - ``gain_stats``, ``gain_stats_abort``
+   * - ``gain_stats_mode_abort``
+     - a status read shows an abort with bit 9
+     - ``gain_stats_abort``
+   * - ``gain_mode_in_flight``
+     - a load changes the mode while the accept queue holds an entry or a
+       column is in the core
+     - ``gain_mode_change``
+
+Model self-tests
+~~~~~~~~~~~~~~~~
+
+``test_model.py`` checks the pick and the flags of each mode, the reset and
+the read-zero bits of ``GAIN_CTRL``, the picks, mode field and
+``CNT_GAIN_LOW`` of an AUTO frame with a masked and a suppressed channel,
+HIGH and LOW adding no count, the mode of an event accepted before a change,
+the statistics samples of each mode, and the aborts by a mode change.

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import random
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -38,8 +39,16 @@ ACCEPT_SPACING = 90
 # Pulse edges stay this far from a bunch edge, where the discriminator flops would take either bunch
 FLOP_MARGIN_PS = 60
 
+# Bunches from a burst's first edge to its last write at the bound of 320 core cycles
+BURST_WRITE_BUNCHES = 34
+
 # Warning of the model for an edge within 1 ns of a bunch edge
 NEAR_EDGE = "pulse edge within 1 ns of a bunch edge"
+
+# Largest offset of a DLL tap from its place among equal taps, within one unit (81.4 ps), and the least
+# delay between two taps
+TAP_OFFSET_PS = 81
+TAP_STEP_PS = 4
 
 
 def case(seed):
@@ -62,6 +71,11 @@ class Interpolator:
         self.dll = rng.randint(-int(6 * UNIT_PS), int(6 * UNIT_PS))
         self.skew = skew if skew is not None else rng.choice((-1, 1)) * rng.randint(300, 1850)
         self.writer.clocks(self.core_phase, self.dll, self.skew)
+
+        # Draw the taps from a generator of their own, seeded from the state of the case's generator without
+        # drawing from it, so that the taps change no other line of a case
+        self.tap_offsets = draw_tap_offsets(random.Random(repr(rng.getstate())))
+        self.writer.add(0, "taps " + " ".join(str(offset) for offset in self.tap_offsets))
         self.free_from = {}
         self.edges = 0
         self.near = 0
@@ -142,6 +156,15 @@ class Interpolator:
         scenario = self.scenario
         quiet = scenario.last_activity + 500 + COLUMN_BUNCHES * max(columns, scenario.columns)
         scenario.epilogue(quiet=quiet)
+
+
+def draw_tap_offsets(rng):
+    """Offsets in ps of the DLL taps from equal taps, tap 0 at the DLL skew, each tap later than the one before."""
+    offsets = [0]
+    for _tap in range(1, TAPS):
+        lowest = max(-TAP_OFFSET_PS, offsets[-1] - int(UNIT_PS) + TAP_STEP_PS)
+        offsets.append(rng.randint(lowest, TAP_OFFSET_PS))
+    return offsets
 
 
 def prologue(scenario, latency, settings=(), resolution=8, skew=None):
@@ -456,6 +479,45 @@ def case_fine_tp(scenario):
     return {"frames": accepts, "tp_words": 1000}
 
 
+@case(seed=73)
+def case_fine_contention(scenario):
+    latency = 50
+    rng = scenario.rng
+    settings = [("WINDOW", 1), ("RAMP_RESET", 2), ("RAMP_SETTLE", 1), ("DERAND_HW", 511)]
+    interpolator, start = prologue(scenario, latency, settings)
+    writer = scenario.writer
+    queued = 7
+    rounds = 4
+    bursts = []
+
+    # Give every channel a small charge, so that each charge run ends within a few counts and the drains of the
+    # queued columns follow each other
+    for channel in range(CHANNELS):
+        writer.amdef(start, channel, rng.randint(40, 120), rng.randint(100, 3000))
+
+    # Each round queues single-column events whose conversions run from about 20 bunches before a burst on
+    # every channel inside the guard, so its 128 writes meet drains back to back while the uplink reads out the
+    # first frames. The burst's two columns are accepted after them.
+    burst = start + 200
+    for _round in range(rounds):
+        for index in range(queued):
+            hit_bunch = burst - 74 + 2 * index
+            for channel in interpolator.free_channels(hit_bunch, 2):
+                interpolator.pulse(hit_bunch, channel, rng.randint(1200, 18000), rng.randint(1500, 3000))
+                interpolator.stored(hit_bunch, channel, charge=rng.randint(40, 120))
+            scenario.accept(hit_bunch + latency)
+        for channel in range(CHANNELS):
+            offset = interpolator.near_edge(interpolator.skew, -GUARD + 1, GUARD - 1)
+            hit_bunch = interpolator.pulse(burst - 1, channel, BUNCH_PS + offset, 3000)
+            interpolator.stored(hit_bunch, channel, charge=rng.randint(40, 120))
+        scenario.accept(burst + latency, columns=2)
+        bursts.append(burst)
+        burst += 900
+    interpolator.epilogue()
+    return {"frames": rounds * (queued + 1), "near_edges": interpolator.near, "sending": bursts,
+            "fine": {"stamps": rounds * (CHANNELS + 2 * queued), "no_stamp_frames": (0, 0)}}
+
+
 def tot_edge_clear(interpolator, bunch, offset):
     """A tot pulse starts at the first rising core edge after its offset, so keep the offset off that edge."""
     time = bunch * BUNCH_PS + offset - interpolator.core_phase
@@ -516,6 +578,8 @@ def fine_check(name, expect, ideal, estimate, comparison):
         errors.append("the time source does not change both ways between frames")
     if stamps and not min(stamps) >= -GUARD:
         errors.append(f"stamp {min(stamps)} below the range")
+    if "sending" in expect:
+        errors += sending_checks(expect["sending"], estimate)
     if "tp_words" in expect:
         data = sum(1 for _described, words, _group in ideal.tp.lines.values() if words[0] != 0x8FFFFFFF)
         if data < expect["tp_words"]:
@@ -523,6 +587,18 @@ def fine_check(name, expect, ideal, estimate, comparison):
     summary = (f"{len(stamps)} stamps, {len(alternatives)} open fields, {len(headers)} open headers, "
                f"{flagged} flagged frames")
     return errors, summary
+
+
+def sending_checks(bursts, estimate):
+    """The timing estimate has a frame on the uplink through the writes of every burst."""
+    errors = []
+    spans = [event.sent for event in estimate.events if event.sent]
+    for burst in bursts:
+        idle = [bunch for bunch in range(burst, burst + BURST_WRITE_BUNCHES)
+                if not any(first <= bunch and (last is None or bunch <= last) for first, last in spans)]
+        if idle:
+            errors.append(f"the uplink is idle in {len(idle)} bunches of the burst at bunch {burst}")
+    return errors
 
 
 def main():

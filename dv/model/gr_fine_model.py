@@ -26,6 +26,9 @@ LATCH_AFTER_CLEAR = 300
 DLL_SKEW_UNITS = 8
 REFERENCE_SKEW_UNITS = 24
 
+# A DLL tap lies less than one unit from its place among equal taps
+TAP_SPREAD_UNITS = 1
+
 # Read age that the design asserts, in core cycles
 AGE_MAX = 480
 
@@ -82,12 +85,30 @@ def clean_taps(phase):
     return taps
 
 
-def flipped_taps(phase, flips):
-    """Clean taps with the taps phase + j flipped for every bit j of flips."""
-    taps = clean_taps(phase)
+def rotated_flips(phase, flips):
+    """Flips given relative to a phase, bit j for tap phase + j, as a mask of taps."""
+    mask = 0
     for offset in range(TAPS):
         if (flips >> offset) & 1:
-            taps ^= 1 << ((phase + offset) % TAPS)
+            mask |= 1 << ((phase + offset) % TAPS)
+    return mask
+
+
+def flipped_taps(phase, flips):
+    """Clean taps with the taps phase + j flipped for every bit j of flips."""
+    return clean_taps(phase) ^ rotated_flips(phase, flips)
+
+
+def dll_taps(since_ps, core_ps, offsets):
+    """Taps of a DLL whose tap k lies offsets[k] ps from k/32 of a period, latched since_ps after tap 0 rose.
+
+    Tap k is 1 while less than half a period has passed since it rose. The sums are scaled by 32 to stay whole.
+    """
+    taps = 0
+    for tap in range(TAPS):
+        since_tap = (TAPS * since_ps - tap * core_ps - TAPS * offsets[tap]) % (TAPS * core_ps)
+        if since_tap < TAPS * core_ps // 2:
+            taps |= 1 << tap
     return taps
 
 
@@ -134,7 +155,8 @@ def signed_stamp(field):
 class Clocks:
     """Bunch clock, core clock and DLL, with times in ps from the edge that starts bunch 0."""
 
-    def __init__(self, bunch_ps=BUNCH_PS, core_ps=CORE_PS, core_phase_ps=0, dll_phase_ps=0, skew_ps=0, skews=()):
+    def __init__(self, bunch_ps=BUNCH_PS, core_ps=CORE_PS, core_phase_ps=0, dll_phase_ps=0, skew_ps=0, skews=(),
+                 tap_offsets=None):
         self.bunch_ps = bunch_ps
         self.core_ps = core_ps
         self.core_phase_ps = core_phase_ps
@@ -142,6 +164,7 @@ class Clocks:
         self.skew_ps = skew_ps
         self.skew_changes = sorted(skews)
         self.skew_bunches = [bunch for bunch, _skew in self.skew_changes]
+        self.tap_offsets = tuple(tap_offsets) if tap_offsets is not None else (0,) * TAPS
 
     def check(self):
         if self.bunch_ps != BUNCH_PS:
@@ -155,6 +178,17 @@ class Clocks:
         for skew in [self.skew_ps] + [value for _bunch, value in self.skew_changes]:
             if abs(skew) * TAPS >= REFERENCE_SKEW_UNITS * self.core_ps:
                 raise FineError(f"reference skew {skew} ps is not within {REFERENCE_SKEW_UNITS} units")
+        offsets = self.tap_offsets
+        if len(offsets) != TAPS or offsets[0] != 0:
+            raise FineError(f"{len(offsets)} tap offsets, expected {TAPS} with tap 0 at the DLL skew")
+        for tap, offset in enumerate(offsets):
+            if abs(offset) * TAPS >= TAP_SPREAD_UNITS * self.core_ps:
+                raise FineError(f"tap {tap} lies {offset} ps from its place, not within {TAP_SPREAD_UNITS} unit")
+            if tap and TAPS * (offset - offsets[tap - 1]) <= -self.core_ps:
+                raise FineError(f"tap {tap} rises no later than tap {tap - 1}")
+
+    def unequal(self):
+        return any(self.tap_offsets)
 
     def rise_index(self, time):
         """Number of the last rising core edge at or before the time."""
@@ -178,7 +212,8 @@ class Clocks:
 
     def latch(self, time, flips=0):
         """Taps and both Gray counts that a register latched at this time holds."""
-        taps = flipped_taps(self.phase(time), flips)
+        since = (time - self.core_phase_ps - self.dll_phase_ps) % self.core_ps
+        taps = dll_taps(since, self.core_ps, self.tap_offsets) ^ rotated_flips(self.phase(time), flips)
         rise = gray(self.rise_index(time) % COUNT_MOD)
         fall = gray(self.fall_index(time) % COUNT_MOD)
         return taps, rise, fall
@@ -242,7 +277,11 @@ class FineModel:
 
     def __init__(self, stim):
         self.stim = stim
-        self.clocks = Clocks(*stim.fine_clocks, skews=stim.fine_skews) if stim.fine_clocks else None
+        self.clocks = None
+        if stim.fine_taps is not None and not stim.fine_clocks:
+            raise FineError("a taps line needs the clocks line")
+        if stim.fine_clocks:
+            self.clocks = Clocks(*stim.fine_clocks, skews=stim.fine_skews, tap_offsets=stim.fine_taps)
         self.notes = []
         self.edges = [[] for _ in range(CHANNELS)]
         self.references = {}
@@ -452,8 +491,12 @@ class FineModel:
             self.bad_taps[1] += 1
             self.totals["hits with a bad tap pattern"] += 1
             return
-        if abs(edge.value - clocks.units(edge.time)) > 1:
-            raise FineError(f"line {edge.line}: decoded time {edge.value} far from {clocks.units(edge.time)}")
+
+        # A bubble and the tap spread can each move the decoded time by one unit
+        spread = max(1, bool(edge.flips) + clocks.unequal())
+        if abs(edge.value - clocks.units(edge.time)) > spread:
+            raise FineError(f"line {edge.line}: decoded time {edge.value} more than {spread} units from "
+                            f"{clocks.units(edge.time)}")
         edge.bunches = self.candidates(edge.value)
         if not edge.bunches:
             raise FineError(f"line {edge.line}: edge before the first reference")
@@ -469,8 +512,12 @@ class FineModel:
             if state == "no" or reference is None:
                 continue
             stamp = edge.value - reference
+
+            # Two reference times decoded apart by the tap spread and bubbles can put a guard stamp just past 339
             if not STAMP_MIN <= stamp <= STAMP_MAX:
-                raise FineError(f"line {edge.line}: stamp {stamp} for bunch {bunch} out of range")
+                states[-1] = "no"
+                self.totals["guard stamps out of range"] += 1
+                continue
             edge.writes[bunch] = (stamp, read and references and state == "yes")
 
         # No bunch known: counted for certain only when the edge is read and every candidate is unknown
@@ -543,6 +590,7 @@ class FineModel:
         lines.append(f"fine clocks core {clocks.core_ps} ps phase {clocks.core_phase_ps} ps "
                      f"dll {clocks.dll_phase_ps} ps "
                      f"skew {clocks.skew_ps} ps")
+        lines.append("fine taps " + " ".join(str(offset) for offset in clocks.tap_offsets) + " ps")
         outcomes = collections.Counter(edge.outcome for edges in self.edges for edge in edges)
         for name in (LATCHED, MAYBE, IGNORED, DISCARDED):
             lines.append(f"fine edges {name} {outcomes[name]}")

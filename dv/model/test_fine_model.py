@@ -9,7 +9,7 @@ import unittest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gr_fine_model  # noqa: E402
-from gen_fine_cases import BAD_PATTERN, FALL_BUBBLES, RISE_BUBBLES  # noqa: E402
+from gen_fine_cases import BAD_PATTERN, FALL_BUBBLES, RISE_BUBBLES, TAP_OFFSET_PS, draw_tap_offsets  # noqa: E402
 from gr_fine_model import (  # noqa: E402
     CORE_PS,
     GUARD,
@@ -18,9 +18,11 @@ from gr_fine_model import (  # noqa: E402
     STAMP_MIN,
     TAPS,
     Clocks,
+    FineError,
     choose_count,
     clean_taps,
     decode_taps,
+    dll_taps,
     extend_count,
     flipped_taps,
     gray,
@@ -83,6 +85,46 @@ class TapTest(unittest.TestCase):
             self.assertIsNone(decode_taps(flipped_taps(phase, BAD_PATTERN)))
         for taps in (0, 0xFFFFFFFF, 0x55555555, 0x0000000F, 0x00FF00FF):
             self.assertIsNone(decode_taps(taps), hex(taps))
+
+
+class DllTest(unittest.TestCase):
+    def test_equal_taps(self):
+        print("test: a DLL of equal taps gives the clean pattern of each phase")
+        for since in range(0, CORE_PS, 7):
+            self.assertEqual(dll_taps(since, CORE_PS, (0,) * TAPS), clean_taps(TAPS * since // CORE_PS), since)
+
+    def test_unequal_taps(self):
+        print("test: taps up to one unit apart move the time by one unit, two with a bubble, and stay valid")
+        rng = random.Random(5)
+        worst = [0, 0]
+        for draw in range(24):
+            offsets = draw_tap_offsets(rng)
+            if draw < 2:
+                offsets = [0] + [TAP_OFFSET_PS if draw else -TAP_OFFSET_PS] * (TAPS - 1)
+            clocks = Clocks(core_phase_ps=555, dll_phase_ps=rng.randint(-480, 480), tap_offsets=offsets)
+            clocks.check()
+            for _ in range(300):
+                time = rng.randint(0, 3_000_000)
+                if (time - clocks.core_phase_ps) % (CORE_PS // 2) == 0:
+                    continue
+                exact = clocks.units(time)
+                for flips in (0,) + FALL_BUBBLES + tuple(fall | rise for fall in FALL_BUBBLES for rise in RISE_BUBBLES):
+                    value = clocks.read_time(time, flips)
+                    self.assertIsNotNone(value, (offsets, time, flips))
+                    spread = abs(value - exact)
+                    self.assertLessEqual(spread, 2 if flips else 1, (offsets, time, flips))
+                    worst[bool(flips)] = max(worst[bool(flips)], spread)
+                self.assertIsNone(clocks.read_time(time, BAD_PATTERN))
+        self.assertEqual(worst, [1, 2])
+
+    def test_tap_limits(self):
+        print("test: taps one unit or more from their place, out of order, or tap 0 moved are refused")
+        limit = CORE_PS // TAPS + 1
+        for offsets in ([0, limit] + [0] * 30, [0] * 31 + [-limit], [0, 80, -10] + [0] * 29, [5] + [0] * 31,
+                        [0] * 31):
+            with self.assertRaises(FineError, msg=offsets):
+                Clocks(tap_offsets=offsets).check()
+        Clocks(tap_offsets=[0] + [TAP_OFFSET_PS] * 31).check()
 
 
 class CountTest(unittest.TestCase):
@@ -190,6 +232,30 @@ class PlacementTest(unittest.TestCase):
         self.assertEqual(len(headers), 1)
         self.assertEqual(bounds["CNT_FINE_NO_STAMP"], (0, 1))
 
+
+    def test_guard_stamp_past_the_range(self):
+        print("test: a guard stamp past 339, from references decoded apart, is not written")
+        scenario = fine_scenario(skew=0)
+        bunch = scenario.cursor
+        scenario.writer.reference_flips(bunch, FALL_BUBBLES[0])
+        scenario.writer.reference_flips(bunch + 1, FALL_BUBBLES[1])
+        clocks = Clocks(core_phase_ps=1000)
+        early = clocks.read_time(clocks.reference(bunch), FALL_BUBBLES[0])
+        late = clocks.read_time(clocks.reference(bunch + 1), FALL_BUBBLES[1])
+        offset = next(offset for offset in range(1000, 3000)
+                      if clocks.read_time((bunch + 1) * 25000 + offset) - late == GUARD - 1)
+        self.assertGreater(GUARD - 1 + late - early, STAMP_MAX)
+        hit(scenario, bunch + 1, 7, offset)
+        scenario.accept(bunch + 1 + 10)
+        scenario.epilogue(quiet=scenario.last_activity + 1000)
+        ideal = model_of(scenario)
+        fine = ideal.stim.fine_model()
+        edge = fine.edges[7][0]
+        self.assertEqual(edge.bunches, [bunch, bunch + 1])
+        self.assertEqual(list(edge.writes), [bunch + 1])
+        self.assertEqual(edge.writes[bunch + 1][0], GUARD - 1)
+        self.assertEqual(channel_fields(ideal.events[0])[(bunch + 1, 7)], [GUARD - 1])
+        self.assertEqual(ideal.fine_outputs[3]["CNT_FINE_NO_BUNCH"], (0, 0))
 
     def test_lost_reference(self):
         print("test: a hit whose reference edge was lost finds no bunch unless a neighbour takes it in range")

@@ -39,6 +39,7 @@ module tb_fine
   localparam int LATCH_AFTER_CLEAR = 300;
 
   // Core cycles
+  localparam int EDGE_TO_WRITE_BOUND = 320;
   localparam int HOLDOFF = 5;
   localparam int KNOWN_AFTER = 64;
   localparam int AGE_LIMIT = 512;
@@ -51,6 +52,11 @@ module tb_fine
   int dll_ps = 0;
   int skew_ps = 0;
   longint last_rise_ps = 0;
+  longint first_rise_ps = -1;
+
+  // Offset of each DLL tap from its place among equal taps in ps, tap 0 at the DLL skew
+  int tap_offset_ps[TAPS];
+  bit taps_given = 1'b0;
 
   // Registers: 0 to 63 the hit registers, 64 the reference
   bit latched[FINE_REGS];
@@ -93,6 +99,14 @@ module tb_fine
   // Bunch starts, for the columns of the conversions
   longint bunch_start[int];
   int guard_hits[longint];
+
+  // Latch and clear cycles of every read of a hit register, for the edge to write of its stamps
+  longint latch_cycle[FINE_REGS];
+  longint read_latch_cycle[CHANNELS][$];
+  longint read_clear_cycle[CHANNELS][$];
+  longint worst_read_age = 0;
+  int aged_reads = 0;
+  longint burst_reference_ps[$];
 
   // Counts and cover points
   int latches = 0;
@@ -163,6 +177,41 @@ module tb_fine
     skew_ps = value;
   endfunction
 
+  // Take the tap offsets of a taps line: bunch, keyword and one offset in ps per tap
+  function automatic void set_taps(string text);
+    int values[$];
+    int fields = 0;
+    int start = -1;
+    string listed = "";
+    for (int index = 0; index <= text.len(); index++) begin
+      bit blank = index == text.len() || text[index] inside {" ", "\t", "\n", "\r"};
+      if (!blank && start < 0) start = index;
+      if (blank && start >= 0) begin
+        int value;
+        if (fields >= 2 && $sscanf(text.substr(start, index - 1), "%d", value) == 1) values.push_back(value);
+        fields++;
+        start = -1;
+      end
+    end
+    if (values.size() != TAPS || fields != TAPS + 2 || values[0] != 0) begin
+      error($sformatf("taps line with %0d offsets, tap 0 at %0d ps: '%s'", values.size(), values.size() > 0 ?
+                      values[0] : 0, text));
+      return;
+    end
+
+    // Check that every tap lies within one unit of its place and rises after the one before
+    foreach (values[tap]) begin
+      if (values[tap] * TAPS >= core_ps || -values[tap] * TAPS >= core_ps)
+        error($sformatf("DLL tap %0d lies %0d ps from its place, one unit or more", tap, values[tap]));
+      if (tap > 0 && TAPS * (values[tap] - values[tap-1]) <= -core_ps)
+        error($sformatf("DLL tap %0d rises no later than tap %0d", tap, tap - 1));
+      tap_offset_ps[tap] = values[tap];
+      listed = {listed, $sformatf(" %0d", values[tap])};
+    end
+    taps_given = 1'b1;
+    $display("tb_fine: DLL tap offsets%s ps", listed);
+  endfunction
+
   function automatic void set_reference_flips(logic [31:0] flips);
     reference_flips = flips;
   endfunction
@@ -198,16 +247,30 @@ module tb_fine
     join_none
   endtask
 
-  // Taps of the DLL at a time: clean for the phase, or for a random phase while the DLL drifts
+  // Taps of the DLL at a time, each tap high for half a period from its own delay, or the clean pattern of a
+  // random phase while the DLL drifts. The bubbles are placed against the phase of equal taps.
   function automatic logic [31:0] dll_taps(longint time_ps, logic [31:0] flips);
     longint since_rise = ((time_ps - last_rise_ps - longint'(dll_ps)) % core_ps + core_ps) % core_ps;
     int phase = int'((TAPS * since_rise) / core_ps);
     logic [31:0] taps = '0;
     logic [31:0] moved = '0;
-    if (!lock_level && time_ps >= lock_fall_ps + DRIFT_CYCLES * core_ps) phase = $urandom_range(TAPS - 1);
-    for (int tap = 0; tap < TAPS; tap++) if ((phase - tap + TAPS) % TAPS < TAPS / 2) taps[tap] = 1'b1;
+    if (!lock_level && time_ps >= lock_fall_ps + DRIFT_CYCLES * core_ps) begin
+      phase = $urandom_range(TAPS - 1);
+      for (int tap = 0; tap < TAPS; tap++) if ((phase - tap + TAPS) % TAPS < TAPS / 2) taps[tap] = 1'b1;
+    end else begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        longint since_tap = TAPS * since_rise - longint'(tap) * core_ps - TAPS * longint'(tap_offset_ps[tap]);
+        since_tap = (since_tap % (TAPS * core_ps) + TAPS * core_ps) % (TAPS * core_ps);
+        if (since_tap < TAPS * core_ps / 2) taps[tap] = 1'b1;
+      end
+    end
     for (int offset = 0; offset < TAPS; offset++) moved[(phase+offset)%TAPS] = flips[offset];
     return taps ^ moved;
+  endfunction
+
+  // Core cycle of a time, counted from the first rising core edge; a time on an edge starts its cycle
+  function automatic longint cycle_of(longint time_ps);
+    return (time_ps - first_rise_ps) / core_ps;
   endfunction
 
   // Latch a register at an edge unless it is full, being cleared or within 0.3 ns after its clear
@@ -225,6 +288,7 @@ module tb_fine
     latched[register] = 1'b1;
     latches++;
     latch_ps[register] = time_ps;
+    latch_cycle[register] = cycle_of(time_ps);
     latch_bunch[register] = i_bunch;
     age[register] = 0;
     age_reported[register] = 1'b0;
@@ -253,7 +317,10 @@ module tb_fine
     else if (next_reference_ps - time_ps < core_ps) reference = next_reference_ps;
     if (reference >= 0) begin
       guard_hits[reference] = guard_hits.exists(reference) ? guard_hits[reference] + 1 : 1;
-      if (guard_hits[reference] == CHANNELS) cover_burst_guard++;
+      if (guard_hits[reference] == CHANNELS) begin
+        cover_burst_guard++;
+        burst_reference_ps.push_back(reference);
+      end
     end
     if (i_running && !i_col_sel_en) cover_hit_without_column++;
     if (time_ps - reset_exit_ps <= core_ps) cover_edge_at_reset_exit++;
@@ -274,6 +341,7 @@ module tb_fine
 
   // Clear a register in the cycle that starts at an edge, with its ready line falling within 1 ns
   function automatic void clear(int register, longint edge_ps);
+    if (latched[register] && latch_ps[register] < edge_ps && o_fine_ready[register]) note_read(register, edge_ps);
     if (latched[register] && latch_ps[register] >= edge_ps) begin
       latched[register] = 1'b0;
       cover_edge_in_clear++;
@@ -292,6 +360,20 @@ module tb_fine
     if (id != ready_id[register]) return;
     o_fine_ready[register] = 1'b0;
   endtask
+
+  // Read age of a read that keeps its data, from the latch cycle to three cycles after the select
+  function automatic void note_read(int register, longint clear_ps);
+    longint clear_cycle = cycle_of(clear_ps);
+    longint age;
+    if (register < FINE_REF) begin
+      read_latch_cycle[register].push_back(latch_cycle[register]);
+      read_clear_cycle[register].push_back(clear_cycle);
+    end
+    if (discarding() || !i_checks_on || core_reset) return;
+    aged_reads++;
+    age = clear_cycle + 2 - latch_cycle[register];
+    if (age > worst_read_age) worst_read_age = age;
+  endfunction
 
   // Drive the held data of a register, the last latched values for an empty one
   function automatic void drive_data(int register);
@@ -378,6 +460,7 @@ module tb_fine
     int count;
     edge_ps = now_ps();
     last_rise_ps = edge_ps;
+    if (first_rise_ps < 0) first_rise_ps = edge_ps;
     #1ps;
     cycle++;
     sel = i_fine_sel;
@@ -515,7 +598,62 @@ module tb_fine
              reads, empty_reads);
     $display("tb_fine: stamps %0d exact, %0d within one unit, %0d time fields with alternatives", fine_stamps_exact,
              fine_stamps_near, fine_open_fields);
+`ifndef GR_GATES
+    if (taps_given) measure_writes();
+`endif
   endfunction
+
+`ifndef GR_GATES
+  // Match every stamp write at the store's port to the latest read of its channel before it, and print the
+  // worst edge to write and read age. The cases keep a channel quiet long after a hit, so the match is its hit.
+  function automatic void measure_writes();
+    int next_read[CHANNELS];
+    longint worst_edge_to_write = 0;
+    int matched = 0;
+    int unmatched = 0;
+    foreach (fine_probe_pkg::writes[index]) begin
+      int channel = int'(fine_probe_pkg::writes[index].wr.ch);
+      longint write_cycle = cycle_of(fine_probe_pkg::writes[index].time_ps);
+      while (next_read[channel] < read_clear_cycle[channel].size() &&
+             read_clear_cycle[channel][next_read[channel]] < write_cycle)
+        next_read[channel]++;
+      if (next_read[channel] == 0) begin
+        unmatched++;
+        continue;
+      end
+      matched++;
+      if (write_cycle - read_latch_cycle[channel][next_read[channel]-1] > worst_edge_to_write)
+        worst_edge_to_write = write_cycle - read_latch_cycle[channel][next_read[channel]-1];
+    end
+    $display("tb_fine: %0d stamp writes, %0d matched to a hit read before them, worst edge to write %0d cycles",
+             matched + unmatched, matched, worst_edge_to_write);
+    $display("tb_fine: %0d reads kept, worst read age %0d cycles", aged_reads, worst_read_age);
+    foreach (burst_reference_ps[index]) show_contention(burst_reference_ps[index]);
+    if (matched == 0) return;
+    $display("figure edge_to_write: %0d", worst_edge_to_write);
+    $display("figure read_age: %0d", worst_read_age);
+  endfunction
+
+  function automatic bit in_window(longint time_ps, longint from_ps, longint until_ps);
+    return time_ps >= from_ps && time_ps < until_ps;
+  endfunction
+
+  // Drain requests and waiting writes at the store's port from a burst's reference edge to the bound of its writes
+  function automatic void show_contention(longint reference_ps);
+    longint until_ps = reference_ps + longint'(EDGE_TO_WRITE_BOUND) * core_ps;
+    int drains = 0;
+    int waits = 0;
+    int writes = 0;
+    foreach (fine_probe_pkg::drain_ps[index])
+      drains += int'(in_window(fine_probe_pkg::drain_ps[index], reference_ps, until_ps));
+    foreach (fine_probe_pkg::wait_ps[index])
+      waits += int'(in_window(fine_probe_pkg::wait_ps[index], reference_ps, until_ps));
+    foreach (fine_probe_pkg::writes[index])
+      writes += int'(in_window(fine_probe_pkg::writes[index].time_ps, reference_ps, until_ps));
+    $display("tb_fine: burst at %0d ps, %0d writes, %0d drain requests and %0d waiting writes in the next %0d cycles",
+             reference_ps, writes, drains, waits, EDGE_TO_WRITE_BOUND);
+  endfunction
+`endif
 
   final begin
     $display("  cover fine_full_reg: %0d", cover_full_reg);

@@ -24,6 +24,10 @@ package fine_model_pkg;
   // Bunches judged around a hit, from three before its own
   localparam int JUDGE_SPAN = 6;
 
+  // A DLL tap lies within this many units of its place among equal taps, and this far after the tap before it
+  localparam real TAP_LIMIT = 0.995;
+  localparam real TAP_STEP = 0.05;
+
   typedef enum int {
     SURE_NO,
     SURE_YES,
@@ -54,13 +58,6 @@ package fine_model_pkg;
     longint sure;
     longint unsure;
   } count_range_t;
-
-  // Clean tap pattern of a phase
-  function automatic fine_taps_t tap_pattern(int phase);
-    fine_taps_t taps;
-    for (int k = 0; k < FINE_TAPS; k++) taps[k] = ((phase - k) & 31) < 16;
-    return taps;
-  endfunction
 
   // Rotate a mask given relative to the first 0 tap after the phase
   function automatic fine_taps_t place_flips(fine_taps_t relative, int phase);
@@ -234,6 +231,7 @@ package fine_model_pkg;
 
   class fine_model;
     real phi;
+    real tap_offset[FINE_TAPS];
     longint ref_skew;
     longint bunch_period;
     longint first_edge_ps;
@@ -258,23 +256,53 @@ package fine_model_pkg;
       this.ref_skew = ref_skew;
       this.bunch_period = bunch_period;
       this.first_edge_ps = first_edge_ps;
+      foreach (tap_offset[k]) tap_offset[k] = 0.0;
     endfunction
 
-    // DLL time of an instant, in units, before any bubble
-    function longint ideal_units(longint when);
-      return longint'($floor(real'(when - HALF) / UNIT - phi));
+    // Draw the taps of the run: each within one unit of its place and later than the tap before it
+    function void draw_taps();
+      for (int k = 1; k < FINE_TAPS; k++) begin
+        real lowest;
+        lowest = tap_offset[k-1] - 1.0 + TAP_STEP;
+        if (lowest < -TAP_LIMIT) lowest = -TAP_LIMIT;
+        tap_offset[k] = lowest + (TAP_LIMIT - lowest) * real'($urandom_range(1_000_000)) / 1_000_000.0;
+      end
     endfunction
 
-    // Latch an edge: taps with their flips and the time the decode gives
+    // DLL time of an instant, in units after tap 0 rose, before any bubble
+    function real position_units(longint when);
+      return real'(when - HALF) / UNIT - phi;
+    endfunction
+
+    // Taps at a position: each tap is high for half a period from its own delay
+    function fine_taps_t dll_pattern(real position);
+      fine_taps_t taps;
+      for (int k = 0; k < FINE_TAPS; k++) begin
+        real since;
+        since = position - real'(k) - tap_offset[k];
+        since = since - 32.0 * $floor(since / 32.0);
+        taps[k] = since < 16.0;
+      end
+      return taps;
+    endfunction
+
+    // Units between the decoded time of a latch and the phase of equal taps
+    function int decode_spread(fine_edge e);
+      return e.t_model > e.ideal ? int'(e.t_model - e.ideal) : int'(e.ideal - e.t_model);
+    endfunction
+
+    // Latch an edge: taps with their flips, placed against the phase of equal taps, and the time the decode gives
     function void latch(fine_edge e, fine_taps_t garbage_taps);
       int phase;
       int decoded;
-      e.ideal = ideal_units(e.time_ps);
+      real position;
+      position = position_units(e.time_ps);
+      e.ideal = longint'($floor(position));
       phase = int'(e.ideal & 31);
       if (e.garbage) begin
         e.taps = garbage_taps;
       end else begin
-        e.taps = tap_pattern(phase) ^ place_flips(e.flips, phase);
+        e.taps = dll_pattern(position) ^ place_flips(e.flips, phase);
       end
       e.taps_valid = decode_taps(e.taps, decoded);
       e.t_model = e.ideal - phase + decoded;

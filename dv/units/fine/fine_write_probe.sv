@@ -1,7 +1,5 @@
 // Stamp write probe
 
-`timescale 1ps / 1ps
-
 package fine_probe_pkg;
 
   import gr_pkg::*;
@@ -13,6 +11,10 @@ package fine_probe_pkg;
 
   probe_write_t writes[$];
 
+  // Edges at which the drain asks for the port, and at which a write waits for it
+  longint drain_ps[$];
+  longint wait_ps[$];
+
 endpackage
 
 module fine_write_probe
@@ -22,8 +24,13 @@ module fine_write_probe
     input logic     i_rst_n,
     input logic     i_wr_valid,
     input logic     i_wr_ready,
-    input fine_wr_t i_wr
+    input fine_wr_t i_wr,
+    input logic     i_rd_req_valid
 );
+
+  // Count in ps here alone, because a timescale directive would carry over to the files compiled after this one
+  timeunit 1ps;
+  timeprecision 1ps;
 
   // Record each write at the edge that takes it into the store
   always @(posedge i_clk) begin
@@ -33,14 +40,17 @@ module fine_write_probe
       write.wr = i_wr;
       fine_probe_pkg::writes.push_back(write);
     end
+    if (i_rst_n && i_rd_req_valid) fine_probe_pkg::drain_ps.push_back(longint'($time));
+    if (i_rst_n && i_wr_valid && !i_wr_ready) fine_probe_pkg::wait_ps.push_back(longint'($time));
   end
 
 endmodule
 
 bind gr_fine_store fine_write_probe u_write_probe (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_wr_valid(i_wr_valid),
-    .i_wr_ready(o_wr_ready),
-    .i_wr      (i_wr)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_wr_valid    (i_wr_valid),
+    .i_wr_ready    (o_wr_ready),
+    .i_wr          (i_wr),
+    .i_rd_req_valid(i_rd_req_valid)
 );

@@ -212,6 +212,7 @@ module tb_fine_unit;
   bit locked_timeout_reported;
   longint worst_read_age;
   longint worst_edge_to_write;
+  int worst_spread;
   int writes_matched;
   int writes_unmatched;
   bit drain_trace[$];
@@ -309,6 +310,13 @@ module tb_fine_unit;
 
   function automatic longint ps_of_units(real units);
     return longint'(units * UNIT);
+  endfunction
+
+  function automatic void show_taps();
+    string listed;
+    listed = "";
+    foreach (model.tap_offset[k]) listed = {listed, $sformatf(" %0.2f", model.tap_offset[k])};
+    $display("tb_fine_unit: DLL tap offsets%s units", listed);
   endfunction
 
   function automatic string bunch_name(longint index);
@@ -552,6 +560,16 @@ module tb_fine_unit;
     e.garbage = dll_unsettled(e.time_ps);
     model.latch(e, $urandom);
     e.latch_cycle = cycle_at(e.time_ps);
+
+    // Check the decode against the phase of equal taps: the tap spread and a bubble move it one unit each
+    if (!e.garbage && e.taps_valid && (e.flips == '0 || e.bubble != -1)) begin
+      int spread;
+      spread = model.decode_spread(e);
+      if (spread > worst_spread) worst_spread = spread;
+      if (spread > 1 + int'(e.flips != '0))
+        fail($sformatf("register %0d latched at %0d ps decodes %0d units from the phase of equal taps, taps %h",
+                       r, e.time_ps, spread, e.taps));
+    end
 
     // A latch that meets a count change takes the old or the new code
     if (first_half) begin
@@ -1611,9 +1629,12 @@ module tb_fine_unit;
                 first_edge_ps);
     $display("tb_fine_unit: test %s, DLL skew %0.2f units, reference skew %0d ps, bunch period %0d ps",
              test_name, model.phi, model.ref_skew, bunch_period);
+    model.draw_taps();
+    show_taps();
 
     // Pins and state
     errors = 0;
+    worst_spread = 0;
     rst_n = 1'b0;
     reset_hold = 8;
     reset_request = 0;
@@ -1784,7 +1805,8 @@ module tb_fine_unit;
     $display("%0d bunches, %0d hits, %0d latched, %0d reads, %0d stamps and %0d empty entries checked, %0d unsure",
              model.bunches.size(), hits_total, hits_latched, model.reads.size(), cover_stamps, cover_empty,
              cover_unsure);
-    $display("worst read age %0d cycles", worst_read_age);
+    $display("worst read age %0d cycles, decoded times at most %0d units from the phase of equal taps", worst_read_age,
+             worst_spread);
 
     // Cover points of the run
     require("stamps read back", cover_stamps);
