@@ -29,7 +29,8 @@ module tb_cfg_env
   localparam int RING = 1 << 17;
   localparam int COPIES = 3;
   localparam int FINE_COUNTS_PER_BUNCH = 10;
-  localparam int COUNTER_SPAN = int'(GR_REG_CNT_FINE_LOCK_LOSS) + 2 - int'(GR_REG_CNT_FCMD_SEC);
+  localparam int GAIN_COUNTS_PER_BUNCH = TRAIN ? 77 : 10;
+  localparam int COUNTER_SPAN = int'(GR_REG_CNT_GAIN_LOW) + 2 - int'(GR_REG_CNT_FCMD_SEC);
   localparam logic [63:0] CHANNEL_MASK = (CHANNELS == 64) ? '1 : ((64'd1 << CHANNELS) - 1);
 
   // ---------------------------------------------------------------------------
@@ -54,6 +55,9 @@ module tb_cfg_env
   reg_t map[$];
   int entry_of[256];
   int offset_of[256];
+
+  // Bits of a RW register that are not stored and read 0
+  logic [63:0] read_zero[string] = '{"GAIN_CTRL": 64'h000C};
 
   // Fields checked against their history: the counters and these
   string latched_names[$] = '{
@@ -102,6 +106,7 @@ module tb_cfg_env
   bit cnt_tp_missing = 1'b0;
   bit fine_lock = 1'b0;
   fault_count_t [FCNT_COUNT-1:0] cnt_fine = '0;
+  pulse_count_t cnt_gain_low = '0;
   tp_ctrl_t tp_ctrl;
   bit req_ready = 1'b0;
   bit rsp_valid = 1'b0;
@@ -181,6 +186,7 @@ module tb_cfg_env
       .i_cnt_tp_missing  (cnt_tp_missing),
       .i_status_fine_lock(fine_lock),
       .i_cnt_fine        (cnt_fine),
+      .i_cnt_gain_low    (cnt_gain_low),
       .o_req_valid       (req_valid),
       .i_req_ready       (req_ready),
       .o_req_data        (req_data),
@@ -286,6 +292,11 @@ module tb_cfg_env
   int fine_lock_low_reads = 0;
   int fine_train_zero_reads = 0;
 
+  // Gain selection
+  bit gain_flood = 1'b0;
+  int gain_ctrl_boundaries = 0;
+  int gain_saturated_reads = 0;
+
   // ---------------------------------------------------------------------------
   // Map
 
@@ -330,6 +341,7 @@ module tb_cfg_env
     add(8'h3A, "IND_CMD", 2, 0, ACC_W1S);
     add(8'h3B, "IND_STATUS", 3, 0, ACC_RO);
     if (!TRAIN) add(8'h3C, "FINE_CTRL", 1, 0, ACC_RW);
+    add(8'h3E, "GAIN_CTRL", 16, 64'(GAIN_CTRL_RESET), ACC_RW);
     add(8'h40, "BCID", 12, 0, ACC_RO);
     add(8'h42, "EVENT_COUNT", 24, 0, ACC_RO);
     add(8'h45, "ORBIT", 16, 0, ACC_RO);
@@ -357,6 +369,7 @@ module tb_cfg_env
     if (!TRAIN) add(8'h74, "CNT_FINE_NO_STAMP", 16, 0, ACC_WC);
     if (!TRAIN) add(8'h76, "CNT_FINE_NO_BUNCH", 16, 0, ACC_WC);
     if (!TRAIN) add(8'h78, "CNT_FINE_LOCK_LOSS", 16, 0, ACC_WC);
+    add(8'h7A, "CNT_GAIN_LOW", 16, 0, ACC_WC);
 
     foreach (entry_of[addr]) begin
       entry_of[addr]  = -1;
@@ -386,10 +399,12 @@ module tb_cfg_env
 
   function automatic logic [7:0] byte_mask(int entry, int offset);
     int bits;
+    logic [7:0] unstored;
     bits = map[entry].bits - 8 * offset;
-    if (bits >= 8) return 8'hFF;
+    unstored = read_zero.exists(map[entry].name) ? read_zero[map[entry].name][8*offset+:8] : 8'h00;
+    if (bits >= 8) return ~unstored;
     if (bits <= 0) return 8'h00;
-    return 8'((1 << bits) - 1);
+    return 8'((1 << bits) - 1) & ~unstored;
   endfunction
 
   function automatic int find(string name);
@@ -478,6 +493,7 @@ module tb_cfg_env
     longint resolution;
     longint limit;
     logic [3:0] pedestal;
+    logic [15:0] gain;
     value = '0;
     value.ch_mask = field("CH_MASK") & CHANNEL_MASK;
     resolution = longint'(field("RESOLUTION"));
@@ -495,6 +511,9 @@ module tb_cfg_env
     value.trunc_limit = wcnt_t'(limit);
     value.derand_high_water = wcnt_t'(field("DERAND_HW"));
     value.time_src = TRAIN ? TIME_SRC_WILK : time_src_e'(field("FINE_CTRL") & 1);
+    gain = 16'(field("GAIN_CTRL"));
+    value.gain_mode = gain_mode_e'(gain[GAIN_CTRL_MODE_LSB+:2]);
+    value.gain_switch = code_t'(gain[GAIN_CTRL_SWITCH_LSB+:12]);
     return value;
   endfunction
 
@@ -534,6 +553,13 @@ module tb_cfg_env
     return fault_count_t'(1);
   endfunction
 
+  // Draw a low-gain count, up to one per core cycle of a bunch
+  function automatic pulse_count_t gain_step();
+    if ($urandom_range(0, 99) >= pulse_pct) return '0;
+    if ($urandom_range(0, 9) == 0) return pulse_count_t'($urandom_range(2, GAIN_COUNTS_PER_BUNCH));
+    return pulse_count_t'(1);
+  endfunction
+
   // Draw a column fault count, now and then several columns in one bunch
   function automatic fault_count_t fault_step();
     if ($urandom_range(0, 99) >= pulse_pct) return '0;
@@ -554,6 +580,7 @@ module tb_cfg_env
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '1;
       {cnt_tp_lost, cnt_tp_missing} = '1;
       cnt_fine = {FCNT_COUNT{fault_count_t'(FINE_COUNTS_PER_BUNCH)}};
+      cnt_gain_low = pulse_count_t'(GAIN_COUNTS_PER_BUNCH);
       cnt_automask_n = 7'(CHANNELS);
       cnt_lost_valid = 1'b1;
       cnt_lost_count = 16'hFFFF;
@@ -573,6 +600,7 @@ module tb_cfg_env
       cnt_tp_lost = fault_step();
       cnt_tp_missing = $urandom_range(0, 99) < pulse_pct;
       foreach (cnt_fine[index]) cnt_fine[index] = fine_step();
+      cnt_gain_low = gain_step();
       if ($urandom_range(0, 99) < 3) fine_lock = !fine_lock;
       cnt_automask_n = ($urandom_range(0, 99) < 5) ? 7'($urandom_range(1, CHANNELS)) : '0;
       cnt_lost_valid = $urandom_range(0, 99) < 3;
@@ -590,11 +618,13 @@ module tb_cfg_env
       {cnt_frame, cnt_ped_stale, cnt_dropped_hits} = '0;
       {cnt_tp_lost, cnt_tp_missing} = '0;
       cnt_fine = '0;
+      cnt_gain_low = '0;
       cnt_automask_n = '0;
       cnt_lost_valid = 1'b0;
       cnt_lost_count = 16'($urandom);
     end
     if (fine_flood) cnt_fine = {FCNT_COUNT{fault_count_t'(FINE_COUNTS_PER_BUNCH)}};
+    if (gain_flood) cnt_gain_low = pulse_count_t'(GAIN_COUNTS_PER_BUNCH);
     if (lock_churn && $urandom_range(0, 99) < 20) fine_lock = !fine_lock;
     automask = (automask | new_masks | automask_set) & ~automask_clear_seen;
     automask_set = '0;
@@ -631,6 +661,7 @@ module tb_cfg_env
         64'(cnt_fine[FCNT_LOCK_LOSS])
       };
     end
+    step.push_back(64'(cnt_gain_low));
     foreach (counter_entries[index]) begin
       int slot;
       slot = latched_slot[counter_entries[index]];
@@ -663,6 +694,9 @@ module tb_cfg_env
               "shadows loaded inside an I2C transaction");
         bx_expected = expected_bx();
         if (expected_core().time_src != core_expected.time_src) fine_ctrl_boundaries++;
+        if (expected_core().gain_mode != core_expected.gain_mode ||
+            expected_core().gain_switch != core_expected.gain_switch)
+          gain_ctrl_boundaries++;
         core_expected = expected_core();
         tp_expected = expected_tp();
         boundary_owed = 1'b0;
@@ -1104,9 +1138,13 @@ module tb_cfg_env
   // Upsets, forced into one copy of a triplicated register
 
   localparam int FIELDS = 22;
-  localparam int UPSET_TARGETS = FIELDS + 3;
+  localparam int GAIN_FIELD = FIELDS;
+  localparam int BX_SHADOW = FIELDS + 1;
+  localparam int CORE_SHADOW = FIELDS + 2;
+  localparam int CTRL_COPY = FIELDS + 3;
+  localparam int UPSET_TARGETS = FIELDS + 4;
 
-  // The register file's fields in its own order, then the two shadows and CTRL as applied
+  // The register file's fields in its own order, GAIN_CTRL, then the two shadows and CTRL as applied
   localparam string TARGET_NAME[UPSET_TARGETS] = '{
       "CTRL",
       "LATENCY",
@@ -1130,6 +1168,7 @@ module tb_cfg_env
       "HOLD_LIMIT",
       "IND_ADDR",
       "IND_DATA",
+      "GAIN_CTRL",
       "bunch shadows",
       "core snapshot",
       "CTRL applied"
@@ -1160,36 +1199,52 @@ module tb_cfg_env
   end
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_upset_shadow
-    assign copy_view[FIELDS][copy] = 256'(u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r);
-    assign copy_view[FIELDS+1][copy] = 256'(u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r);
-    assign copy_view[FIELDS+2][copy] = 256'(u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r);
+    assign copy_view[GAIN_FIELD][copy] = 256'(u_dut.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r);
+    assign copy_view[BX_SHADOW][copy] = 256'(u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r);
+    assign copy_view[CORE_SHADOW][copy] = 256'(u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r);
+    assign copy_view[CTRL_COPY][copy] = 256'(u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r);
     always @(upset_go) begin
       if (upset_copy == copy) begin
         logic [255:0] value;
         value = copy_view[upset_target][copy];
         value[upset_bit] = !value[upset_bit];
         case (upset_target)
-          FIELDS: force u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r = value;
-          FIELDS + 1: force u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r = value;
-          FIELDS + 2: force u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r = value;
+          GAIN_FIELD: force u_dut.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r = value;
+          BX_SHADOW: force u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r = value;
+          CORE_SHADOW: force u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r = value;
+          CTRL_COPY: force u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r = value;
           default: ;
         endcase
         #1;
         case (upset_target)
-          FIELDS: release u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r;
-          FIELDS + 1: release u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r;
-          FIELDS + 2: release u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r;
+          GAIN_FIELD: release u_dut.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r;
+          BX_SHADOW: release u_dut.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r;
+          CORE_SHADOW: release u_dut.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r;
+          CTRL_COPY: release u_dut.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r;
           default: ;
         endcase
       end
     end
   end
 
+  // Take the width of each copy from the build, because the train build leaves TIME_SRC out of the core snapshot
   initial begin
-    copy_width[FIELDS] = $bits(bx_cfg_t);
-    copy_width[FIELDS+1] = $bits(core_cfg_t);
-    copy_width[FIELDS+2] = 3;
+    copy_width[GAIN_FIELD] = $bits(u_dut.u_regs.u_gain_field.g_copy[0].u_copy.copy_r);
+    copy_width[BX_SHADOW] = $bits(u_dut.u_regs.u_bx_shadow.g_copy[0].u_copy.copy_r);
+    copy_width[CORE_SHADOW] = $bits(u_dut.u_regs.u_core_shadow.g_copy[0].u_copy.copy_r);
+    copy_width[CTRL_COPY] = $bits(u_dut.u_regs.u_ctrl_applied.g_copy[0].u_copy.copy_r);
   end
+
+  // Width each copy must have to hold its register or every bit its outputs can take
+  function automatic int required_width(int target);
+    case (target)
+      GAIN_FIELD: return 14;
+      BX_SHADOW: return $bits(bx_cfg_t);
+      CORE_SHADOW: return $bits(core_cfg_t) - (TRAIN ? $bits(time_src_e) : 0);
+      CTRL_COPY: return 3;
+      default: return copy_width[target];
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -1481,28 +1536,41 @@ module tb_cfg_env
   endtask
 
   task automatic test_upset();
+    int upsets;
     test_name = "upset";
-    for (int round = 0; round < 3; round++) begin
-      for (int target = 0; target < UPSET_TARGETS; target++) begin
+    upsets = 0;
+    for (int target = FIELDS; target < UPSET_TARGETS; target++) begin
+      check(copy_width[target] == required_width(target),
+            $sformatf("%s copies hold %0d bits, expected %0d", TARGET_NAME[target], copy_width[target],
+                      required_width(target)));
+    end
+
+    // Upset every bit of every triplicated register once, in a copy drawn at random
+    for (int target = 0; target < UPSET_TARGETS; target++) begin
+      $display("[%0t] upset: %s, %0d bits in each copy", $realtime, TARGET_NAME[target], copy_width[target]);
+      for (int bit_index = 0; bit_index < copy_width[target]; bit_index++) begin
         bx_cfg_t bx_before;
         core_cfg_t core_before;
         direct_cfg_t direct_before;
+        tp_ctrl_t tp_before;
         logic [255:0] voted;
         int other;
         upset_target = target;
         upset_copy = $urandom_range(0, COPIES - 1);
-        upset_bit = $urandom_range(0, copy_width[target] - 1);
+        upset_bit = bit_index;
         other = (upset_copy + 1) % COPIES;
         @(negedge clk);
         voted = copy_view[target][other];
         bx_before = bx_cfg;
         core_before = core_cfg;
         direct_before = direct;
+        tp_before = tp_ctrl;
         ->upset_go;
         #2;
-        check(copy_view[target][upset_copy] != voted, $sformatf("%s copy %0d: upset did not land",
-                                                               TARGET_NAME[target], upset_copy));
-        check(bx_cfg == bx_before && core_cfg == core_before && direct == direct_before,
+        upsets++;
+        check(copy_view[target][upset_copy] != voted, $sformatf("%s copy %0d bit %0d: upset did not land",
+                                                               TARGET_NAME[target], upset_copy, upset_bit));
+        check(bx_cfg == bx_before && core_cfg == core_before && direct == direct_before && tp_ctrl == tp_before,
               $sformatf("%s copy %0d bit %0d: upset reached an output", TARGET_NAME[target], upset_copy, upset_bit));
         @(posedge clk);
         #1;
@@ -1511,7 +1579,7 @@ module tb_cfg_env
                         upset_bit));
       end
     end
-    $display("[%0t] upset: %0d upsets, each corrected at the next edge", $realtime, 3 * UPSET_TARGETS);
+    $display("[%0t] upset: %0d upsets, each corrected at the next edge", $realtime, upsets);
     begin
       logic [7:0] data[$];
       reg_read(8'h00, 8'h40, data);
@@ -1596,6 +1664,7 @@ module tb_cfg_env
     check(data[0] == 8'hFF && data[1] == 8'hFF, "CNT_FCMD_SEC did not saturate");
     check(data[8'h16+2] != 8'h00, "CNT_FRAMES did not pass 16 bits");
     check_fine_counters(data, int'(GR_REG_CNT_FINE_BAD_TAPS) - int'(GR_REG_CNT_FCMD_SEC));
+    check_gain_counter(data, int'(GR_REG_CNT_GAIN_LOW) - int'(GR_REG_CNT_FCMD_SEC));
     $display("[%0t] saturation: clear every counter in one write", $realtime);
     data = {};
     for (int addr = 0; addr < COUNTER_SPAN; addr++) data.push_back(random_byte());
@@ -1715,6 +1784,106 @@ module tb_cfg_env
     end
   endtask
 
+  function automatic void check_gain_counter(logic [7:0] data[$], int first);
+    logic [15:0] value;
+    value = {data[first+1], data[first]};
+    check(value == 16'hFFFF, $sformatf("CNT_GAIN_LOW reads 0x%04h, not saturated", value));
+    if (value == 16'hFFFF) gain_saturated_reads++;
+  endfunction
+
+  // GAIN_CTRL with its unstored bits and its way into the snapshot, and CNT_GAIN_LOW
+  task automatic test_gain();
+    logic [7:0] data[$];
+    test_name = "gain";
+
+    // Every mode and switch levels at the limits, taken into the snapshot at a boundary only
+    for (int round = 0; round < 8; round++) begin
+      core_cfg_t core_before;
+      logic [15:0] value;
+      value = round == 0 ? 16'hFFFF : round == 1 ? 16'h0000 : 16'($urandom);
+      if (round >= 2) value[GAIN_CTRL_MODE_LSB+:2] = 2'(round);
+      $display("[%0t] gain: GAIN_CTRL = 0x%04h, then a boundary", $realtime, value);
+      core_before = core_cfg;
+      reg_write(GR_REG_GAIN_CTRL, '{value[7:0], value[15:8]});
+      wait_cycles(8);
+      check(core_cfg.gain_mode == core_before.gain_mode && core_cfg.gain_switch == core_before.gain_switch,
+            "GAIN_CTRL reached the snapshot without a boundary");
+      reg_read(GR_REG_GAIN_CTRL, 2, data);
+      check({data[1], data[0]} == (value & ~16'(read_zero["GAIN_CTRL"])),
+            $sformatf("GAIN_CTRL reads 0x%04h after 0x%04h was written", {data[1], data[0]}, value));
+      pulse_boundary();
+      wait_cycles(3);
+      check(core_cfg.gain_mode == gain_mode_e'(value[GAIN_CTRL_MODE_LSB+:2]) &&
+            core_cfg.gain_switch == code_t'(value[GAIN_CTRL_SWITCH_LSB+:12]),
+            $sformatf("mode %0d and switch 0x%03h in the snapshot after the boundary", core_cfg.gain_mode,
+                      core_cfg.gain_switch));
+    end
+
+    // A boundary inside a write over GAIN_CTRL waits for the STOP
+    for (int round = 0; round < 3; round++) begin
+      bit ok;
+      int loads_before;
+      core_cfg_t core_before;
+      data = '{random_byte(), random_byte(), random_byte()};
+      data[0][GAIN_CTRL_MODE_LSB+:2] = 2'(core_cfg.gain_mode + 1);
+      $display("[%0t] gain: GAIN_CTRL = 0x%02h%02h in a 3-byte write with a boundary inside", $realtime, data[1],
+               data[0]);
+      core_before = core_cfg;
+      loads_before = loads;
+      fork
+        u_master.write_regs(target_address, GR_REG_GAIN_CTRL, data, ok, 1'b1);
+        begin
+          wait (u_master.data_bytes == 1 || !u_master.busy);
+          #(T_LOW);
+          pulse_boundary();
+        end
+      join
+      check(ok, "write not acknowledged");
+      check(loads == loads_before && core_cfg == core_before, "snapshot loaded inside the write");
+      apply_write(GR_REG_GAIN_CTRL, data);
+      finish_transaction();
+      check(loads == loads_before + 1, "snapshot not loaded once after the STOP");
+      check(core_cfg.gain_mode == gain_mode_e'(data[0][GAIN_CTRL_MODE_LSB+:2]),
+            $sformatf("mode %0d in the snapshot after the STOP", core_cfg.gain_mode));
+      reg_read(GR_REG_GAIN_CTRL, 3, data);
+    end
+
+    // Counts up to saturation
+    $display("[%0t] gain: %0d low-gain counts per bunch clock", $realtime, GAIN_COUNTS_PER_BUNCH);
+    @(negedge clk);
+    gain_flood = 1'b1;
+    reg_read(GR_REG_CNT_GAIN_LOW, 2, data);
+    wait_cycles(65536 / GAIN_COUNTS_PER_BUNCH + 16);
+    gain_flood = 1'b0;
+    wait_cycles(4);
+    reg_read(GR_REG_CNT_GAIN_LOW, 2, data);
+    check_gain_counter(data, 0);
+
+    // Soft resets keep the register and the count
+    $display("[%0t] gain: both soft resets, then GAIN_CTRL and CNT_GAIN_LOW", $realtime);
+    reg_write(GR_REG_SOFT_RESET, '{8'h03});
+    wait_cycles(4);
+    reg_read(GR_REG_GAIN_CTRL, 2, data);
+    reg_read(GR_REG_CNT_GAIN_LOW, 2, data);
+    check_gain_counter(data, 0);
+
+    // Clear by each byte, then count at random with reads and clears
+    for (int offset = 0; offset < 2; offset++) begin
+      $display("[%0t] gain: clear CNT_GAIN_LOW by its byte %0d", $realtime, offset);
+      reg_write(8'(GR_REG_CNT_GAIN_LOW + offset), '{random_byte()});
+      reg_read(GR_REG_CNT_GAIN_LOW, 2, data);
+    end
+    traffic = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      $display("[%0t] gain: read CNT_GAIN_LOW in traffic", $realtime);
+      reg_read(GR_REG_CNT_GAIN_LOW - $urandom_range(0, 2), 4, data);
+      if (round % 4 == 3) reg_write(8'(GR_REG_CNT_GAIN_LOW + $urandom_range(0, 1)), '{8'h00});
+    end
+    traffic = 1'b0;
+    wait_cycles(4);
+    reg_read(GR_REG_CNT_GAIN_LOW, 2, data);
+  endtask
+
   // The train settings reach their shadows at a boundary only
   task automatic test_settle();
     logic [7:0] data[$];
@@ -1801,6 +1970,7 @@ module tb_cfg_env
     if (tests == "all" || tests == "spikes") test_spikes();
     if (tests == "all" || tests == "settle") test_settle();
     if (tests == "all" || tests == "fine") test_fine();
+    if (tests == "all" || tests == "gain") test_gain();
 
     wait_cycles(20);
     check(!boundary_owed, "boundary still owed at the end");
@@ -1810,6 +1980,8 @@ module tb_cfg_env
     $display("  cover fine_lock_high: %0d", fine_lock_high_reads);
     $display("  cover fine_lock_low: %0d", fine_lock_low_reads);
     $display("  cover fine_train_zero: %0d", fine_train_zero_reads);
+    $display("  cover gain_ctrl_boundary: %0d", gain_ctrl_boundaries);
+    $display("  cover gain_counter_saturated: %0d", gain_saturated_reads);
     $display("tb_cfg: %0d checks, %0d loads, %0d soft-reset requests, %0d indirect requests", checks, loads,
              sreq_pulses, requests);
     $display("tb_cfg: %0d SDA changes by the target, latest %0.1f ns after SCL fell (limit %0.1f ns)",
