@@ -1075,6 +1075,17 @@ builds. ``gr_l1m`` passes the wider ``core_cfg_t`` unchanged.
        ``gr_evb``, ``GAIN_CTRL`` and its shadow (three copies each)
      - about 100 flops
      - about 100 flops
+   * - Mode and level in each of the 16 accept-queue slots of ``gr_l1m``
+     - 224 flops
+     - 224 flops
+   * - Count crossing of ``CNT_GAIN_LOW``, and 7-bit totals for every count
+       of the train build (up to 77 pulses per bunch period)
+     - about 12 flops
+     - about 70 flops
+
+``make synth`` gives 37,709 registers and 165,677 cells for ``gr_cont_top``
+against 36,066 and 159,140 before the feature, and 14,972 registers and
+58,050 cells for ``gr_train_top`` against 14,095 and 53,700.
 
 Train build
 -----------

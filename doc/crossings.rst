@@ -53,7 +53,7 @@ cell or a macro.
      - any unit
    * - counts
      - core to bunch
-     - ``COUNTS_C2B`` of ``COUNT_W`` (4)
+     - ``COUNTS_C2B`` of ``COUNT_W`` (4 continuous, 7 train)
      - ---
      - ``gr_wilk``, ``gr_ped``, ``gr_tp``
      - ``gr_cfg``
@@ -216,8 +216,9 @@ Counts
 ------
 
 The count crossing carries event counts from core pulses to bunch-domain
-increments, here the column fault counts of ``gr_wilk`` and ``gr_ped`` and,
-in the continuous build, the lost closures of ``gr_tp``. Each
+increments, here the column fault counts of ``gr_wilk`` and ``gr_ped``, the
+low-gain picks of ``gr_wilk`` and, in the continuous build, the lost
+closures of ``gr_tp`` and the fine counts. Each
 count is kept in the core as a ``COUNT_W``-bit running total, registered in
 Gray code and passed through the core-to-bunch level bank. Because the registered Gray value changes one bit at a time, a sample
 taken while it changes reads either the old or the new total. The bunch side
@@ -232,10 +233,11 @@ being lost.
    * - Property
      - Value
    * - pulses per bunch period
-     - at most ``2^COUNT_W - 1`` (15); columns end at least 12 core cycles
-       apart, which gives at most 7 at 384 MHz against 5 MHz, and ``gr_tp``
-       passes at most one lost closure per core cycle, at most 10 at 384 MHz
-       against 40 MHz
+     - at most ``2^COUNT_W - 1`` (15 continuous, 127 train); columns end at
+       least 12 core cycles apart, which gives at most 7 at 384 MHz against
+       5 MHz, and ``gr_tp``, the fine counts and the low-gain picks pass at
+       most one pulse per core cycle, at most 10 at 384 MHz against 40 MHz
+       and 77 against 5 MHz, so the train build takes 7-bit totals
    * - latency
      - the increment is presented within seven bunch edges of the pulse, and
        the counter in ``gr_cfg`` adds it at the next edge
@@ -380,7 +382,7 @@ gr_xdom ports
 ``gr_xdom`` takes the widths and depths as parameters: ``STREAM_W``,
 ``B2C_DEPTH_LOG2`` (3), ``RET_W``, ``RET_DEPTH_LOG2`` (3), ``UPW_W`` (34),
 ``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B``, ``LEVELS_B2C``,
-``COUNTS_C2B``, ``COUNT_W`` (4), ``TP_ARRAY`` (0), ``TS_W`` (9),
+``COUNTS_C2B``, ``COUNT_W`` (4, 7 in the train build), ``TP_ARRAY`` (0), ``TS_W`` (9),
 ``TP_SLOT_W`` (6), ``TP_ENTRY_W`` (38), ``FINE_MSG`` (0), ``FINE_MSG_W``
 (15) and ``FINE_MSG_DEPTH_LOG2`` (2). Ports with ``_w_`` belong to the writing domain and ports
 with ``_r_`` to the reading domain of their FIFO.
