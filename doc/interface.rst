@@ -1911,7 +1911,8 @@ In interpolator mode a column has a charge run only, so ``o_rd_dual`` stays
 sub-cycle delay ``0 <= d < 1``, and falls during the next ``o_ramp_reset``.
 Its captured code satisfies ``|c - v| <= 1`` for ``0 <= v <= 2^R - 2``. It
 passes through its own two-flop synchronizer. ``gr_wilk`` ignores
-``i_cmp_low`` whenever ``o_rd_dual`` is 0, and so in every time run.
+``i_cmp_low`` whenever ``o_rd_dual`` is 0, and so in every time run, and
+outside the charge run of a dual column, where ``o_rd_dual`` can stay 1.
 
 A dual charge run ends when both comparators of every enabled channel have
 fired, or when the counter reaches ``2^R - 1``. A comparator that never
@@ -1953,7 +1954,9 @@ truncation. HIGH and LOW add nothing. The count is made in the drain and
 reaches ``gr_cfg`` through the count crossing like the ``CNT_FINE_*``
 counts, at most one count per core cycle: it reaches the register within
 eight bunch clocks, counts close together are never merged, a soft reset
-never adds or drops a count already made, and ``i_rst_n`` clears it.
+never adds or drops a count already made, and ``i_rst_n`` clears it. A
+column cut by a core soft reset keeps the counts of the channels it had
+already drained.
 
 Mode fields
 ~~~~~~~~~~~
@@ -1985,7 +1988,10 @@ entry:
 A CONFIG entry that changes ``MODE`` aborts a statistics run in the same way
 as a resolution change, with ``aborted`` and bit 9 of the statistics status
 set. Any change of ``MODE`` aborts it, between two dual modes as well, and a
-CONFIG entry that repeats the mode does not. A pedestal measured in EXTERNAL
+CONFIG entry that repeats the mode does not. Only the CONFIG entries that
+reach the core count, so a change that is undone at the next boundary while
+its entry is still queued and replaced does not abort the run. Bit 9, like
+bit 3, clears when the next run starts. A pedestal measured in EXTERNAL
 does not hold in the dual modes, and the reverse, because the two measure
 through different comparator paths. Measure the pedestals again after you
 change between EXTERNAL and a dual mode. The entry's ``res_tag`` does not

@@ -1027,9 +1027,11 @@ def check_statistics(expect, ideal):
     """Compare the finalized entries with NumPy, and the untouched entries with their values."""
     errors = []
     if "finalized" in expect:
-        seen = [(aborted, resolution) for _bunch, aborted, resolution in ideal.finalized]
-        if seen != expect["finalized"]:
-            errors.append(f"runs ended as {seen}, expected {expect['finalized']}")
+        # Each expected end names the abort and the resolution change, and the gain-mode change where it matters
+        seen = [entry[1 : 1 + len(wanted)] for entry, wanted in zip(ideal.finalized, expect["finalized"])]
+        if len(ideal.finalized) != len(expect["finalized"]) or seen != expect["finalized"]:
+            ends = [entry[1:] for entry in ideal.finalized]
+            errors.append(f"runs ended as {ends}, expected {expect['finalized']}")
     for index, value in expect.get("table", {}).items():
         if ideal.ped[index] != value:
             errors.append(f"entry {index} is {ideal.ped[index]:016x}, expected {value:016x} unchanged")

@@ -107,6 +107,7 @@ REGISTERS = [
     ("IND_CMD", 0x3A, 1, 2, 0, "W1S"),
     ("IND_STATUS", 0x3B, 1, 3, 0, "RO"),
     ("FINE_CTRL", 0x3C, 1, 1, 0, "RW"),
+    ("GAIN_CTRL", 0x3E, 2, 16, 0xF000, "RW"),
     ("BCID", 0x40, 2, 12, 0, "RO"),
     ("EVENT_COUNT", 0x42, 3, 24, 0, "RO"),
     ("ORBIT", 0x45, 2, 16, 0, "RO"),
@@ -134,6 +135,7 @@ REGISTERS = [
     ("CNT_FINE_NO_STAMP", 0x74, 2, 16, 0, "WC"),
     ("CNT_FINE_NO_BUNCH", 0x76, 2, 16, 0, "WC"),
     ("CNT_FINE_LOCK_LOSS", 0x78, 2, 16, 0, "WC"),
+    ("CNT_GAIN_LOW", 0x7A, 2, 16, 0, "WC"),
 ]
 REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
 REG_AT = {}
@@ -141,6 +143,17 @@ for _name, _addr, _nbytes, _width, _reset, _access in REGISTERS:
     for _offset in range(_nbytes):
         REG_AT[_addr + _offset] = _name
 COUNTERS = [name for name, *_rest, access in REGISTERS if access == "WC"]
+
+# Bits of a RW register that read 0 whatever is written
+READ_ZERO = {"GAIN_CTRL": 0x000C}
+
+# Gain modes of GAIN_CTRL.MODE, and the gains of a channel word
+GAIN_EXTERNAL = 0
+GAIN_AUTO = 1
+GAIN_HIGH = 2
+GAIN_LOW = 3
+LOW_GAIN = 0
+HIGH_GAIN = 1
 
 # Status registers that follow the queue and the columns, taken from the timing estimate
 TIMED_STATUS = ["FREE_COLUMNS", "AQ_LEVEL"]
@@ -224,6 +237,26 @@ def convert(stored, delay, resolution):
     return int(math.floor(fire)) << shift, ""
 
 
+def pick_gain(mode, switch, gain_bit, high, low):
+    """Gain, code and charge-run flags of one channel from its conversions, each a (code, flag) pair.
+
+    In EXTERNAL only the sample of the captured gain bit is converted, so the other pair is ignored. In the
+    dual modes the timeout is the picked gain's and the stuck flag either gain's.
+    """
+    if mode == GAIN_EXTERNAL:
+        code, flag = high if gain_bit else low
+        return gain_bit, code, {flag} - {""}
+    if mode == GAIN_AUTO:
+        gain = LOW_GAIN if high[1] == "timeout" or high[0] >= switch else HIGH_GAIN
+    else:
+        gain = HIGH_GAIN if mode == GAIN_HIGH else LOW_GAIN
+    code, flag = high if gain == HIGH_GAIN else low
+    flags = {"timeout"} if flag == "timeout" else set()
+    if "stuck" in (high[1], low[1]):
+        flags.add("stuck")
+    return gain, code, flags
+
+
 def column_cycles(codes, resolution, ramp_reset, ramp_settle, channels):
     """Estimated core cycles of one column: two runs, drain and a fixed overhead."""
     total = 0
@@ -273,6 +306,7 @@ class Statistics:
         self.done = False
         self.aborted = False
         self.resolution_abort = False
+        self.mode_abort = False
         self.unfilled = 0
         self.run_k = STATS_K_MIN
         self.run_gain = 0
@@ -286,7 +320,8 @@ class Statistics:
     def control(self):
         """Control and status word and the mask of its bits known to the model."""
         value = int(self.busy) | int(self.done) << 1 | int(self.aborted) << 2 | int(self.resolution_abort) << 3
-        known = 0xD if self.aborted else 0xF
+        value |= int(self.mode_abort) << 9
+        known = (0xD if self.aborted else 0xF) | 1 << 9
         if self.k is not None:
             value |= self.k << 4
             known |= 0xF << 4
@@ -300,6 +335,7 @@ class Statistics:
         self.done = False
         self.aborted = False
         self.resolution_abort = False
+        self.mode_abort = False
         self.unfilled = 0
         self.run_k = self.k if self.k is not None else STATS_K_MIN
         self.run_gain = self.gain or 0
@@ -313,9 +349,14 @@ class Statistics:
     def enabled(self, channel):
         return (self.run_mask >> channel) & 1
 
-    def add(self, channel, gain, code):
-        if not self.busy or not self.enabled(channel) or gain != self.run_gain:
+    def add(self, channel, gain, code, other=None):
+        """Take a drained channel's code; a dual mode gives the other gain's code as well."""
+        if not self.busy or not self.enabled(channel):
             return
+        if gain != self.run_gain:
+            if other is None:
+                return
+            code = other
         if self.counts[channel] >= 1 << self.run_k:
             return
         self.counts[channel] += 1
@@ -329,7 +370,7 @@ class Statistics:
     def complete(self):
         return all(self.full(channel) for channel in range(CHANNELS) if self.enabled(channel))
 
-    def finish(self, table, aborted=False, resolution=False):
+    def finish(self, table, aborted=False, resolution=False, mode=False):
         """Finalize every full bucket into the table and end the run."""
         k = self.run_k
         for channel in range(CHANNELS):
@@ -347,6 +388,7 @@ class Statistics:
         self.done = True
         self.aborted = aborted
         self.resolution_abort = resolution
+        self.mode_abort = mode
 
 
 # Stimulus
@@ -402,6 +444,7 @@ class Stimulus:
         self.fine_lock = []
         self.fine_reference_flips = {}
         self.fine_skews = []
+        self.fine_taps = None
         self.fine = None
 
     def add_pulse(self, bunch, offset, width, channel, line_number):
@@ -485,6 +528,10 @@ class Stimulus:
             self.fine_reference_flips[bunch] = int(args[0], 16)
         elif key == "skew":
             self.fine_skews.append((bunch, int(args[0])))
+        elif key == "taps":
+            if bunch != 0 or self.fine_taps is not None:
+                raise ValueError("one taps line, in bunch 0")
+            self.fine_taps = tuple(int(value) for value in args)
         elif key == "ext":
             self.add_pulse(bunch, float(args[0]), float(args[1]), None, line_number)
         elif key == "gain":
@@ -495,13 +542,22 @@ class Stimulus:
             self.veto.add(bunch)
         elif key == "throttle":
             self.throttle[bunch] = int(args[0]) & 1
-        elif key in ("amdef", "amem"):
+        elif key in ("amdef", "amem", "amdualdef", "amdual"):
+            # Samples (high, delay, time, delay, low, delay); a single-sample line gives both gains its charge
             channel = int(args[0])
-            values = (float(args[1]), float(args[2]), float(args[3]), float(args[4]))
-            for delay in (values[1], values[3]):
+            numbers = [float(arg) for arg in args[1:]]
+            if key.startswith("amdual"):
+                if len(numbers) != 6:
+                    raise ValueError("a dual line needs six values")
+                values = (numbers[0], numbers[1], numbers[4], numbers[5], numbers[2], numbers[3])
+            else:
+                if len(numbers) != 4:
+                    raise ValueError("a single line needs four values")
+                values = (numbers[0], numbers[1], numbers[2], numbers[3], numbers[0], numbers[1])
+            for delay in values[1::2]:
                 if not 0.0 <= delay < 1.0:
                     raise ValueError("delay outside [0, 1)")
-            if key == "amdef":
+            if key.endswith("def"):
                 self.amdef[channel].append((bunch, values))
             else:
                 self.amem[bunch][channel] = values
@@ -537,7 +593,7 @@ class Stimulus:
             return values[channel]
         history = self.amdef.get(channel)
         if not history:
-            return (0.0, 0.5, 0.0, 0.5)
+            return (0.0, 0.5, 0.0, 0.5, 0.0, 0.5)
         index = bisect.bisect_right([entry[0] for entry in history], bunch) - 1
         return history[max(index, 0)][1]
 
@@ -802,6 +858,8 @@ class Model:
             "trunc": min(511, max(4, self.get_reg("TRUNC_LIMIT"))),
             "derand_hw": self.get_reg("DERAND_HW"),
             "time_src": self.get_reg("FINE_CTRL") & 1,
+            "gain_mode": self.get_reg("GAIN_CTRL") & 3,
+            "gain_switch": self.get_reg("GAIN_CTRL") >> 4,
         }
 
     def count_core(self, name):
@@ -823,6 +881,7 @@ class Model:
             shift = 8 * (addr - reg_addr)
             if access == "RW":
                 mask = ((1 << width) - 1) >> shift & 0xFF
+                mask &= ~(READ_ZERO.get(name, 0) >> shift)
                 self.regs[addr] = byte & mask
             elif access == "W1S":
                 actions[name] |= byte
@@ -894,12 +953,20 @@ class Model:
     def column_time(self, event, column):
         cfg = event.cfg
         charge, times = [], []
+        shift = CODE_BITS - cfg["res"]
         for channel in range(CHANNELS):
             if (cfg["ch_mask"] >> channel) & 1:
                 continue
-            q, dq, t, dt = self.stim.stored(column.bunch, channel)
-            charge.append(convert(q, dq, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
-            times.append(convert(t, dt, cfg["res"])[0] >> (CODE_BITS - cfg["res"]))
+            q, dq, t, dt, low, dlow = self.stim.stored(column.bunch, channel)
+            high_code = convert(q, dq, cfg["res"])[0] >> shift
+            low_code = convert(low, dlow, cfg["res"])[0] >> shift
+
+            # A dual run waits for both comparators, a single one for the sample of the captured gain
+            if cfg["gain_mode"] != GAIN_EXTERNAL:
+                charge.append(max(high_code, low_code))
+            else:
+                charge.append(high_code if (column.gain >> channel) & 1 else low_code)
+            times.append(convert(t, dt, cfg["res"])[0] >> shift)
         channels = CHANNELS - bin(cfg["ch_mask"]).count("1")
         if cfg["time_src"]:
             # The charge run alone, and a drain that port turns can stretch to twice its length
@@ -926,16 +993,21 @@ class Model:
                 self.free_column(self.pending.popleft().col)
             self.blind.clear()
             self.boundary_lw = (bunch, new[0] + new[1])
+        mode = self.core_cfg["gain_mode"]
         self.core_cfg = self.snapshot_core()
-        if self.stats.busy and self.core_cfg["res"] != self.stats.run_res:
-            self.end_statistics(bunch, aborted=True, resolution=True)
+        if self.stats.busy:
+            resolution = self.core_cfg["res"] != self.stats.run_res
+            mode_change = self.core_cfg["gain_mode"] != mode
+            if resolution or mode_change:
+                self.end_statistics(bunch, aborted=True, resolution=resolution, mode=mode_change)
         if self.timing is not None:
             self.timing.push("config", None)
 
-    def end_statistics(self, bunch, aborted=False, resolution=False):
-        self.stats.finish(self.ped, aborted, resolution)
-        self.finalized.append((bunch, aborted, resolution))
-        reason = "a resolution change" if resolution else "an abort" if aborted else "its last sample"
+    def end_statistics(self, bunch, aborted=False, resolution=False, mode=False):
+        self.stats.finish(self.ped, aborted, resolution, mode)
+        self.finalized.append((bunch, aborted, resolution, mode))
+        changes = [name for name, changed in (("resolution", resolution), ("gain mode", mode)) if changed]
+        reason = f"a {' and '.join(changes)} change" if changes else "an abort" if aborted else "its last sample"
         self.notes.append(f"bunch {bunch}: statistics run ends on {reason}, unfilled {self.stats.unfilled:016x}")
 
     def soft_reset(self, bunch, bits, stop=None):
@@ -1233,6 +1305,7 @@ class Model:
     def build_frame(self, event):
         cfg = event.cfg
         res = cfg["res"]
+        mode = cfg["gain_mode"]
         body = []
         flags = event.flags
         event.fine_items = []
@@ -1242,8 +1315,12 @@ class Model:
             for channel in range(CHANNELS):
                 if (cfg["ch_mask"] >> channel) & 1:
                     continue
-                q, dq, t, dt = self.stim.stored(column.bunch, channel)
-                charge, charge_flag = convert(q, dq, res)
+                q, dq, t, dt, low_value, low_delay = self.stim.stored(column.bunch, channel)
+                high = convert(q, dq, res)
+                low = convert(low_value, low_delay, res)
+                gain, charge, channel_faults = pick_gain(
+                    mode, cfg["gain_switch"], (column.gain >> channel) & 1, high, low
+                )
                 time_code, time_flag = convert(t, dt, res)
                 item = None
                 if cfg["time_src"]:
@@ -1252,18 +1329,24 @@ class Model:
                     time_code, time_flag = options[0], ""
                     item = [column.bunch, channel, hit, options, None]
                     event.fine_items.append(item)
-                for flag in (charge_flag, time_flag):
-                    if flag:
-                        flags |= FLAG["conv_" + flag]
-                        faults.add(flag)
-                gain = (column.gain >> channel) & 1
+                if time_flag:
+                    channel_faults.add(time_flag)
+                for flag in channel_faults:
+                    flags |= FLAG["conv_" + flag]
+                    faults.add(flag)
                 hit = (column.hit >> channel) & 1
                 subtract = (cfg["ped_sub"] >> gain) & 1
                 suppress = (cfg["ped_sup"] >> gain) & 1
-                self.stats.add(channel, gain, charge)
-                if "timeout" in (charge_flag, time_flag):
+                if mode == GAIN_EXTERNAL:
+                    self.stats.add(channel, gain, charge)
+                else:
+                    other = (high if gain == LOW_GAIN else low)[0]
+                    self.stats.add(channel, gain, charge, other)
+                if mode == GAIN_AUTO and gain == LOW_GAIN:
+                    self.count("CNT_GAIN_LOW")
+                if "timeout" in channel_faults:
                     self.count_core("timeouts")
-                if "stuck" in (charge_flag, time_flag):
+                if "stuck" in channel_faults:
                     self.count_core("stuck")
                 written = charge
                 if subtract or suppress:
@@ -1303,7 +1386,7 @@ class Model:
                 column_index = len(words)
                 position += 1
                 column, offset = item[1], item[2]
-                words.append((0xC << 28) | (column.col << 16) | (offset << 8))
+                words.append((0xC << 28) | (mode << 26) | (column.col << 16) | (offset << 8))
             else:
                 if item[2] is not None:
                     item[2][4] = len(words)
@@ -1713,7 +1796,7 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
     with open(os.path.join(directory, "columns.txt"), "w") as handle:
         for index, event in enumerate(ideal.events):
             for column in event.columns:
-                handle.write(f"{index} {column.bunch} {event.cfg['res']}\n")
+                handle.write(f"{index} {column.bunch} {event.cfg['res']} {event.cfg['gain_mode']}\n")
     with open(os.path.join(directory, "events.txt"), "w") as handle:
         handle.write("# frame evnum accept target bcid columns words flags\n")
         for index, event in enumerate(ideal.events):

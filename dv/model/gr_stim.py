@@ -127,6 +127,20 @@ class StimWriter:
     def amem(self, bunch, channel, charge, time):
         self.memory("amem", bunch, channel, charge, time)
 
+    def dual_memory(self, key, bunch, channel, high, low, time):
+        """A line of both charge samples and the time, each a (value, delay) pair or an amplitude."""
+        fields = []
+        for sample in (high, low, time):
+            value, delay = sample if isinstance(sample, tuple) else stored_value(sample)
+            fields += [value, delay]
+        self.add(bunch, f"{key} {channel} " + " ".join(number(value) for value in fields))
+
+    def amdualdef(self, bunch, channel, high, low, time):
+        self.dual_memory("amdualdef", bunch, channel, high, low, time)
+
+    def amdual(self, bunch, channel, high, low, time):
+        self.dual_memory("amdual", bunch, channel, high, low, time)
+
     def write(self, bunch, register, value, nbytes=None, span=None):
         address = REG[register][0] if isinstance(register, str) else register
         if nbytes is None:
@@ -172,7 +186,12 @@ class Scenario:
         self.last_activity = 0
         self.pending_gain = {}
 
-    def prologue(self, settings, mode="exact", pedestal=None):
+    def prologue(self, settings, mode="exact", pedestal=None, memory=None):
+        """Reset values of the stimulus, the settings and the run start; returns the first free bunch.
+
+        A setting may give its byte count after the value. memory(channel) writes a channel's default samples
+        in place of the single-sample default.
+        """
         writer = self.writer
         writer.add(0, "build cont")
         writer.add(0, f"mode {mode}")
@@ -180,10 +199,13 @@ class Scenario:
         writer.valid(0, 0)
         writer.throttle(0, 0)
         for channel in range(CHANNELS):
-            writer.amdef(0, channel, 200 + 24 * channel, 1000 + 40 * channel)
+            if memory is None:
+                writer.amdef(0, channel, 200 + 24 * channel, 1000 + 40 * channel)
+            else:
+                memory(channel)
         writer.command(40, "BC0")
-        for register, value in settings:
-            self.cursor = writer.write(self.cursor, register, value) + 20
+        for register, value, *nbytes in settings:
+            self.cursor = writer.write(self.cursor, register, value, *nbytes) + 20
         for gain, channel, entry in pedestal or []:
             self.cursor = self.indirect_write(gain * CHANNELS + channel, entry)
         self.cursor = writer.write(self.cursor, "CTRL", 1) + 100
@@ -228,10 +250,11 @@ class Scenario:
         """FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE in one read."""
         return self.writer.read(bunch, "FREE_COLUMNS", 3)
 
-    def epilogue(self, after=None, resolution=None, status=False, stop_run=False, quiet=None):
+    def epilogue(self, after=None, resolution=None, status=False, stop_run=False, quiet=None, gain=False):
         """Counter reads once the uplink is quiet, the status registers if asked, then the end line.
 
-        The interpolator cases give their own quiet time and read the interpolator counters too.
+        The interpolator cases give their own quiet time and read the interpolator counters too, and the gain
+        cases read GAIN_CTRL and CNT_GAIN_LOW.
         """
         resolution = resolution or self.resolution
         fine = quiet is not None
@@ -241,6 +264,9 @@ class Scenario:
         stop = self.writer.read(start, "CNT_FCMD_SEC", 34)
         if fine:
             stop = self.writer.read(stop + 20, "CNT_FINE_BAD_TAPS", 8)
+        if gain:
+            stop = self.writer.read(stop + 20, "GAIN_CTRL")
+            stop = self.writer.read(stop + 20, "CNT_GAIN_LOW")
         stop = self.writer.read(stop + 20, "EVENT_COUNT", 5)
         if status:
             stop = self.status_read(stop + 20)

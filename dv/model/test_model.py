@@ -406,5 +406,146 @@ class ResetTest(unittest.TestCase):
         self.assertEqual(ideal.read_results[-1][3:], (2, 0xFFFF))
 
 
+class GainSelectionTest(unittest.TestCase):
+    def test_pick_rule(self):
+        print("test: the gain pick of each mode and its flags")
+        pick = gr_model.pick_gain
+        auto, high_mode, low_mode = gr_model.GAIN_AUTO, gr_model.GAIN_HIGH, gr_model.GAIN_LOW
+        self.assertEqual(pick(auto, 0xA00, 0, (0x9FF, ""), (300, "")), (1, 0x9FF, set()))
+        self.assertEqual(pick(auto, 0xA00, 0, (0xA00, ""), (300, "")), (0, 300, set()))
+        self.assertEqual(pick(auto, 0xFFF, 1, (4092, "timeout"), (900, "")), (0, 900, set()))
+        self.assertEqual(pick(auto, 0xF00, 1, (4092, "timeout"), (4092, "timeout")), (0, 4092, {"timeout"}))
+        self.assertEqual(pick(auto, 0xF00, 1, (0, "stuck"), (500, "")), (1, 0, {"stuck"}))
+        self.assertEqual(pick(auto, 0, 1, (0, "stuck"), (500, "")), (0, 500, {"stuck"}))
+        self.assertEqual(pick(auto, 0xF00, 1, (800, ""), (4092, "timeout")), (1, 800, set()))
+        self.assertEqual(pick(high_mode, 0, 0, (4092, "timeout"), (0, "stuck")), (1, 4092, {"timeout", "stuck"}))
+        self.assertEqual(pick(low_mode, 0xF00, 1, (200, ""), (4092, "timeout")), (0, 4092, {"timeout"}))
+        self.assertEqual(pick(gr_model.GAIN_EXTERNAL, 0, 1, (200, ""), (0, "stuck")), (1, 200, set()))
+        self.assertEqual(pick(gr_model.GAIN_EXTERNAL, 0, 0, (200, ""), (0, "stuck")), (0, 0, {"stuck"}))
+
+    def test_register_and_single_lines(self):
+        print("test: GAIN_CTRL reset and read-zero bits, single-sample lines give both gains one value")
+        scenario = Scenario("gain register", "test_model.py", 1)
+        scenario.cursor = scenario.prologue([])
+        stop = scenario.writer.write(scenario.cursor, "GAIN_CTRL", 0x123F)
+        stop = scenario.writer.read(stop + 20, "GAIN_CTRL")
+        scenario.writer.end(stop + 100, 10)
+        model = run_scenario(scenario)
+        self.assertEqual(gr_model.REG["GAIN_CTRL"][3], 0xF000)
+        self.assertEqual(model.read_results[0][3:], (0x1233, 0xFFFF))
+        self.assertEqual(model.stim.stored(0, 5)[4:], model.stim.stored(0, 5)[:2])
+
+    def auto_scenario(self, mode=1, switch=0x800, mask=0):
+        scenario = Scenario("gain modes", "test_model.py", 1)
+        scenario.resolution = 10
+        settings = [("LATENCY", 4), ("RESOLUTION", 10), ("GAIN_CTRL", switch << 4 | mode), ("CH_MASK", mask),
+                    ("PED_CTRL", 0b1100)]
+        start = scenario.prologue(settings)
+        return scenario, start
+
+    def test_auto_pick_in_frames(self):
+        print("test: AUTO picks per channel, mode field, CNT_GAIN_LOW before suppression and masked channels")
+        scenario, start = self.auto_scenario(mask=1 << 3)
+        writer = scenario.writer
+        writer.amdual(start, 0, ((0x7FF >> 2) * 4 + 1.2, 0.2), (600.0 + 1.2, 0.2), 500)
+        writer.amdual(start, 1, ((0x800 >> 2) * 4 + 1.2, 0.2), (0.5, 0.2), 500)
+        writer.amdual(start, 2, (4500.0, 0.5), (1000.0 + 1.2, 0.2), 500)
+        writer.amdual(start, 3, (4500.0, 0.5), (1000.0 + 1.2, 0.2), 500)
+        writer.pulse(start, 0)
+        scenario.accept(start + 4)
+        writer.end(start + 3000, 10)
+        model = run_scenario(scenario)
+        words = model.events[0].words
+        self.assertEqual(words[2] >> 26 & 3, 1)
+        gains = {word >> 26: (word >> 24 & 1, word >> 12 & 0xFFF) for word in words[3:-2]}
+        self.assertEqual(gains[0], (1, 0x7FC))
+        self.assertNotIn(1, gains)
+        self.assertEqual(gains[2], (0, 1000))
+        self.assertNotIn(3, gains)
+        self.assertEqual(model.counters["CNT_GAIN_LOW"], 2)
+
+    def test_fixed_modes_add_no_low_count(self):
+        print("test: HIGH and LOW pick their gain and add nothing to CNT_GAIN_LOW")
+        for mode, gain in ((2, 1), (3, 0)):
+            scenario, start = self.auto_scenario(mode=mode)
+            scenario.writer.amdual(start, 0, (4500.0, 0.5), (1000.0 + 1.2, 0.2), 500)
+            scenario.writer.pulse(start, 0)
+            scenario.accept(start + 4)
+            scenario.writer.end(start + 3000, 10)
+            model = run_scenario(scenario)
+            words = model.events[0].words
+            self.assertEqual(words[3] >> 24 & 1, gain)
+            self.assertEqual(bool(model.events[0].flags & FLAG["conv_timeout"]), gain == 1)
+            self.assertEqual(model.counters["CNT_GAIN_LOW"], 0)
+
+    def test_mode_follows_the_config_entry(self):
+        print("test: an event accepted before a mode change keeps its mode")
+        scenario, start = self.auto_scenario(mode=0)
+        writer = scenario.writer
+        stop = writer.write(start, "GAIN_CTRL", 0x8002)
+        scenario.hit(stop - 20, [4])
+        scenario.accept(stop - 16)
+        writer.command(stop + 100, "RESYNC")
+        scenario.hit(stop + 200, [4])
+        scenario.accept(stop + 204)
+        writer.end(stop + 3000, 10)
+        model = run_scenario(scenario)
+        self.assertEqual([event.words[2] >> 26 & 3 for event in model.events], [0, 2])
+        self.assertEqual([event.cfg["gain_mode"] for event in model.events], [0, 2])
+
+    def dual_statistics(self, mode, run_gain):
+        scenario, start = self.auto_scenario(mode=mode, switch=0xF00)
+        scenario.cursor = start
+        scenario.indirect_write_at(gr_model.TARGET_STATS, 1, 0b11)
+        scenario.indirect_write_at(gr_model.TARGET_STATS, 0, 4 | run_gain << 4 | 1 << 8)
+        t0 = scenario.cursor
+        for index in range(16):
+            bunch = t0 + 300 * index
+            scenario.writer.gain(bunch, index % 2)
+            scenario.writer.gain(bunch + 1, 0)
+            for channel in range(2):
+                high = 400 * (channel + 1) + 4 * index
+                scenario.writer.amdual(bunch, channel, (high + 1.2, 0.2), (100 + 4 * channel + 1.2, 0.2), 500)
+            scenario.writer.pulse(bunch, 10)
+            scenario.accept(bunch + 4)
+        scenario.writer.end(t0 + 300 * 16 + 2000, 10)
+        return run_scenario(scenario)
+
+    def test_statistics_rule_per_mode(self):
+        print("test: statistics take the run's gain from every channel in a dual mode, the gain bit in EXTERNAL")
+        model = self.dual_statistics(1, 0)
+        self.assertEqual(model.stats.samples[1], [104] * 16)
+        self.assertFalse(model.stats.busy)
+        model = self.dual_statistics(1, 1)
+        self.assertEqual(model.stats.samples[0], [400 + 4 * index for index in range(16)])
+        model = self.dual_statistics(0, 1)
+        self.assertEqual(model.stats.samples[0], [400 + 4 * index for index in range(1, 16, 2)])
+        self.assertTrue(model.stats.busy)
+
+    def test_mode_change_aborts_statistics(self):
+        print("test: a MODE change aborts a statistics run with bit 9, a repeated mode does not")
+        for writes, expected in (([], None), ([("GAIN_CTRL", 0xF002)], 0x206),
+                                 ([("GAIN_CTRL", 0xF000), ("RESOLUTION", 12)], 0x20E)):
+            scenario, start = self.auto_scenario(switch=0xF00)
+            scenario.cursor = start
+            scenario.indirect_write_at(gr_model.TARGET_STATS, 1, 0b1)
+            scenario.indirect_write_at(gr_model.TARGET_STATS, 0, 4 | 1 << 8)
+            stop = scenario.cursor
+            for register, value in writes:
+                stop = scenario.writer.write(stop, register, value) + 20
+            scenario.writer.command(stop + 100, "RESYNC")
+            scenario.cursor = stop + 300
+            scenario.indirect_read(gr_model.TARGET_STATS, 0)
+            scenario.writer.end(scenario.cursor, 10)
+            model = run_scenario(scenario)
+            control = model.read_results[0][3] & 0x20F
+            if expected is None:
+                self.assertEqual(control, 0x1)
+                self.assertEqual(model.finalized, [])
+            else:
+                self.assertEqual(control, expected)
+                self.assertTrue(model.finalized[0][3])
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -14,11 +14,15 @@ module tb_amem
     input  logic                      i_col_sel_en,
     input  logic [$clog2(COLUMNS)-1:0] i_col_sel,
     input  logic [COLUMNS-1:0]        i_col_erase,
+    input  logic [CHANNELS-1:0]       i_gain,
     input  logic                      i_rd_col_en,
     input  logic [$clog2(COLUMNS)-1:0] i_rd_col,
     input  logic                      i_rd_time,
+    input  logic                      i_rd_dual,
     output real                       o_value  [CHANNELS],
     output real                       o_delay  [CHANNELS],
+    output real                       o_low_value [CHANNELS],
+    output real                       o_low_delay [CHANNELS],
     output int                        o_read_bunch,
     output int                        o_errors
 );
@@ -30,6 +34,7 @@ module tb_amem
   logic [COLUMNS-1:0] erased_since_reset = '0;
 
   int capture_bunch[COLUMNS];
+  logic [CHANNELS-1:0] capture_gain[COLUMNS];
   int displaced_bunch = -1;
   longint opened_at[COLUMNS];
   longint local_bunch = 0;
@@ -51,6 +56,8 @@ module tb_amem
     foreach (o_value[channel]) begin
       o_value[channel] = 0.0;
       o_delay[channel] = 0.5;
+      o_low_value[channel] = 0.0;
+      o_low_delay[channel] = 0.5;
     end
     clear_columns();
   end
@@ -65,6 +72,7 @@ module tb_amem
     converted = '0;
     foreach (capture_bunch[column]) begin
       capture_bunch[column] = -1;
+      capture_gain[column] = '0;
       opened_at[column] = 0;
     end
   endfunction
@@ -72,21 +80,20 @@ module tb_amem
   // Record stimulus values, called one bunch ahead of the capture
   function automatic void set_default(int bunch, int channel, cell_t values);
     default_bunch[channel].push_back(bunch);
-    default_cell[channel].push_back(values);
+    default_cell[channel].push_back(both_gains(values));
   endfunction
 
   function automatic void set_override(int bunch, int channel, cell_t values);
-    override_cell[key(bunch, channel)] = values;
+    override_cell[key(bunch, channel)] = both_gains(values);
   endfunction
 
   // Values a capture of this bunch stores in one channel
   function automatic cell_t stored(int bunch, int channel);
-    cell_t values = '{charge: 0.0, charge_delay: 0.5, time_value: 0.0, time_delay: 0.5};
     if (override_cell.exists(key(bunch, channel))) return override_cell[key(bunch, channel)];
     for (int index = default_bunch[channel].size() - 1; index >= 0; index--) begin
       if (default_bunch[channel][index] <= bunch) return default_cell[channel][index];
     end
-    return values;
+    return EMPTY_CELL;
   endfunction
 
   function automatic void forget_bunch(int bunch);
@@ -114,23 +121,36 @@ module tb_amem
   endfunction
 
   // Show the comparators the column on the read lines
+  // A single-gain charge run puts the sample of the gain captured with the column on i_cmp, a dual one the
+  // high-gain sample on i_cmp and the low-gain sample on i_cmp_low.
   function automatic void refresh();
     int bunch = capture_bunch[i_rd_col];
     o_read_bunch = bunch;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       cell_t values;
+      bit high;
       if (bunch < 0) begin
         o_value[channel] = 0.0;
         o_delay[channel] = 0.5;
+        o_low_value[channel] = 0.0;
+        o_low_delay[channel] = 0.5;
         continue;
       end
       values = stored(bunch, channel);
-      o_value[channel] = i_rd_time ? values.time_value : values.charge;
-      o_delay[channel] = i_rd_time ? values.time_delay : values.charge_delay;
+      high = i_rd_dual === 1'b1 || capture_gain[i_rd_col][channel] === 1'b1;
+      o_low_value[channel] = values.low_charge;
+      o_low_delay[channel] = values.low_delay;
+      if (i_rd_time) begin
+        o_value[channel] = values.time_value;
+        o_delay[channel] = values.time_delay;
+      end else begin
+        o_value[channel] = high ? values.charge : values.low_charge;
+        o_delay[channel] = high ? values.charge_delay : values.low_delay;
+      end
     end
   endfunction
 
-  always @(i_rd_col or i_rd_time or i_rd_col_en) refresh();
+  always @(i_rd_col or i_rd_time or i_rd_dual or i_rd_col_en) refresh();
 
   // Erase, decide and capture once per bunch
   always @(negedge i_clk_bx) begin
@@ -166,6 +186,7 @@ module tb_amem
         converted[i_col_sel] = 1'b0;
         opened_at[i_col_sel] = local_bunch;
         capture_bunch[i_col_sel] = i_bunch >= 0 ? i_bunch : -1;
+        capture_gain[i_col_sel] = i_gain;
       end else begin
         forget_bunch(i_bunch);
       end

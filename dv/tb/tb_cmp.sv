@@ -10,45 +10,64 @@ module tb_cmp
     input  logic                i_ramp_start,
     input  logic [2:0]          i_ramp_range,
     input  logic                i_rd_col_en,
+    input  logic                i_rd_time,
+    input  logic                i_rd_dual,
     input  var real             i_value       [CHANNELS],
     input  var real             i_delay       [CHANNELS],
+    input  var real             i_low_value   [CHANNELS],
+    input  var real             i_low_delay   [CHANNELS],
     input  int                  i_read_bunch,
     input  var real             i_core_period,
     output logic [CHANNELS-1:0] o_cmp,
+    output logic [CHANNELS-1:0] o_cmp_low,
     output int                  o_errors
 );
 
   localparam int RANGE_OFFSET = 8;
 
-  // Resolution of each capture bunch the model expects to be converted
+  // Bounds of the time between two random levels on i_cmp_low while the chip must ignore it
+  localparam int GARBAGE_MIN_PS = 700;
+  localparam int GARBAGE_MAX_PS = 9000;
+
+  // Resolution and gain mode of each capture bunch the model expects to be converted
   int resolution_at[int];
+  int mode_at[int];
   bit loaded = 1'b0;
   bit exact = 1'b1;
   int run_id = 0;
   int runs = 0;
   int unknown_bunches = 0;
   int range_mismatches = 0;
+  int dual_mismatches = 0;
+  int dual_runs = 0;
+  int garbage_changes = 0;
   int resolutions_seen[int];
 
   initial begin
     o_cmp = '0;
+    o_cmp_low = '0;
     o_errors = 0;
   end
 
-  // Read the resolution of each capture bunch from columns.txt
+  // Read the resolution of each capture bunch from columns.txt, and the gain mode where a fourth field gives it
   function automatic int load(string path, bit exact_mode);
     int file;
     string line;
     int frame;
     int bunch;
     int resolution;
+    int mode;
+    int found;
     exact = exact_mode;
     resolution_at.delete();
+    mode_at.delete();
     file = $fopen(path, "r");
     loaded = file != 0;
     if (file == 0) return -1;
     while ($fgets(line, file) != 0) begin
-      if ($sscanf(line, "%d %d %d", frame, bunch, resolution) == 3) resolution_at[bunch] = resolution;
+      found = $sscanf(line, "%d %d %d %d", frame, bunch, resolution, mode);
+      if (found >= 3) resolution_at[bunch] = resolution;
+      if (found == 4) mode_at[bunch] = mode;
     end
     $fclose(file);
     return resolution_at.size();
@@ -87,48 +106,95 @@ module tb_cmp
     return resolution;
   endfunction
 
-  // Fire the scheduled comparators in time order until the run ends
-  task automatic fire(int id, int order[$], realtime when[CHANNELS]);
+  // Check o_rd_dual at the ramp start: 1 for the charge run of a column in AUTO, HIGH or LOW, else 0
+  function automatic void check_dual(int bunch);
+    bit expected;
+    if (i_rd_dual === 1'b1) dual_runs++;
+    if (!loaded || !mode_at.exists(bunch)) return;
+    expected = i_rd_time === 1'b0 && mode_at[bunch] != 0;
+    if (i_rd_dual !== expected) begin
+      o_errors++;
+      dual_mismatches++;
+      $display("ERROR %0t: o_rd_dual is %b in the %s run of the capture of bunch %0d, mode %0d, expected %b",
+               $realtime, i_rd_dual, i_rd_time ? "time" : "charge", bunch, mode_at[bunch], expected);
+    end
+  endfunction
+
+  // Fire the scheduled comparators of one gain in time order until the run ends
+  task automatic fire(int id, bit low, int order[$], realtime when[CHANNELS]);
     foreach (order[index]) begin
       int channel = order[index];
       if (when[channel] > $realtime) #(when[channel] - $realtime);
       if (id != run_id) return;
-      o_cmp[channel] = 1'b1;
+      if (low) o_cmp_low[channel] = 1'b1;
+      else o_cmp[channel] = 1'b1;
     end
   endtask
 
-  // Schedule each channel of a starting ramp at (v + d) core periods
-  task automatic start_ramp(int id, realtime start);
-    int resolution = pin_resolution(i_read_bunch);
-    real scale = real'(1 << (CODE_BITS - resolution));
+  // Schedule each comparator of one gain at (v + d) core periods after the ramp start
+  task automatic schedule(int id, bit low, realtime start, real scale, real value[CHANNELS], real delay[CHANNELS]);
     realtime when[CHANNELS];
     int order[$];
-    runs++;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       int position = order.size();
-      if (i_value[channel] < 0.0 || i_value[channel] >= 4096.0) continue;
-      when[channel] = start + (i_value[channel] / scale + i_delay[channel]) * i_core_period;
+      if (value[channel] < 0.0 || value[channel] >= 4096.0) continue;
+      when[channel] = start + (value[channel] / scale + delay[channel]) * i_core_period;
       while (position > 0 && when[order[position-1]] > when[channel]) position--;
       order.insert(position, channel);
     end
     fork
-      fire(id, order, when);
+      fire(id, low, order, when);
     join_none
+  endtask
+
+  // Start the comparators of a ramp, both gains in a dual run
+  task automatic start_ramp(int id, realtime start);
+    int resolution = pin_resolution(i_read_bunch);
+    real scale = real'(1 << (CODE_BITS - resolution));
+    runs++;
+    check_dual(i_read_bunch);
+    schedule(id, 1'b0, start, scale, i_value, i_delay);
+    if (i_rd_dual === 1'b1) schedule(id, 1'b1, start, scale, i_low_value, i_low_delay);
   endtask
 
   // Raise stuck comparators one core period after the ramp reset ends
   // They rise 0.1 ns after that core edge, so the synchronizer never samples a change on its edge.
   task automatic raise_stuck(int id);
     logic [CHANNELS-1:0] stuck = '0;
-    for (int channel = 0; channel < CHANNELS; channel++) stuck[channel] = i_value[channel] < 0.0;
-    if (stuck == '0) return;
+    logic [CHANNELS-1:0] stuck_low = '0;
+    bit dual = i_rd_dual === 1'b1;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      stuck[channel] = i_value[channel] < 0.0;
+      stuck_low[channel] = dual && i_low_value[channel] < 0.0;
+    end
+    if (stuck == '0 && stuck_low == '0) return;
     #(i_core_period + 0.1ns);
-    if (id == run_id) o_cmp = o_cmp | stuck;
+    if (id != run_id) return;
+    o_cmp = o_cmp | stuck;
+    o_cmp_low = o_cmp_low | stuck_low;
   endtask
 
   always @(posedge i_ramp_reset) begin
     run_id++;
     o_cmp = '0;
+  end
+
+  // Clear the low-gain comparators in the ramp reset of a dual run, once o_rd_dual has taken its value on
+  // the same edge
+  always @(posedge i_ramp_reset) begin
+    #1ps;
+    if (i_rd_dual === 1'b1) o_cmp_low = '0;
+  end
+
+  // Drive random levels on i_cmp_low while o_rd_dual is 0, where the chip must ignore them
+  initial begin
+    forever begin
+      #($urandom_range(GARBAGE_MAX_PS, GARBAGE_MIN_PS) * 1ps);
+      if (i_rd_dual !== 1'b1) begin
+        o_cmp_low = CHANNELS'({$urandom, $urandom});
+        garbage_changes++;
+      end
+    end
   end
 
   always @(negedge i_ramp_start) run_id++;

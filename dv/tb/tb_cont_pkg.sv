@@ -35,13 +35,39 @@ package tb_cont_pkg;
   localparam int FINE_REGS = 65;
   localparam int FINE_REF = 64;
 
-  // Charge and time stored in one channel, each with its comparator delay
+  // Samples stored in one channel, each with its comparator delay: the high-gain charge, the time and the
+  // low-gain charge, which an amem or amdef line (low_given clear) sets equal to the high-gain one
   typedef struct {
     real charge;
     real charge_delay;
     real time_value;
     real time_delay;
+    real low_charge;
+    real low_delay;
+    bit  low_given;
   } cell_t;
+
+  // Values of a channel that no stimulus line sets
+  localparam cell_t EMPTY_CELL = '{
+      charge: 0.0,
+      charge_delay: 0.5,
+      time_value: 0.0,
+      time_delay: 0.5,
+      low_charge: 0.0,
+      low_delay: 0.5,
+      low_given: 1'b1
+  };
+
+  // Give a single-sample cell its low-gain sample
+  function automatic cell_t both_gains(cell_t values);
+    cell_t samples = values;
+    if (!samples.low_given) begin
+      samples.low_charge = samples.charge;
+      samples.low_delay  = samples.charge_delay;
+      samples.low_given  = 1'b1;
+    end
+    return samples;
+  endfunction
 
   // Advance a zlib CRC-32 over one word, most significant byte first
   function automatic logic [31:0] crc32_word(logic [31:0] crc, logic [31:0] word);

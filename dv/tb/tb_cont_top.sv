@@ -44,7 +44,9 @@ module tb_cont_top;
   logic ramp_reset;
   logic ramp_start;
   logic [2:0] ramp_range;
+  logic rd_dual;
   logic [CHANNELS-1:0] cmp;
+  logic [CHANNELS-1:0] cmp_low;
   logic [31:0] up_data;
   logic up_throttle;
   logic [31:0] tp_data;
@@ -65,6 +67,8 @@ module tb_cont_top;
   // Between the memory and the comparators
   real cell_value[CHANNELS];
   real cell_delay[CHANNELS];
+  real cell_low_value[CHANNELS];
+  real cell_low_delay[CHANNELS];
   int read_bunch;
 
   // Error counts of the models
@@ -83,6 +87,10 @@ module tb_cont_top;
   int dropped;
 
   // Register settings the testbench has written
+  logic [15:0] gain_ctrl_register = 16'hF000;
+  logic [1:0] gain_mode_loaded = 2'd0;
+  logic [15:0] ind_addr_register = '0;
+  logic [63:0] ind_data_register = '0;
   logic run_level = 1'b0;
   logic cal_enable = 1'b0;
   int run_bunches = 0;
@@ -182,7 +190,9 @@ module tb_cont_top;
       .o_ramp_reset (ramp_reset),
       .o_ramp_start (ramp_start),
       .o_ramp_range (ramp_range),
+      .o_rd_dual    (rd_dual),
       .i_cmp        (cmp),
+      .i_cmp_low    (cmp_low),
       .o_up_data    (up_data),
       .i_up_throttle(up_throttle),
       .o_tp_data    (tp_data),
@@ -230,11 +240,15 @@ module tb_cont_top;
       .i_col_sel_en(col_sel_en),
       .i_col_sel   (col_sel),
       .i_col_erase (col_erase),
+      .i_gain      (gain),
       .i_rd_col_en (rd_col_en),
       .i_rd_col    (rd_col),
       .i_rd_time   (rd_time),
+      .i_rd_dual   (rd_dual),
       .o_value     (cell_value),
       .o_delay     (cell_delay),
+      .o_low_value (cell_low_value),
+      .o_low_delay (cell_low_delay),
       .o_read_bunch(read_bunch),
       .o_errors    (amem_errors)
   );
@@ -244,11 +258,16 @@ module tb_cont_top;
       .i_ramp_start (ramp_start),
       .i_ramp_range (ramp_range),
       .i_rd_col_en  (rd_col_en),
+      .i_rd_time    (rd_time),
+      .i_rd_dual    (rd_dual),
       .i_value      (cell_value),
       .i_delay      (cell_delay),
+      .i_low_value  (cell_low_value),
+      .i_low_delay  (cell_low_delay),
       .i_read_bunch (read_bunch),
       .i_core_period(core_period),
       .o_cmp        (cmp),
+      .o_cmp_low    (cmp_low),
       .o_errors     (cmp_errors)
   );
 
@@ -427,6 +446,7 @@ module tb_cont_top;
         void'($sscanf(line, "%d %s %d", line_bunch, line_key, skew));
         u_fine.set_skew(skew);
       end
+      "taps": u_fine.set_taps(line);
 `endif
       default: error($sformatf("%s:%0d: '%s' needs the interpolator pins", stimulus_path, line_number, key));
     endcase
@@ -494,6 +514,7 @@ module tb_cont_top;
           if (data[0] && !run_level) begin
             run_bunches = 0;
             depth_active = depth_register;
+            gain_mode_loaded = gain_ctrl_register[1:0];
             u_tp_rx.boundary(bunch);
           end
           if (data[0]) run_level = 1'b1;
@@ -519,6 +540,11 @@ module tb_cont_top;
           if (depth_register > COLUMNS) depth_register = COLUMNS;
         end
         8'h2E, 8'h2F: u_tp_rx.ctrl_byte(int'(address + index) - 'h2E, data);
+        8'h30, 8'h31: ind_addr_register[8*(int'(address+index)-'h30)+:8] = data;
+        8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39:
+        ind_data_register[8*(int'(address+index)-'h32)+:8] = data;
+        8'h3A: statistics_command(data[1:0]);
+        8'h3E, 8'h3F: gain_ctrl_register[8*(int'(address+index)-'h3E)+:8] = data;
 
         // Clear the counts kept for the counters that follow the frames
         8'h60, 8'h61: u_rx.cut_frames = 0;
@@ -529,6 +555,37 @@ module tb_cont_top;
     end
     depth_limit = depth_active > depth_register ? depth_active : depth_register;
   endfunction
+
+  // Statistics runs started and their ends read back, for the cover points of the gain modes
+  logic [1:0] stats_mode = 2'd0;
+  logic stats_gain = 1'b0;
+  logic stats_status_asked = 1'b0;
+  int gain_stats_auto[2] = '{0, 0};
+  int gain_stats_mode_abort = 0;
+
+  // Note the mode in force at a statistics start, and whether the next IND_DATA read holds the status
+  function automatic void statistics_command(logic [1:0] command);
+    logic statistics_control = ind_addr_register[15:12] == 4'd2 && ind_addr_register[11:0] == 12'd0;
+    if (command == 2'b10 && statistics_control && ind_data_register[8]) begin
+      stats_mode = gain_mode_loaded;
+      stats_gain = ind_data_register[4];
+    end
+    if (command[0]) stats_status_asked = statistics_control;
+  endfunction
+
+  // Count a statistics end that a status read shows, once the read has been checked against the model
+  function automatic void statistics_read(logic [7:0] address, int count, logic [511:0] value);
+    if (address != 8'h32 || count < 2 || !stats_status_asked) return;
+    stats_status_asked = 1'b0;
+    if (value[1] && !value[2] && stats_mode == 2'd1) gain_stats_auto[stats_gain]++;
+    if (value[2] && value[9]) gain_stats_mode_abort++;
+  endfunction
+
+  final begin
+    $display("  cover gain_stats_auto_low: %0d", gain_stats_auto[0]);
+    $display("  cover gain_stats_auto_high: %0d", gain_stats_auto[1]);
+    $display("  cover gain_stats_mode_abort: %0d", gain_stats_mode_abort);
+  end
 
   int writes_seen = 0;
   int reads_seen = 0;
@@ -542,6 +599,7 @@ module tb_cont_top;
       reads_seen = u_i2c.reads_done;
       u_tp_rx.check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
                          u_i2c.last_read_value);
+      statistics_read(u_i2c.last_read_address, u_i2c.last_read_count, u_i2c.last_read_value[511:0]);
     end
     if (run_stop_grace > 0) begin
       run_stop_grace--;
@@ -604,7 +662,7 @@ module tb_cont_top;
           u_disc.tot(channel, BUNCH_PERIOD / 2 + offset * 1ns, high, low, pulses, core_period * TOT_PHASE * 1ns);
           if (flips != '0) edge_flips(channel, BUNCH_PERIOD / 2 + offset * 1ns, flips);
         end
-        "clocks", "lock", "refflip", "skew": interpolator_line(line_key);
+        "clocks", "lock", "refflip", "skew", "taps": interpolator_line(line_key);
         "ext": begin
           void'($sscanf(line, "%d %s %f %f", line_bunch, line_key, offset, width));
           u_disc.pulse(-1, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
@@ -623,9 +681,20 @@ module tb_cont_top;
           u_rx.set_throttle(level[0]);
         end
         "amdef", "amem": begin
+          values = EMPTY_CELL;
+          values.low_given = 1'b0;
           void'($sscanf(line, "%d %s %d %f %f %f %f", line_bunch, line_key, channel, values.charge,
                         values.charge_delay, values.time_value, values.time_delay));
           if (line_key == "amdef") u_amem.set_default(target, channel, values);
+          else u_amem.set_override(target, channel, values);
+        end
+        "amdualdef", "amdual": begin
+          values = EMPTY_CELL;
+          if ($sscanf(line, "%d %s %d %f %f %f %f %f %f", line_bunch, line_key, channel, values.charge,
+                      values.charge_delay, values.low_charge, values.low_delay, values.time_value,
+                      values.time_delay) != 9)
+            error($sformatf("%s:%0d: cannot read '%s'", stimulus_path, line_number, chomp(line)));
+          if (line_key == "amdualdef") u_amem.set_default(target, channel, values);
           else u_amem.set_override(target, channel, values);
         end
         "wr": begin
@@ -649,6 +718,7 @@ module tb_cont_top;
 
     // A RESYNC is a phase boundary
     if (data == CMD_RESYNC && run_level) depth_active = depth_register;
+    if (data == CMD_RESYNC) gain_mode_loaded = gain_ctrl_register[1:0];
     if (data == CMD_RESYNC) u_tp_rx.boundary(target);
     depth_limit = depth_active > depth_register ? depth_active : depth_register;
   endtask
@@ -939,6 +1009,8 @@ module tb_cont_top;
     foreach (u_cmp.resolutions_seen[resolution])
       $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
                resolution);
+    $display("tb_cont_top: %0d dual comparator runs, %0d random levels on i_cmp_low while o_rd_dual was 0",
+             u_cmp.dual_runs, u_cmp.garbage_changes);
     if (total_errors() == 0) begin
       $display("PASS: cont_top %s", case_name);
       $finish;
@@ -982,7 +1054,7 @@ module tb_cont_top;
   // Core-domain outputs are known after the reset
   a_core_outputs_known :
   assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
-    !$isunknown({rd_col_en, ramp_reset, ramp_start, ramp_range})
+    !$isunknown({rd_col_en, ramp_reset, ramp_start, ramp_range, rd_dual})
         && (rd_col_en !== 1'b1 || !$isunknown({rd_col, rd_time})))
   else error("unknown core-domain output");
 
@@ -1012,6 +1084,23 @@ module tb_cont_top;
   a_ramp_range_in_reset :
   assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(ramp_range) |-> ramp_reset)
   else error($sformatf("o_ramp_range changed to %0d outside o_ramp_reset", ramp_range));
+
+  // The dual bit changes only while the ramp is held at its start
+  a_rd_dual_in_reset :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(rd_dual) |-> ramp_reset)
+  else error($sformatf("o_rd_dual changed to %b outside o_ramp_reset", rd_dual));
+
+  // The dual bit is 0 from i_rst_n to the first ramp reset
+  logic ramp_since_reset = 1'b0;
+  always @(posedge clk_core) begin
+    if (!rst_n) ramp_since_reset <= 1'b0;
+    else if (ramp_reset) ramp_since_reset <= 1'b1;
+  end
+
+  a_rd_dual_after_reset :
+  assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
+    !ramp_since_reset && !ramp_reset |-> !rd_dual)
+  else error("o_rd_dual is 1 before the first ramp reset after i_rst_n");
 
   // Power enables are high while running, and may fall once the chip sees the STOP that clears RUN
   a_power_running :

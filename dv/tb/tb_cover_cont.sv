@@ -23,7 +23,11 @@ module tb_cover_cont
     input logic            i_c_ready,
     input core_ent_t       i_c_data,
     input logic            i_tp_rst_n,
-    input word_t           i_tp_data
+    input word_t           i_tp_data,
+    input logic            i_ramp_start,
+    input logic            i_rd_dual,
+    input chmask_t         i_cmp,
+    input chmask_t         i_cmp_low
 );
 
   localparam int AGE_MAX = 1 << 16;
@@ -36,6 +40,14 @@ module tb_cover_cont
   int cmp_never_fires;
   int tp_tot_saturated;
   int tp_exponent[EXPONENTS];
+  int gain_columns[4];
+  int gain_below_switch[RES_MAX+1];
+  int gain_at_switch[RES_MAX+1];
+  int gain_high_timeout_low;
+  int gain_both_timeout;
+  int gain_stuck_high;
+  int gain_stuck_low;
+  int gain_mode_in_flight;
 
   logic veto_fall;
   bcid_t bcid_last;
@@ -47,6 +59,9 @@ module tb_cover_cont
   logic accept_taken;
   logic res_known;
   res_t res_in_force;
+  gain_mode_e mode_in_force;
+  core_cfg_t core_cfg_drained;
+  logic ramp_start_r;
   logic [CONT_CHANNELS-1:0] tot_clipped;
 
   initial begin
@@ -57,6 +72,15 @@ module tb_cover_cont
     cmp_never_fires = 0;
     tp_tot_saturated = 0;
     foreach (tp_exponent[exponent]) tp_exponent[exponent] = 0;
+    foreach (gain_columns[mode]) gain_columns[mode] = 0;
+    foreach (gain_below_switch[resolution]) gain_below_switch[resolution] = 0;
+    foreach (gain_at_switch[resolution]) gain_at_switch[resolution] = 0;
+    gain_high_timeout_low = 0;
+    gain_both_timeout = 0;
+    gain_stuck_high = 0;
+    gain_stuck_low = 0;
+    gain_mode_in_flight = 0;
+    core_cfg_drained = CORE_CFG_RESET;
   end
 
   // Sample the veto where the column manager does
@@ -87,11 +111,14 @@ module tb_cover_cont
       if (accept_taken && wrap_age < span) window_bcid_wrap <= window_bcid_wrap + 1;
       if (accept_taken && resync_age > 0 && resync_age < span) window_resync <= window_resync + 1;
 
-      // Count a new resolution loaded behind queued or converting events
+      // Count a new resolution or gain mode loaded behind queued or converting events
       if (i_cfg_load || !res_known) begin
         if (res_known && i_core_cfg.res_code != res_in_force && (i_aq_level != '0 || i_core_cols != '0))
           resolution_in_flight <= resolution_in_flight + 1;
+        if (res_known && i_core_cfg.gain_mode != mode_in_force && (i_aq_level != '0 || i_core_cols != '0))
+          gain_mode_in_flight <= gain_mode_in_flight + 1;
         res_in_force <= i_core_cfg.res_code;
+        mode_in_force <= i_core_cfg.gain_mode;
         res_known <= 1'b1;
       end
     end
@@ -102,6 +129,52 @@ module tb_cover_cont
     if (i_core_rst_n && i_c_valid && i_c_ready && i_c_data.tag == CORE_COL_END
         && i_c_data.payload[COL_END_TIMEOUT])
       cmp_never_fires <= cmp_never_fires + 1;
+  end
+
+  // Follow the settings of the drained columns, count each mode's columns and the picks of AUTO
+  always @(posedge i_clk_core) begin
+    ent_config_t config_entry;
+    core_channel_t channel;
+    int resolution;
+    int lsb;
+    code_t high;
+    code_t full;
+    if (i_core_rst_n && i_c_valid && i_c_ready) begin
+      case (i_c_data.tag)
+        CORE_CONFIG: begin
+          config_entry = ent_config_t'(i_c_data.payload);
+          core_cfg_drained <= config_entry.cfg;
+        end
+        CORE_COL_END: gain_columns[core_cfg_drained.gain_mode]++;
+        CORE_CHANNEL: begin
+          channel = core_channel_t'(i_c_data.payload[$bits(core_channel_t)-1:0]);
+          resolution = int'(core_cfg_drained.res_code) + RES_MIN;
+          lsb = 1 << (RES_MAX - resolution);
+          full = code_t'(((1 << resolution) - 1) * lsb);
+          high = channel.gain == GAIN_HIGH ? channel.charge : channel.other_code;
+          if (core_cfg_drained.gain_mode == GAIN_MODE_AUTO && resolution <= RES_MAX) begin
+            if (channel.gain == GAIN_HIGH && int'(high) < int'(core_cfg_drained.gain_switch)
+                && int'(high) + lsb >= int'(core_cfg_drained.gain_switch))
+              gain_below_switch[resolution]++;
+            if (channel.gain == GAIN_LOW && high != full && int'(high) >= int'(core_cfg_drained.gain_switch)
+                && int'(high) < int'(core_cfg_drained.gain_switch) + lsb)
+              gain_at_switch[resolution]++;
+            if (channel.gain == GAIN_LOW && high == full && !channel.timeout) gain_high_timeout_low++;
+            if (channel.gain == GAIN_LOW && high == full && channel.timeout) gain_both_timeout++;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Count the comparators of each gain already high when a dual ramp starts
+  always @(posedge i_clk_core) begin
+    ramp_start_r <= i_ramp_start;
+    if (i_core_rst_n && i_ramp_start && !ramp_start_r && i_rd_dual) begin
+      gain_stuck_high <= gain_stuck_high + $countones(i_cmp);
+      gain_stuck_low <= gain_stuck_low + $countones(i_cmp_low);
+    end
   end
 
   // Note each pulse still high after the sample that closed it at TOT 255
@@ -141,6 +214,19 @@ module tb_cover_cont
     $display("  cover cmp_never_fires: %0d", cmp_never_fires);
     $display("  cover tp_tot_saturated: %0d", tp_tot_saturated);
     foreach (tp_exponent[exponent]) $display("  cover tp_exponent_%0d: %0d", exponent, tp_exponent[exponent]);
+    $display("  cover gain_external_columns: %0d", gain_columns[GAIN_MODE_EXTERNAL]);
+    $display("  cover gain_auto_columns: %0d", gain_columns[GAIN_MODE_AUTO]);
+    $display("  cover gain_high_columns: %0d", gain_columns[GAIN_MODE_HIGH]);
+    $display("  cover gain_low_columns: %0d", gain_columns[GAIN_MODE_LOW]);
+    for (int resolution = RES_MIN; resolution <= RES_MAX; resolution++) begin
+      $display("  cover gain_below_switch_%0d: %0d", resolution, gain_below_switch[resolution]);
+      $display("  cover gain_at_switch_%0d: %0d", resolution, gain_at_switch[resolution]);
+    end
+    $display("  cover gain_high_timeout_low: %0d", gain_high_timeout_low);
+    $display("  cover gain_both_timeout: %0d", gain_both_timeout);
+    $display("  cover gain_stuck_high: %0d", gain_stuck_high);
+    $display("  cover gain_stuck_low: %0d", gain_stuck_low);
+    $display("  cover gain_mode_in_flight: %0d", gain_mode_in_flight);
   end
 
 endmodule
@@ -166,5 +252,9 @@ bind gr_cont_top tb_cover_cont u_cover (
     .i_c_ready   (u_core.u_wilk.i_c_ready),
     .i_c_data    (u_core.u_wilk.o_c_data),
     .i_tp_rst_n  (u_core.g_tp.u_tplink.i_rst_n),
-    .i_tp_data   (o_tp_data)
+    .i_tp_data   (o_tp_data),
+    .i_ramp_start(o_ramp_start),
+    .i_rd_dual   (o_rd_dual),
+    .i_cmp       (i_cmp),
+    .i_cmp_low   (i_cmp_low)
 );

@@ -9,6 +9,7 @@ dv/tb/tb_cmp.sv
 dv/tb/tb_i2c_master.sv
 dv/tb/tb_uplink_rx.sv
 dv/tb/tb_tp_rx.sv
+dv/units/fine/fine_write_probe.sv
 dv/tb/tb_fine.sv
 dv/tb/tb_cont_top.sv
 dv/tb/tb_cover_cont.sv
