@@ -92,6 +92,9 @@ else happens on the inputs during a wait. Per-chip lines name the chip
    * - ``amdef``, ``amem``
      - ``%d %d %f %f %f %f``
      - chip, then as in the continuous build.
+   * - ``amdualdef``, ``amdual``
+     - ``%d %d %f %f %f %f %f %f``
+     - chip, then as in the continuous build (both charge samples).
    * - ``wr``
      - ``%d %h %d %h %d``
      - chip, register address, byte count, value and span of an I2C write.
@@ -128,7 +131,8 @@ Model outputs
        cut_high R header end_of_event``, then one 16-bit map word per line
        (BCID words, then 36 time and 36 charge words per column)
    * - ``columns_<chip>.txt``
-     - ``train capture_bunch R`` for every converted column of the chip
+     - ``train capture_bunch R mode`` for every converted column of the chip,
+       with the gain mode of its CONFIG entry (0 EXTERNAL to 3 LOW)
    * - ``reads.txt``
      - ``chip bunch address bytes value mask`` per ``rd`` line, with mask
        bits clear where the model does not know the value
@@ -426,3 +430,123 @@ same chip holds the token. It does not cover:
   buckets and the core counters of the indirect window;
 * ``CNT_FRAMES``, and ``AQ_LEVEL`` and ``FREE_COLUMNS`` while the columns of a
   train are streamed and returned.
+
+Automatic gain selection
+------------------------
+
+The train model applies the gain rule of ``doc/interface.rst`` (Automatic
+gain selection) to every converted channel, with the ``MODE`` and ``SWITCH``
+that ``GAIN_CTRL`` holds at the train's phase boundary. In EXTERNAL it
+converts the sample that the channel's gain bit chose. In AUTO, HIGH and LOW
+it converts both samples and picks the gain by the mode, as the continuous
+model does. The charge word carries the picked gain and its code, and every
+time and charge word of the record carries the mode in bits 15:14, the words
+of masked and suppressed channels included. The conversion fault bit takes
+the picked gain's timeout and a stuck comparator of either gain.
+``CNT_GAIN_LOW`` counts the channels that AUTO picked low, and the model
+leaves it unknown while such a train converts, as it does the column fault
+counters. The train runs do not start a statistics run.
+
+Stimulus and checks
+~~~~~~~~~~~~~~~~~~~
+
+Two keywords give a cell both charge samples. An ``amem`` or ``amdef`` line
+gives both gains the same sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Keyword
+     - Fields
+     - Meaning
+   * - ``amdual``
+     - ``%d %d %f %f %f %f %f %f``
+     - chip, channel, high-gain sample and delay, low-gain sample and
+       delay, time and delay, for the capture of that bunch only
+   * - ``amdualdef``
+     - the same
+     - the channel's default from that bunch on
+
+The analog memory and comparator models are those of the continuous
+testbench. In a dual charge run ``i_cmp`` fires from the high-gain sample and
+``i_cmp_low`` from the low-gain one, and a sample of 4,096 LSB or more never
+fires. While ``o_rd_dual`` is 0 the comparator model drives random levels on
+``i_cmp_low``. The model writes the mode as a fourth field of
+``columns_<chip>.txt``, and the comparator model checks ``o_rd_dual`` at each
+ramp start against it. The testbench also checks that ``o_rd_dual`` changes
+only at the rise of ``o_ramp_reset``. The DAQ compares bits 15:12 of every
+data word exactly, so the mode, hit and gain bits must match the model.
+
+The generator draws the charge of each hit in high-gain LSB above the
+pedestal, from a front end per chip with a pedestal per channel and gain and
+a gain ratio per channel. The header of the stimulus file lists them. The
+high-gain sample is the high-gain pedestal plus the charge, and the low-gain
+sample is the low-gain pedestal plus the charge divided by the ratio. Every
+sample is written 0.3 LSB above its code with a delay of 0.2, so the model's
+code is exact and the pick is exact for a code at ``SWITCH`` as well. A sample
+that must never fire is written at 4,200 LSB or more, and no sample lies
+between 4,000 and 4,200 LSB, so that no timeout is left undecided.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Run
+     - What it covers
+   * - ``gain_full``
+     - every chip in AUTO fills its 16 columns at 12 bits, charges of both
+       gains with a high-gain overflow in every column, so that every charge
+       run lasts to full count, and every time near full scale; checked
+       against 139,000 core cycles and 20,000 bunch clocks like ``full``;
+       ``CNT_CONV_TIMEOUT`` and ``CNT_CONV_STUCK`` read 0 and
+       ``CNT_GAIN_LOW`` counts the low picks
+   * - ``gain_saturation``
+     - ``saturation`` in AUTO: depth 4 in two chips, blind and dropped hits of
+       both gains and a veto in the bunch of a new hit, beside a chip in
+       EXTERNAL
+   * - ``gain_chain``
+     - the chain in AUTO with a different ``SWITCH`` per chip, high-gain codes
+       one below, at and one above ``SWITCH``, an overflow of both gains, a
+       stuck low-gain comparator on a channel picked high, a high-gain
+       pedestal subtracted, and bits 3:2 of ``GAIN_CTRL`` read as 0; then two
+       trains with random modes per chip, every mode in the first of them;
+       in the second, one chip in AUTO at 10 bits with ``SWITCH`` off the
+       10-bit step, and one in AUTO with ``SWITCH`` 0, which picks every
+       channel low and counts one low pick in each drain cycle
+   * - ``gain_sreset``
+     - in a train in AUTO, a bunch soft reset and a core soft reset during
+       acquisition and a core soft reset during conversion, each in its own
+       chip and followed by an access in the first bunch after it; the next
+       train is converted in AUTO, and ``GAIN_CTRL`` reads back unchanged
+
+``make train-full`` runs ``full`` and ``gain_full`` with the seeds of their
+runs in ``tests.txt``. Give ``TRAIN_FULL_CASES`` to run one of them alone.
+
+Cover points
+~~~~~~~~~~~~
+
+``tb_cover_train`` takes the mode of each train from the CONFIG settings
+loaded at its phase boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Cover point
+     - Counted when
+     - Reached by
+   * - ``gain_external_columns``, ``gain_auto_columns``,
+       ``gain_high_columns``, ``gain_low_columns``
+     - a charge run starts for a column of a train in that mode
+     - ``gain_chain``, and AUTO in every gain run
+   * - ``gain_high_timeout_low``
+     - a channel leaves ``gr_wilk`` in AUTO with the low gain picked and a
+       full-scale high-gain code
+     - every gain run
+   * - ``gain_saturation_auto``
+     - the column manager raises saturation while a train in AUTO acquires
+     - ``gain_saturation``

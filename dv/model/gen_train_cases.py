@@ -8,14 +8,16 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gr_model import REG, ped_entry  # noqa: E402
-from gr_stim import StimWriter, number  # noqa: E402
+from gr_model import GAIN_AUTO, GAIN_EXTERNAL, GAIN_HIGH, GAIN_LOW, ped_entry  # noqa: E402
+from gr_stim import StimWriter, exact_value, number  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
     CHIPS,
     CONV_FAULT,
+    MODE_SHIFT,
     PED_STALE,
     PHASE_NAMES,
+    REG,
     SOFT_RESET,
     SRESET_BUNCHES,
     TOKEN_BUNCHES,
@@ -51,6 +53,71 @@ def stored_value(amplitude):
     return 16 * (amplitude // 16) + 9.2, 0.2
 
 
+# Samples of the gain selection cases: above OVERFLOW a comparator never fires, and no sample lies
+# between IN_RANGE and OVERFLOW, where the timeout is not decided
+OVERFLOW = 4200.0
+IN_RANGE = 4000.0
+STUCK = -1.0
+
+# Least distance in LSB between a random high-gain sample and SWITCH, so that only the samples
+# placed on purpose lie next to it
+SWITCH_MARGIN = 8
+
+
+def exact_sample(value, resolution=12):
+    """Stored value and delay that give the code of this sample exactly, or a sample that never fires."""
+    if value < 0:
+        return STUCK, 0.5
+    if value >= OVERFLOW:
+        return value, 0.5
+    if value > IN_RANGE:
+        raise ValueError(f"sample {value:.1f} between the range and the overflow")
+    return exact_value(int(value) >> (12 - resolution), resolution)
+
+
+class FrontEnd:
+    """Pedestal per channel and gain, and gain ratio per channel, of one chip's front end.
+
+    A charge is given in high-gain LSB above the pedestal: the high-gain sample is the high-gain
+    pedestal plus the charge, the low-gain sample the low-gain pedestal plus the charge divided by
+    the channel's gain ratio.
+    """
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.pedestal = [[rng.uniform(60.0, 140.0) for _channel in range(CHANNELS)],
+                         [rng.uniform(180.0, 320.0) for _channel in range(CHANNELS)]]
+        self.ratio = [rng.uniform(10.0, 16.0) for _channel in range(CHANNELS)]
+
+    def samples(self, channel, charge):
+        """High-gain and low-gain samples of a charge."""
+        return self.pedestal[1][channel] + charge, self.pedestal[0][channel] + charge / self.ratio[channel]
+
+    def charge(self, channel, kind, switch):
+        """A charge whose AUTO pick at this SWITCH is of the given kind.
+
+        high and low are picked by the high-gain code, overflow is a high-gain sample that never
+        fires with the low gain in range, and both is an overflow of both gains.
+        """
+        high_pedestal, low_pedestal = self.pedestal[1][channel], self.pedestal[0][channel]
+        ratio = self.ratio[channel]
+        if kind == "high":
+            return self.rng.uniform(20.0, max(21.0, switch - high_pedestal - SWITCH_MARGIN))
+        if kind == "low":
+            return self.rng.uniform(switch - high_pedestal + SWITCH_MARGIN, IN_RANGE - 100.0 - high_pedestal)
+        if kind == "overflow":
+            return self.rng.uniform(OVERFLOW + 100.0 - high_pedestal, ratio * (IN_RANGE - 100.0 - low_pedestal))
+        if kind == "both":
+            return ratio * (OVERFLOW + 300.0 - low_pedestal)
+        raise ValueError(f"unknown charge kind {kind}")
+
+    def describe(self, chip):
+        """Header lines that give the front end of one chip."""
+        return [f"chip {chip} {name}: " + " ".join(f"{value:.1f}" for value in values)
+                for name, values in (("low-gain pedestals", self.pedestal[0]),
+                                     ("high-gain pedestals", self.pedestal[1]), ("gain ratios", self.ratio))]
+
+
 class TrainScenario:
     def __init__(self, name, seed):
         self.writer = StimWriter(f"train case {name}", f"dv/model/gen_train_cases.py --case {name}")
@@ -58,21 +125,38 @@ class TrainScenario:
         self.cursor = 20
         self.last_pulse = set()
         self.expect = {}
+        self.front_ends = []
+        self.switch = [REG["GAIN_CTRL"][3] >> 4] * CHIPS
 
     def add(self, bunch, text):
         self.writer.add(bunch, text)
 
-    def prologue(self):
+    def prologue(self, dual_time=None):
+        """Chips, gains and stored defaults; with dual_time, two samples per cell from each chip's front end."""
         self.add(0, "build train")
         self.add(0, "mode exact")
         self.add(0, f"chips {CHIPS}")
         for chip in range(CHIPS):
             self.add(0, f"chipid {chip} {0x31 + chip:02x}")
             self.add(0, f"gain {chip} 0")
-            for channel in range(CHANNELS):
-                self.amdef(0, chip, channel, 300 + 60 * channel + 20 * chip, 500 + 50 * channel)
+            if dual_time is None:
+                for channel in range(CHANNELS):
+                    self.amdef(0, chip, channel, 300 + 60 * channel + 20 * chip, 500 + 50 * channel)
+                continue
+
+            self.front_ends.append(FrontEnd(self.rng))
+            for line in self.front_ends[chip].describe(chip):
+                self.writer.comment(line)
+            self.dual_defaults(0, chip, dual_time)
         self.add(0, "acq 0")
         self.add(0, "conv 1")
+
+    def dual_defaults(self, bunch, chip, time, resolution=12):
+        """Pedestal-level samples of both gains for every channel without a hit."""
+        for channel in range(CHANNELS):
+            value = time(channel) if callable(time) else time
+            self.amdual(bunch, chip, channel, *self.front_ends[chip].samples(channel, 0.0), value, default=True,
+                        resolution=resolution)
 
     def cell(self, charge, time):
         values = []
@@ -85,6 +169,19 @@ class TrainScenario:
 
     def amem(self, bunch, chip, channel, charge, time):
         self.add(bunch, f"amem {chip} {channel} {self.cell(charge, time)}")
+
+    def amdual(self, bunch, chip, channel, high, low, time, default=False, resolution=12):
+        """Both gains' samples and the time of one cell, each written so that its code is exact."""
+        values = []
+        for sample in (high, low, time):
+            values.extend(sample if isinstance(sample, tuple) else exact_sample(sample, resolution))
+        key = "amdualdef" if default else "amdual"
+        self.add(bunch, f"{key} {chip} {channel} {' '.join(number(value) for value in values)}")
+
+    def gain_ctrl(self, chip, mode, switch, at=None):
+        """GAIN_CTRL write of one chip."""
+        self.switch[chip] = switch
+        return self.write(chip, "GAIN_CTRL", (switch << 4) | mode, at=at)
 
     # Register access over the shared bus, one transaction at a time
 
@@ -119,11 +216,7 @@ class TrainScenario:
 
     def hit(self, bunch, chip, channels, charges=None, times=None):
         for index, channel in enumerate(channels):
-            for neighbour in (bunch - 1, bunch + 1):
-                if (chip, channel, neighbour) in self.last_pulse:
-                    raise ValueError(f"chip {chip} channel {channel} pulsed in adjacent bunches")
-            self.last_pulse.add((chip, channel, bunch))
-            self.add(bunch, f"disc {chip} {channel} {number(PULSE_OFFSET)} {number(PULSE_WIDTH)}")
+            self.hit_pulse(bunch, chip, channel)
             charge = charges[index] if charges else self.rng.randint(400, 3600)
             time = times[index] if times else self.rng.randint(100, 3000)
             self.amem(bunch, chip, channel, charge, time)
@@ -184,6 +277,46 @@ class TrainScenario:
                     self.hit(first + bunch, chip, self.rng.sample(range(CHANNELS), self.rng.randint(*channels)))
         bunch, _bound = self.conversion(start + length + 12)
         return self.readout(bunch)
+
+    def dual_hit(self, bunch, chip, channels, kinds, time=None, resolution=12):
+        """Hits whose charges give each kind of AUTO pick at the chip's SWITCH."""
+        front_end = self.front_ends[chip]
+        for channel, kind in zip(channels, kinds):
+            self.hit_pulse(bunch, chip, channel)
+            charge = front_end.charge(channel, kind, self.switch[chip])
+            self.amdual(bunch, chip, channel, *front_end.samples(channel, charge),
+                        self.rng.randint(100, 3000) if time is None else time, resolution=resolution)
+
+    def switch_hit(self, bunch, chip, channel, offset, resolution=12):
+        """A hit whose high-gain code lies offset LSB from SWITCH, with the low gain of the same charge."""
+        front_end = self.front_ends[chip]
+        step = 1 << (12 - resolution)
+        code = self.switch[chip] // step + offset
+        charge = code * step - front_end.pedestal[1][channel]
+        self.hit_pulse(bunch, chip, channel)
+        self.amdual(bunch, chip, channel, exact_value(code, resolution), front_end.samples(channel, charge)[1],
+                    self.rng.randint(100, 3000), resolution=resolution)
+
+    def random_dual_hits(self, chip, first, last, count, kinds=("high", "low", "overflow"), spacing=3,
+                         channels=(2, 5), resolution=12):
+        """Hits in count bunches, each with charges of random kinds and one high-gain overflow at least."""
+        bunches = set()
+        while len(bunches) < count:
+            bunch = self.rng.randint(first, last)
+            if all(abs(bunch - other) >= spacing for other in bunches):
+                bunches.add(bunch)
+        for bunch in sorted(bunches):
+            hit = self.rng.sample(range(CHANNELS), self.rng.randint(*channels))
+            picked = ["overflow"] + [self.rng.choice(kinds) for _channel in hit[1:]]
+            self.dual_hit(bunch, chip, hit, picked, resolution=resolution)
+        return sorted(bunches)
+
+    def hit_pulse(self, bunch, chip, channel):
+        for neighbour in (bunch - 1, bunch + 1):
+            if (chip, channel, neighbour) in self.last_pulse:
+                raise ValueError(f"chip {chip} channel {channel} pulsed in adjacent bunches")
+        self.last_pulse.add((chip, channel, bunch))
+        self.add(bunch, f"disc {chip} {channel} {number(PULSE_OFFSET)} {number(PULSE_WIDTH)}")
 
     def counters(self, chip, at=None):
         stop = self.read(chip, "CNT_BLIND", 16, at=at)
@@ -751,6 +884,211 @@ def case_train_aq_level(scenario):
     return {"records": 4, "columns": 19, "aq_level": [(0, 1)]}
 
 
+# Gain selection cases
+
+
+def dual_time(channel):
+    return 500 + 50 * channel
+
+
+@case(seed=23)
+def case_train_gain_full(scenario):
+    """Every chip fills its 16 columns at 12 bits in AUTO: charges of both gains, a high-gain overflow in every
+    column, which runs the charge run to full count, and every time near full scale."""
+    scenario.prologue(dual_time=(4093.2, 0.2))
+    for chip in range(CHIPS):
+        scenario.gain_ctrl(chip, GAIN_AUTO, scenario.rng.randrange(0x900, 0xD00))
+    start = scenario.cursor + 20
+    first, _last = scenario.acquisition(start, 200)
+    for chip in range(CHIPS):
+        for index in range(16):
+            channels = scenario.rng.sample(range(CHANNELS), 5)
+            kinds = ["overflow"] + [scenario.rng.choice(("high", "low", "overflow")) for _channel in channels[1:]]
+            scenario.dual_hit(first + 3 * index + chip % 2, chip, channels, kinds, time=(4093.2, 0.2))
+    bunch, _bound = scenario.conversion(start + 212)
+    scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+
+    # A high-gain timeout in AUTO is no fault, and every channel picked low is counted
+    scenario.read(0, "CNT_CONV_TIMEOUT", 4)
+    scenario.read(3, "CNT_GAIN_LOW", 2)
+    scenario.end(400000)
+    return {"records": 4, "readouts": 1, "columns": 64, "conv_fault": {},
+            "modes": {chip: [GAIN_AUTO] for chip in range(CHIPS)},
+            "picks": {chip: ["AUTO high", "AUTO low", "AUTO high-gain timeout"] for chip in range(CHIPS)},
+            "counters": {(0, "CNT_CONV_TIMEOUT"): 0, (0, "CNT_CONV_STUCK"): 0}, "nonzero_reads": [(3, "CNT_GAIN_LOW")]}
+
+
+@case(seed=24)
+def case_train_gain_saturation(scenario):
+    """Saturation mid-train in AUTO: depth 4 in chips 1 and 2 with blind and dropped hits of both gains and a veto
+    in the bunch of a new hit; chip 0 also in AUTO and chip 3 in EXTERNAL."""
+    scenario.prologue(dual_time=dual_time)
+    for chip in (1, 2):
+        scenario.write(chip, "DEPTH", 4)
+    for chip in (0, 1, 2):
+        scenario.gain_ctrl(chip, GAIN_AUTO, scenario.rng.randrange(0x800, 0xD00))
+    start = scenario.cursor + 20
+    scenario.add(start, f"gain 3 {scenario.rng.getrandbits(CHANNELS):09x}")
+    first, last = scenario.acquisition(start, 200)
+    kinds = ("high", "low", "overflow")
+    for chip in (1, 2):
+        bunch = first
+        for index in range(10):
+            scenario.dual_hit(bunch, chip, [index, index + 20], [kinds[index % 3], kinds[(index + chip) % 3]])
+            if index == 1 and chip == 1:
+                # The veto of the next bunch cancels this column and keeps the new hit
+                scenario.dual_hit(bunch + 1, chip, [30], ["overflow"])
+                scenario.add(bunch + 1, f"veto {chip}")
+            bunch += 2 if index < 5 else 3
+    scenario.random_dual_hits(0, first, last, 2)
+    scenario.random_dual_hits(3, first, last, 2)
+    bunch, _bound = scenario.conversion(start + 212)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_BLIND", 2)
+    scenario.read(1, "CNT_DROPPED_HITS", 2)
+    scenario.read(2, "CNT_GAIN_LOW", 2)
+    scenario.end()
+    return {"records": 4, "saturated": [1, 2],
+            "modes": {0: [GAIN_AUTO], 1: [GAIN_AUTO], 2: [GAIN_AUTO], 3: [GAIN_EXTERNAL]},
+            "picks": {chip: ["AUTO high", "AUTO low", "AUTO high-gain timeout"] for chip in (1, 2)},
+            "nonzero_reads": [(1, "CNT_BLIND"), (1, "CNT_DROPPED_HITS"), (2, "CNT_GAIN_LOW")]}
+
+
+@case(seed=25)
+def case_train_gain_chain(scenario):
+    """The chain in AUTO with high-gain codes around SWITCH, faults of each gain and a high-gain pedestal subtracted,
+    then two trains with random modes per chip, the second with chip 2 in AUTO at 10 bits and SWITCH off the
+    10-bit step, and chip 3 in AUTO with SWITCH 0, which picks every channel low."""
+    scenario.prologue(dual_time=dual_time)
+
+    # Chip 1's write sets bits 3:2 of GAIN_CTRL, which read 0; chip 2 subtracts a high-gain pedestal
+    switches = [0x800, 0xC00, 0xA02, 0x600]
+    for chip in range(CHIPS):
+        scenario.gain_ctrl(chip, GAIN_AUTO | (0b1100 if chip == 1 else 0), switches[chip])
+    scenario.indirect_write(2, CHANNELS + 5, ped_entry(ped=16 * 100))
+    scenario.write(2, "PED_CTRL", 0b0011)
+
+    # Train in AUTO: codes one below, at and one above SWITCH; an overflow of both gains; a stuck low-gain
+    # comparator on a channel picked high
+    start = scenario.cursor + 20
+    first, last = scenario.acquisition(start, 200)
+    for channel, offset in ((3, -1), (4, 0), (5, 1)):
+        scenario.switch_hit(first + 10, 0, channel, offset)
+    scenario.dual_hit(first + 30, 0, [7, 8], ["overflow", "high"])
+    scenario.dual_hit(first + 20, 1, [9, 12], ["both", "high"])
+    scenario.dual_hit(first + 40, 1, [10, 11], ["low", "overflow"])
+    scenario.dual_hit(first + 15, 2, [5, 6, 7], ["high", "low", "overflow"])
+    scenario.dual_hit(first + 25, 3, [12, 13], ["high", "low"])
+    scenario.amdual(first + 25, 3, 14, scenario.front_ends[3].samples(14, 300.0)[0], STUCK, 900)
+    scenario.random_dual_hits(3, first + 40, last, 1)
+    bunch, _bound = scenario.conversion(start + 212)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.read(1, "GAIN_CTRL", 2)
+
+    # Trains with random modes per chip: every mode in one chip of the first; in the second, chip 2 in AUTO at
+    # 10 bits and chip 3 in AUTO with SWITCH 0, whose drain counts a low pick in every cycle
+    trains = [[GAIN_AUTO] * CHIPS]
+    for train in range(2):
+        resolution = [12] * CHIPS
+        switches = list(scenario.switch)
+        if train:
+            modes = [scenario.rng.choice((GAIN_EXTERNAL, GAIN_AUTO, GAIN_HIGH, GAIN_LOW)) for _chip in range(CHIPS)]
+            modes[2] = modes[3] = GAIN_AUTO
+            resolution[2] = 10
+            switches[3] = 0
+            scenario.write(2, "RESOLUTION", 10)
+            scenario.dual_defaults(scenario.cursor, 2, dual_time, resolution=10)
+        else:
+            modes = [GAIN_EXTERNAL, GAIN_AUTO, GAIN_HIGH, GAIN_LOW]
+            scenario.rng.shuffle(modes)
+        for chip in range(CHIPS):
+            if (modes[chip], switches[chip]) != (trains[-1][chip], scenario.switch[chip]):
+                scenario.gain_ctrl(chip, modes[chip], switches[chip])
+        trains.append(modes)
+        start = scenario.cursor + 20
+        for chip in range(CHIPS):
+            if modes[chip] == GAIN_EXTERNAL:
+                scenario.add(start, f"gain {chip} {scenario.rng.getrandbits(CHANNELS):09x}")
+        first, last = scenario.acquisition(start, 200)
+        for chip in range(CHIPS):
+            scenario.random_dual_hits(chip, first, last, 2, resolution=resolution[chip])
+        if train:
+            # Codes 0xA00 and 0xA04 lie on either side of SWITCH 0xA02
+            for channel, offset in ((20, 0), (21, 1)):
+                scenario.switch_hit(first + 5, 2, channel, offset, resolution=10)
+        bunch, _bound = scenario.conversion(start + 212)
+        bunch = scenario.readout(bunch)
+        scenario.cursor = bunch + 20
+    scenario.read(1, "CNT_CONV_TIMEOUT", 4)
+    scenario.read(0, "CNT_GAIN_LOW", 2)
+    scenario.read(3, "CNT_GAIN_LOW", 2)
+    scenario.end()
+    return {"records": 12, "readouts": 3, "conv_fault_records": {0: [1, 3]},
+            "modes": {chip: [train_modes[chip] for train_modes in trains] for chip in range(CHIPS)},
+            "picks": {0: ["AUTO high", "AUTO low", "AUTO high-gain timeout"]},
+            "reads": {(1, "GAIN_CTRL"): (0xC00 << 4) | GAIN_AUTO},
+            "nonzero_reads": [(0, "CNT_GAIN_LOW"), (3, "CNT_GAIN_LOW")]}
+
+
+@case(seed=26)
+def case_train_gain_sreset(scenario):
+    """Soft resets of each domain alone in a train in AUTO, each followed by an access in the first bunch after it,
+    and the next train converted in AUTO."""
+    scenario.prologue(dual_time=dual_time)
+    for chip in range(CHIPS):
+        scenario.gain_ctrl(chip, GAIN_AUTO, scenario.rng.randrange(0x800, 0xD00))
+    start = scenario.cursor + 20
+    scenario.add(start, "acq 1")
+    usable = start + FE_SETTLE + 2
+    scenario.random_dual_hits(0, usable + 10, usable + 300, 3)
+    scenario.random_dual_hits(3, usable + 10, usable + 300, 4)
+
+    # A bunch soft reset of chip 1 loses its columns; a hit comes in the first bunch after it, and the next
+    # START on the bus is the first it allows
+    scenario.dual_hit(usable + 20, 1, [2, 3], ["high", "overflow"])
+    after = scenario.soft_reset(1, "bunch", at=usable + 40)
+    scenario.dual_hit(after, 1, [4, 5], ["low", "overflow"])
+
+    # A core soft reset of chip 2 keeps its columns, with a hit in the first bunch after it
+    scenario.dual_hit(usable + 30, 2, [6, 7], ["overflow", "low"])
+    write = after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    after = scenario.soft_reset(2, "core", at=write)
+    scenario.dual_hit(after, 2, [8, 9], ["high", "overflow"])
+
+    # A core soft reset of chip 3 inside its four 12-bit columns loses its map; GAIN_CTRL of chip 3 is read
+    # as early as the bus allows after it
+    write = after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    stop = write + i2c_write_stop(1)
+    fall = stop - 200
+    scenario.add(fall - 12, "acq 0")
+    scenario.add(fall, "conv 0")
+    scenario.add(fall + 4, "conv 1")
+    after = scenario.soft_reset(3, "core", at=write)
+    end = scenario.read(3, "GAIN_CTRL", 2, at=after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES)
+    scenario.add(end + 10, "wait conv")
+    scenario.cursor = end + 20
+    bunch = scenario.readout(scenario.cursor)
+
+    # The next train converts every chip in AUTO, chip 3 with the soft-reset bit
+    scenario.cursor = bunch + 20
+    first, last = scenario.acquisition(scenario.cursor + 20, 200)
+    for chip in range(CHIPS):
+        scenario.random_dual_hits(chip, first, last, 2)
+    bunch, _bound = scenario.conversion(last + 16)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.read(1, "GAIN_CTRL", 2)
+    scenario.read(0, "CNT_GAIN_LOW", 2)
+    scenario.end()
+    return {"records": 8, "readouts": 2, "soft_reset_records": {0: [], 1: [0], 2: [0], 3: [0, 1]},
+            "modes": {0: [GAIN_AUTO, GAIN_AUTO], 1: [GAIN_AUTO, GAIN_AUTO], 2: [GAIN_AUTO, GAIN_AUTO], 3: [GAIN_AUTO]},
+            "picks": {chip: ["AUTO high", "AUTO low", "AUTO high-gain timeout"] for chip in range(CHIPS)},
+            "reads": {(3, "GAIN_CTRL"): None, (1, "GAIN_CTRL"): None}, "nonzero_reads": [(0, "CNT_GAIN_LOW")]}
+
+
 # Checks of each case against its intent
 
 
@@ -801,6 +1139,33 @@ def check_case(name, model, intent):
         if seen != values:
             problems.append(f"chip {chip}: IND_DATA reads {[hex(value) for value in seen]}, intended "
                             f"{[hex(value) for value in values]}")
+    for index, chips in intent.get("conv_fault_records", {}).items():
+        for chip in range(len(model.chips)):
+            records = [record for record in model.records if record.chip == chip]
+            fault = bool(records[index].eoe & CONV_FAULT)
+            if fault != (chip in chips):
+                problems.append(f"chip {chip} record {index}: conv_fault bit {int(fault)}")
+    for chip, modes in intent.get("modes", {}).items():
+        seen = [sorted({word >> MODE_SHIFT for word in record.words[len(record.columns):]})
+                for record in model.records if record.chip == chip and record.columns]
+        if seen != [[mode] for mode in modes]:
+            problems.append(f"chip {chip}: map records in modes {seen}, intended {modes}")
+    for chip, kinds in intent.get("picks", {}).items():
+        missing = [kind for kind in kinds if not model.chips[chip].picks[kind]]
+        if missing:
+            problems.append(f"chip {chip}: no pick {', '.join(missing)}")
+    for (chip, name), value in intent.get("reads", {}).items():
+        results = [(seen, mask) for reader, _start, address, nbytes, seen, mask in model.read_results
+                   if reader == chip and address == REG[name][0]]
+        if not results or results[0][1] != (1 << (8 * REG[name][1])) - 1:
+            problems.append(f"chip {chip} {name} read not known")
+        elif value is not None and results[0][0] != value:
+            problems.append(f"chip {chip} {name} reads {results[0][0]:x}, intended {value:x}")
+    for chip, name in intent.get("nonzero_reads", []):
+        results = [(seen, mask) for reader, _start, address, nbytes, seen, mask in model.read_results
+                   if reader == chip and address == REG[name][0]]
+        if not results or results[0][1] != (1 << (8 * REG[name][1])) - 1 or not results[0][0]:
+            problems.append(f"chip {chip} {name} read not known or 0")
     for (chip, name), value in intent.get("counters", {}).items():
         if model.chips[chip].counters[name] != value:
             problems.append(f"chip {chip} {name} {model.chips[chip].counters[name]}, intended {value}")

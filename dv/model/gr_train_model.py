@@ -10,7 +10,21 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gr_model import CMD_ECR, PED_RESET, REG, REG_AT, REGISTERS, StimulusError, convert, fcmd_decode  # noqa: E402
+from gr_model import (  # noqa: E402
+    CMD_ECR,
+    GAIN_AUTO,
+    GAIN_EXTERNAL,
+    LOW_GAIN,
+    PED_RESET,
+    READ_ZERO,
+    REG,
+    REG_AT,
+    REGISTERS,
+    StimulusError,
+    convert,
+    fcmd_decode,
+    pick_gain,
+)
 
 BUNCH_NS = 200.0
 CORE_PER_BUNCH = 76.8
@@ -77,10 +91,16 @@ SHADOWED = ["DEPTH", "TRIG_CTRL", "CH_MASK", "FE_SETTLE", "ADC_SETTLE", "HOLD_LI
 # Counters whose train-build meaning the specification gives
 TRAIN_COUNTERS = ["CNT_FCMD_SEC", "CNT_FCMD_DED", "CNT_BLIND", "CNT_VETO", "CNT_AUTOMASK", "CNT_TRUNCATED",
                   "CNT_WRONG_PHASE", "CNT_DROPPED_HITS", "CNT_CONV_TIMEOUT", "CNT_CONV_STUCK", "CNT_PED_STALE",
-                  "CNT_SRESET_LOST", "CNT_TP_LOST", "CNT_TP_MISSING"]
+                  "CNT_SRESET_LOST", "CNT_TP_LOST", "CNT_TP_MISSING", "CNT_GAIN_LOW"]
 
-# Column counters made by the core, and the column flag each one counts
-FAULT_COUNTERS = {"CNT_CONV_TIMEOUT": "timeout", "CNT_CONV_STUCK": "stuck", "CNT_PED_STALE": "stale"}
+# Counters made by the core while it converts, and the count of the train each one takes: the column
+# flags once per column, and the channels that AUTO picked low
+CONVERSION_COUNTERS = {"CNT_CONV_TIMEOUT": "timeout", "CNT_CONV_STUCK": "stuck", "CNT_PED_STALE": "stale",
+                       "CNT_GAIN_LOW": "gain_low"}
+
+# Gain modes by their GAIN_CTRL.MODE value, and the mode field of the time and charge words of the chain record
+MODE_NAMES = ["EXTERNAL", "AUTO", "HIGH", "LOW"]
+MODE_SHIFT = 14
 
 # Status registers of the train build
 STATUS_REGISTERS = {0x48: "FREE_COLUMNS", 0x49: "AQ_LEVEL", 0x4A: "TRAIN_PHASE"}
@@ -235,12 +255,19 @@ class TrainStimulus:
             line = (key, self.chip(args[0]), int(args[1], 16))
         elif key == "veto":
             line = (key, self.chip(args[0]))
-        elif key in ("amdef", "amem"):
-            values = tuple(float(value) for value in args[2:6])
-            for delay in (values[1], values[3]):
+        elif key in ("amdef", "amem", "amdualdef", "amdual"):
+            dual = key.startswith("amdual")
+            values = tuple(float(value) for value in args[2:8 if dual else 6])
+            if len(values) != (6 if dual else 4):
+                raise ValueError("missing sample")
+            for delay in values[1::2]:
                 if not 0.0 <= delay < 1.0:
                     raise ValueError("delay outside [0, 1)")
-            line = (key, self.chip(args[0]), int(args[1]), values)
+
+            # An old line gives both gains the same sample
+            if not dual:
+                values = values[:2] + values
+            line = ("amdef" if key.endswith("def") else "amem", self.chip(args[0]), int(args[1]), values)
         elif key == "wr":
             line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3], 16), int(args[4]))
         elif key == "rd":
@@ -334,6 +361,7 @@ class Chip:
         self.conv_floor = None
         self.queue_one = None
         self.pending_faults = {}
+        self.picks = collections.Counter()
         self.unknown_counters = set()
         self.stats_mask = 0
         self.ind_known = (1 << 64) - 1
@@ -367,6 +395,8 @@ class Chip:
             "ramp_settle": self.get_reg("RAMP_SETTLE"),
             "ped_sub": self.get_reg("PED_CTRL") & 3,
             "ped_sup": (self.get_reg("PED_CTRL") >> 2) & 3,
+            "gain_mode": self.get_reg("GAIN_CTRL") & 3,
+            "gain_switch": self.get_reg("GAIN_CTRL") >> 4,
         }
 
     def count(self, name, amount=1):
@@ -385,7 +415,8 @@ class Chip:
             reg_addr, _nbytes, width, _reset, access = REG[name]
             shift = 8 * (addr - reg_addr)
             if access == "RW":
-                self.regs[addr] = byte & (((1 << width) - 1) >> shift & 0xFF)
+                writable = ((1 << width) - 1) & ~READ_ZERO.get(name, 0)
+                self.regs[addr] = byte & (writable >> shift & 0xFF)
             elif name == "SOFT_RESET":
                 soft_reset |= byte & 3
             elif name == "IND_CMD":
@@ -450,7 +481,7 @@ class Chip:
     def read_value(self, name):
         if name in self.unknown_counters:
             return None
-        if name in FAULT_COUNTERS and self.converting() and self.pending_faults.get(FAULT_COUNTERS[name]):
+        if self.converting() and self.pending_faults.get(CONVERSION_COUNTERS.get(name)):
             return None
         if name in self.counters:
             return self.counters[name] if name in TRAIN_COUNTERS else None
@@ -494,13 +525,23 @@ class Chip:
     # Stored values
 
     def stored(self, bunch, channel):
+        """High-gain, low-gain and time samples of one cell, each with its delay."""
         values = self.amem.get(bunch)
         if values and channel in values:
             return values[channel]
         for start, cell in reversed(self.amdef[channel]):
             if start <= bunch:
                 return cell
-        return (0.0, 0.5, 0.0, 0.5)
+        return (0.0, 0.5, 0.0, 0.5, 0.0, 0.5)
+
+    def compared(self, column, channel):
+        """Samples that the charge run compares: both in a dual mode, else the one the gain bit chose."""
+        high, high_delay, low, low_delay, _time, _time_delay = self.stored(column["bunch"], channel)
+        if self.core_cfg["gain_mode"] != GAIN_EXTERNAL:
+            return [(high, high_delay), (low, low_delay)]
+        if (column["gain"] >> channel) & 1:
+            return [(high, high_delay)]
+        return [(low, low_delay)]
 
     # Handshake edges
 
@@ -592,11 +633,11 @@ class Chip:
         full = (1 << cfg["res"]) - 1
         cycles = 2 * (cfg["ramp_reset"] + cfg["ramp_settle"])
         enabled = [channel for channel in range(CHANNELS) if not (cfg["ch_mask"] >> channel) & 1]
-        for run in (0, 2):
-            fires = []
-            for channel in enabled:
-                cell = self.stored(column["bunch"], channel)
-                fires.append(max(0.0, cell[run] / (1 << (12 - cfg["res"])) + cell[run + 1]))
+        scale = 1 << (12 - cfg["res"])
+        charge = [sample for channel in enabled for sample in self.compared(column, channel)]
+        time = [self.stored(column["bunch"], channel)[4:] for channel in enabled]
+        for samples in (charge, time):
+            fires = [max(0.0, value / scale + delay) for value, delay in samples]
             cycles += min(full, int(max(fires, default=0.0)))
         return cycles + len(enabled)
 
@@ -605,7 +646,7 @@ class Chip:
         self.phase = CONVERTED
         self.pin("pwr_adc", bunch, 0)
         self.pin("chip_sat", bunch, 0)
-        for name, flag in FAULT_COUNTERS.items():
+        for name, flag in CONVERSION_COUNTERS.items():
             self.count(name, self.pending_faults.get(flag, 0))
         self.pending_faults = {}
 
@@ -684,31 +725,56 @@ class Chip:
 
     # Map
 
+    def pick(self, column, channel):
+        """Gain, charge code and charge-run flags of one drained channel, by the mode of the train."""
+        cfg = self.core_cfg
+        res = cfg["res"]
+        samples = self.compared(column, channel)
+        for value, _delay in samples:
+            if near_full_scale(value, res):
+                self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: "
+                                "stored value near full scale, timeout undecided", ambiguous=True)
+
+        # In EXTERNAL the one sample compared stands for the gain its bit chose
+        codes = [convert(value, delay, res) for value, delay in samples]
+        high, low = codes[0], codes[-1]
+        if cfg["gain_mode"] == GAIN_AUTO:
+            if high[1] == "timeout":
+                self.picks["AUTO high-gain timeout"] += 1
+            elif abs(high[0] - cfg["gain_switch"]) <= 1 << (12 - res):
+                self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: high-gain code "
+                                f"{high[0]} within one LSB of SWITCH {cfg['gain_switch']}")
+        return pick_gain(cfg["gain_mode"], cfg["gain_switch"], (column["gain"] >> channel) & 1, high, low)
+
     def build_map(self, number):
         cfg = self.core_cfg
         res = cfg["res"]
+        mode = cfg["gain_mode"] << MODE_SHIFT
         if self.saturated != self.saturated_other:
             self.model.note(f"chip {self.index} train {number}: saturation depends on the edge", ambiguous=True)
         words = [(column["wrap"] << 12) | column["bcid"] for column in self.committed]
         hits = 0
-        faults = {"timeout": 0, "stuck": 0, "stale": 0}
+        faults = {"timeout": 0, "stuck": 0, "stale": 0, "gain_low": 0}
         for column in self.committed:
             times, charges = [], []
             flags = set()
             for channel in range(CHANNELS):
                 if (cfg["ch_mask"] >> channel) & 1:
-                    times.append(0)
-                    charges.append(0)
+                    times.append(mode)
+                    charges.append(mode)
                     continue
-                q, dq, t, dt = self.stored(column["bunch"], channel)
-                charge, charge_flag = convert(q, dq, res)
+                gain, charge, charge_flags = self.pick(column, channel)
+                self.picks[f"{MODE_NAMES[cfg['gain_mode']]} {'high' if gain else 'low'}"] += 1
+                _high, _high_delay, _low, _low_delay, t, dt = self.stored(column["bunch"], channel)
                 time_code, time_flag = convert(t, dt, res)
-                flags.update(flag for flag in (charge_flag, time_flag) if flag)
-                for value in (q, t):
-                    if near_full_scale(value, res):
-                        self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: "
-                                        "stored value near full scale, timeout undecided", ambiguous=True)
-                gain = (column["gain"] >> channel) & 1
+                flags.update(charge_flags)
+                if time_flag:
+                    flags.add(time_flag)
+                if near_full_scale(t, res):
+                    self.model.note(f"chip {self.index} bunch {column['bunch']} channel {channel}: "
+                                    "stored value near full scale, timeout undecided", ambiguous=True)
+                if cfg["gain_mode"] == GAIN_AUTO and gain == LOW_GAIN:
+                    faults["gain_low"] += 1
                 hit = (column["hit"] >> channel) & 1
                 written = charge
                 subtract = (cfg["ped_sub"] >> gain) & 1
@@ -725,15 +791,15 @@ class Chip:
                     if subtract:
                         written = (max(0, 16 * charge - ped) + 8) >> 4
                     if suppress and 16 * charge <= thr:
-                        times.append(gain << 12)
-                        charges.append(gain << 12)
+                        times.append(mode | (gain << 12))
+                        charges.append(mode | (gain << 12))
                         continue
                 hits += hit
-                times.append((hit << 13) | (gain << 12) | time_code)
-                charges.append((hit << 13) | (gain << 12) | written)
+                times.append(mode | (hit << 13) | (gain << 12) | time_code)
+                charges.append(mode | (hit << 13) | (gain << 12) | written)
             words.extend(times)
             words.extend(charges)
-            self.columns_file.append((number, column["bunch"], res))
+            self.columns_file.append((number, column["bunch"], res, cfg["gain_mode"]))
             for flag in flags:
                 faults[flag] += 1
         eoe = EOE_MARKER | (int(self.sreset_flag) << 25) | (int(self.saturated) << 24) | (hits << 14) | number
@@ -766,7 +832,7 @@ class Chip:
             # ADC_SETTLE counts nothing
             if last < self.conv_start:
                 self.pending_faults = {}
-            self.unknown_counters.update(name for name, flag in FAULT_COUNTERS.items()
+            self.unknown_counters.update(name for name, flag in CONVERSION_COUNTERS.items()
                                          if self.pending_faults.get(flag))
             self.pending_faults = {}
         if self.phase in (CONVERSION, CONVERTED):
@@ -1119,8 +1185,8 @@ def write_outputs(directory, stim_path, model):
                 handle.write(f"{word:04x}\n")
     for chip in model.chips:
         with open(os.path.join(directory, f"columns_{chip.index}.txt"), "w") as handle:
-            for number, bunch, res in chip.columns_file:
-                handle.write(f"{number} {bunch} {res}\n")
+            for number, bunch, res, mode in chip.columns_file:
+                handle.write(f"{number} {bunch} {res} {mode}\n")
     with open(os.path.join(directory, "pins.txt"), "w") as handle:
         handle.write(f"# chip pin bunch level: the level holds from PIN_SLACK ({PIN_SLACK}) bunch clocks after the "
                      "bunch, x unknown\n")
@@ -1147,6 +1213,8 @@ def write_outputs(directory, stim_path, model):
             for name in TRAIN_COUNTERS:
                 handle.write(f"counter chip {chip.index} {name} {chip.counters[name]}\n")
             handle.write(f"train_counter chip {chip.index} {chip.train_counter}\n")
+            for name, count in sorted(chip.picks.items()):
+                handle.write(f"picks chip {chip.index} {name} {count}\n")
         for warning in model.stim.warnings:
             handle.write(f"warning {warning}\n")
         for note in model.notes:

@@ -8,10 +8,12 @@ import unittest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_train_cases import CASES, TrainScenario, check_case  # noqa: E402
+from gr_model import GAIN_AUTO, GAIN_HIGH, GAIN_LOW  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
     CONV_FAULT,
     EOE_MARKER,
+    MODE_SHIFT,
     NO_MAP,
     PED_STALE,
     SOFT_RESET,
@@ -182,6 +184,88 @@ class TrainTest(unittest.TestCase):
         print("test: wrong-phase edges are counted")
         model = one_train(["100 conv 0", "104 conv 1"], ["300 acq 1", "310 acq 0"])
         self.assertEqual(model.chips[0].counters["CNT_WRONG_PHASE"], 1)
+
+
+def gain_train(mode, switch, hit_lines, extra=()):
+    """One train of two chips after a GAIN_CTRL write to chip 0."""
+    lines = ["0 acq 0", "0 conv 1", f"2 wr 0 3e 2 {(switch << 4) | mode:04x} 2000", "2010 acq 1"]
+    lines += [line.replace("@", "2050") for line in hit_lines]
+    lines += ["2200 acq 0", "2220 conv 0", "2224 conv 1", "2240 wait conv", "2250 token", "2251 wait readout"]
+    lines += list(extra)
+    lines.append("2400 end 1000")
+    return run_lines(sorted(lines, key=lambda line: int(line.split()[0])))
+
+
+def charge_word(record, channel, column=0):
+    columns = len(record.columns)
+    return record.words[columns + 2 * CHANNELS * column + CHANNELS + channel]
+
+
+class GainTest(unittest.TestCase):
+    def test_auto_pick(self):
+        print("test: AUTO picks low at SWITCH and above and on a high-gain timeout, and counts every low pick")
+        model = gain_train(GAIN_AUTO, 0x800, ["@ disc 0 1 20 40", "@ amdual 0 1 2047.3 0.2 150.3 0.2 900.3 0.2",
+                                         "@ amdual 0 2 2048.3 0.2 160.3 0.2 900.3 0.2",
+                                         "@ amdual 0 3 5000 0.5 400.3 0.2 900.3 0.2",
+                                         "@ amdual 0 4 5000 0.5 5000 0.5 900.3 0.2", "@ disc 1 1 20 40"])
+        record = model.records[0]
+        mode = GAIN_AUTO << MODE_SHIFT
+        self.assertEqual(charge_word(record, 1), mode | (1 << 13) | (1 << 12) | 2047)
+        self.assertEqual(charge_word(record, 2), mode | 160)
+        self.assertEqual(charge_word(record, 3), mode | 400)
+        self.assertEqual(charge_word(record, 4), mode | 4095)
+        self.assertEqual(charge_word(record, 0), mode | (1 << 12))
+        self.assertEqual(record.eoe & CONV_FAULT, CONV_FAULT)
+        self.assertEqual(model.chips[0].counters["CNT_GAIN_LOW"], 3)
+        self.assertEqual(model.chips[0].counters["CNT_CONV_TIMEOUT"], 1)
+        self.assertEqual(model.chips[1].counters["CNT_GAIN_LOW"], 0)
+        self.assertEqual(charge_word(model.records[1], 1) >> MODE_SHIFT, 0)
+
+    def test_timeout_alone_no_fault(self):
+        print("test: a high-gain timeout picked low in AUTO is not a fault")
+        model = gain_train(GAIN_AUTO, 0xF00, ["@ disc 0 1 20 40", "@ amdual 0 1 5000 0.5 300.3 0.2 900.3 0.2"])
+        self.assertEqual(model.records[0].eoe & CONV_FAULT, 0)
+        self.assertEqual(charge_word(model.records[0], 1), (GAIN_AUTO << MODE_SHIFT) | (1 << 13) | 300)
+
+    def test_fixed_modes(self):
+        print("test: HIGH and LOW take their gain, its timeout, and a stuck comparator of either gain")
+        for mode, gain, code in ((GAIN_HIGH, 1, 4095), (GAIN_LOW, 0, 500)):
+            model = gain_train(mode, 0x100, ["@ disc 0 1 20 40", "@ amdual 0 1 5000 0.5 500.3 0.2 900.3 0.2"])
+            record = model.records[0]
+            self.assertEqual(charge_word(record, 1), (mode << MODE_SHIFT) | (1 << 13) | (gain << 12) | code)
+            self.assertEqual(bool(record.eoe & CONV_FAULT), mode == GAIN_HIGH)
+            self.assertEqual(model.chips[0].counters["CNT_GAIN_LOW"], 0)
+        model = gain_train(GAIN_HIGH, 0x100, ["@ disc 0 1 20 40", "@ amdual 0 1 800.3 0.2 -1 0.5 900.3 0.2"])
+        self.assertEqual(charge_word(model.records[0], 1) & 0x1FFF, (1 << 12) | 800)
+        self.assertEqual(model.chips[0].counters["CNT_CONV_STUCK"], 1)
+
+    def test_external_gain_bit_chooses_sample(self):
+        print("test: in EXTERNAL the gain bit captured with the column chooses the converted sample")
+        model = one_train(["50 disc 0 1 20 40", "50 disc 0 2 20 40", "50 amdual 0 1 1000.3 0.2 100.3 0.2 900.3 0.2",
+                           "50 amdual 0 2 2000.3 0.2 200.3 0.2 900.3 0.2", "49 gain 0 4"])
+        record = model.records[0]
+        self.assertEqual(charge_word(record, 1), (1 << 13) | 100)
+        self.assertEqual(charge_word(record, 2), (1 << 13) | (1 << 12) | 2000)
+
+    def test_switch_zero_and_stuck_high(self):
+        print("test: a stuck high-gain comparator is picked high unless SWITCH is 0")
+        for switch, gain, code in ((0x400, 1, 0), (0, 0, 300)):
+            model = gain_train(GAIN_AUTO, switch, ["@ disc 0 1 20 40", "@ amdual 0 1 -1 0.5 300.3 0.2 900.3 0.2"])
+            word = charge_word(model.records[0], 1)
+            self.assertEqual(word, (GAIN_AUTO << MODE_SHIFT) | (1 << 13) | (gain << 12) | code)
+            self.assertEqual(model.records[0].eoe & CONV_FAULT, CONV_FAULT)
+
+    def test_masked_and_suppressed_words_carry_mode(self):
+        print("test: masked and suppressed channels keep the mode bits in their words")
+        model = gain_train(GAIN_LOW, 0x800, ["@ disc 0 1 20 40"], ["2 wr 0 10 1 08 1550"])
+        record = model.records[0]
+        self.assertEqual(charge_word(record, 3), GAIN_LOW << MODE_SHIFT)
+        self.assertEqual(record.words[len(record.columns) + 3], GAIN_LOW << MODE_SHIFT)
+
+    def test_gain_ctrl_reads(self):
+        print("test: bits 3:2 of GAIN_CTRL read 0")
+        model = run_lines(["0 acq 0", "0 conv 1", "2 wr 0 3e 2 c00f 2000", "2010 rd 0 3e 2 2550", "4600 end 100"])
+        self.assertEqual([(value, mask) for *_rest, value, mask in model.read_results], [(0xC003, 0xFFFF)])
 
 
 class CaseTest(unittest.TestCase):

@@ -13,6 +13,9 @@ module tb_cover_train
     input logic      i_col_sat,
     input logic      i_ramp_start,
     input res_t      i_ramp_range,
+    input logic      i_rd_time,
+    input logic      i_cfg_load,
+    input core_cfg_t i_core_cfg,
     input logic      i_c_valid,
     input logic      i_c_ready,
     input core_ent_t i_c_data
@@ -22,19 +25,33 @@ module tb_cover_train
   int saturation_mid_train;
   int resolution_next_train;
   int cmp_never_fires;
+  int gain_mode_columns[4];
+  int gain_high_timeout_low;
+  int gain_saturation_auto;
 
   logic veto_fall;
   logic col_sat_last;
   logic ramp_start_last;
   logic range_known;
   res_t range_last;
+  gain_mode_e train_mode = GAIN_MODE_EXTERNAL;
+  core_channel_t channel;
 
   initial begin
     veto_new_hit = 0;
     saturation_mid_train = 0;
     resolution_next_train = 0;
     cmp_never_fires = 0;
+    gain_mode_columns = '{default: 0};
+    gain_high_timeout_low = 0;
+    gain_saturation_auto = 0;
   end
+
+  // Take the gain mode of each train at its phase boundary
+  always @(posedge i_clk_bx) if (i_cfg_load) train_mode <= i_core_cfg.gain_mode;
+
+  // Drained channel entry in the low payload bits
+  assign channel = core_channel_t'(i_c_data.payload[$bits(core_channel_t)-1:0]);
 
   // Sample the veto where the column manager does
   always @(negedge i_clk_bx) veto_fall <= i_noise_veto;
@@ -46,12 +63,15 @@ module tb_cover_train
       if (i_running && i_hit_any && veto_fall) veto_new_hit <= veto_new_hit + 1;
 
       // Count the columns running short while the train still acquires
-      if (i_running && i_col_sat && !col_sat_last) saturation_mid_train <= saturation_mid_train + 1;
+      if (i_running && i_col_sat && !col_sat_last) begin
+        saturation_mid_train <= saturation_mid_train + 1;
+        if (train_mode == GAIN_MODE_AUTO) gain_saturation_auto <= gain_saturation_auto + 1;
+      end
     end
   end
 
   // Count a ramp whose range differs from the one before it, and the
-  // columns that end with a comparator timeout
+  // charge runs of each gain mode
   always @(posedge i_clk_core) begin
     ramp_start_last <= i_ramp_start;
     if (!i_core_rst_n) begin
@@ -62,17 +82,37 @@ module tb_cover_train
           resolution_next_train <= resolution_next_train + 1;
         range_known <= 1'b1;
         range_last  <= i_ramp_range;
+        if (!i_rd_time) gain_mode_columns[train_mode] <= gain_mode_columns[train_mode] + 1;
       end
+
+      // Count the columns that end with a comparator timeout
       if (i_c_valid && i_c_ready && i_c_data.tag == CORE_COL_END && i_c_data.payload[COL_END_TIMEOUT])
         cmp_never_fires <= cmp_never_fires + 1;
+
+      // Count the channels that AUTO picked low after a high-gain timeout
+      if (i_c_valid && i_c_ready && i_c_data.tag == CORE_CHANNEL && train_mode == GAIN_MODE_AUTO
+          && channel.gain == GAIN_LOW && channel.other_code == full_scale(i_ramp_range))
+        gain_high_timeout_low <= gain_high_timeout_low + 1;
     end
   end
+
+  // Code of a comparator that timed out, at 12-bit weight
+  function automatic code_t full_scale(res_t range_code);
+    int resolution = int'(range_code) + RES_MIN;
+    return code_t'(((1 << resolution) - 1) << (RES_MAX - resolution));
+  endfunction
 
   final begin
     $display("  cover veto_new_hit: %0d", veto_new_hit);
     $display("  cover saturation_mid_train: %0d", saturation_mid_train);
     $display("  cover resolution_next_train: %0d", resolution_next_train);
     $display("  cover cmp_never_fires: %0d", cmp_never_fires);
+    $display("  cover gain_external_columns: %0d", gain_mode_columns[GAIN_MODE_EXTERNAL]);
+    $display("  cover gain_auto_columns: %0d", gain_mode_columns[GAIN_MODE_AUTO]);
+    $display("  cover gain_high_columns: %0d", gain_mode_columns[GAIN_MODE_HIGH]);
+    $display("  cover gain_low_columns: %0d", gain_mode_columns[GAIN_MODE_LOW]);
+    $display("  cover gain_high_timeout_low: %0d", gain_high_timeout_low);
+    $display("  cover gain_saturation_auto: %0d", gain_saturation_auto);
   end
 
 endmodule
@@ -88,6 +128,9 @@ bind gr_train_top tb_cover_train u_cover (
     .i_col_sat   (u_core.u_colmgr.o_chip_sat),
     .i_ramp_start(o_ramp_start),
     .i_ramp_range(o_ramp_range),
+    .i_rd_time   (o_rd_time),
+    .i_cfg_load  (u_core.u_l1m.i_cfg_load),
+    .i_core_cfg  (u_core.u_l1m.i_core_cfg),
     .i_c_valid   (u_core.u_wilk.o_c_valid),
     .i_c_ready   (u_core.u_wilk.i_c_ready),
     .i_c_data    (u_core.u_wilk.o_c_data)

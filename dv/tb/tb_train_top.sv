@@ -117,9 +117,13 @@ module tb_train_top;
     logic ramp_reset;
     logic ramp_start;
     logic [2:0] ramp_range;
+    logic rd_dual;
     logic [CHANNELS-1:0] cmp;
+    logic [CHANNELS-1:0] cmp_low;
     real cell_value[CHANNELS];
     real cell_delay[CHANNELS];
+    real cell_low_value[CHANNELS];
+    real cell_low_delay[CHANNELS];
     int read_bunch;
     int amem_errors;
     int cmp_errors;
@@ -152,7 +156,9 @@ module tb_train_top;
         .o_ramp_reset   (ramp_reset),
         .o_ramp_start   (ramp_start),
         .o_ramp_range   (ramp_range),
+        .o_rd_dual      (rd_dual),
         .i_cmp          (cmp),
+        .i_cmp_low      (cmp_low),
         .o_busy         (busy[chip]),
         .i_start_acq    (start_acq),
         .i_start_conv_n (start_conv_n),
@@ -186,11 +192,15 @@ module tb_train_top;
         .i_col_sel_en(col_sel_en),
         .i_col_sel   (col_sel),
         .i_col_erase (col_erase),
+        .i_gain      (gain),
         .i_rd_col_en (rd_col_en),
         .i_rd_col    (rd_col),
         .i_rd_time   (rd_time),
+        .i_rd_dual   (rd_dual),
         .o_value     (cell_value),
         .o_delay     (cell_delay),
+        .o_low_value (cell_low_value),
+        .o_low_delay (cell_low_delay),
         .o_read_bunch(read_bunch),
         .o_errors    (amem_errors)
     );
@@ -203,11 +213,16 @@ module tb_train_top;
         .i_ramp_start (ramp_start),
         .i_ramp_range (ramp_range),
         .i_rd_col_en  (rd_col_en),
+        .i_rd_time    (rd_time),
+        .i_rd_dual    (rd_dual),
         .i_value      (cell_value),
         .i_delay      (cell_delay),
+        .i_low_value  (cell_low_value),
+        .i_low_delay  (cell_low_delay),
         .i_read_bunch (read_bunch),
         .i_core_period(core_period),
         .o_cmp        (cmp),
+        .o_cmp_low    (cmp_low),
         .o_errors     (cmp_errors)
     );
 
@@ -250,7 +265,27 @@ module tb_train_top;
                 values.time_value,
                 values.time_delay
             ));
+            values.low_given = 1'b0;
             if (key == "amdef") u_amem.set_default(line_at, channel, values);
+            else u_amem.set_override(line_at, channel, values);
+          end
+          "amdualdef", "amdual": begin
+            void'($sscanf(
+                text,
+                "%d %s %d %d %f %f %f %f %f %f",
+                line_at,
+                key,
+                index,
+                channel,
+                values.charge,
+                values.charge_delay,
+                values.low_charge,
+                values.low_delay,
+                values.time_value,
+                values.time_delay
+            ));
+            values.low_given = 1'b1;
+            if (key == "amdualdef") u_amem.set_default(line_at, channel, values);
             else u_amem.set_override(line_at, channel, values);
           end
           default: ;
@@ -291,6 +326,11 @@ module tb_train_top;
     a_adc_with_sat :
     assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on) $fell(pwr_adc) |-> ##[0:1] !chip_sat[chip])
     else error($sformatf("chip %0d: o_pwr_adc fell while o_chip_sat stayed high", chip));
+
+    // The dual pin changes only with the rise of the ramp reset
+    a_dual_with_reset :
+    assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(rd_dual) |-> $rose(ramp_reset))
+    else error($sformatf("chip %0d: o_rd_dual changed without a rise of o_ramp_reset", chip));
 
     // End-readout follows the release of the line
     a_end_after_line :
@@ -457,7 +497,7 @@ module tb_train_top;
           void'($sscanf(line, "%d %s %s %d", line_bunch, line_key, wait_for, wait_chip));
           wait_readouts = u_daq.readouts;
         end
-        "disc", "gain", "veto", "amdef", "amem": begin
+        "disc", "gain", "veto", "amdef", "amem", "amdualdef", "amdual": begin
           void'($sscanf(line, "%d %s %d", line_bunch, line_key, chip));
           chip_lines[chip].push_back(line);
         end
