@@ -210,6 +210,7 @@ at present.
 | Same, interpolator as time source | 412 / 662 / 1,174 / 2,198 / 4,246 core cycles | at most 470 / 726 / 1,238 / 2,262 / 4,310 (specification) | `make conv-time` |
 | Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
 | Fine time stamps at `gr_fine`, worst edge to write at the store's write port and worst read age: a burst of 128 guard writes while the drain reads back to back (`burst_guard`), and six such bursts led by queued guard writes at the load limit (`drain_back_to_back`) | edge to write 273 and 303 core cycles, read age 212 and 236 cycles | about 320 and at most 480 (plan) | `make fine-bounds` (outside CI; both runs are also in CI) |
+| Fine time stamps at the top, same figures: four bursts of 128 guard writes while queued drains run back to back and the uplink reads frames from the shared derandomizer port (`cont_top/fine_contention`) | edge to write 260 core cycles, read age 199 cycles | about 320 and at most 480 (plan) | `make fine-bounds` (outside CI; the run is also in CI) |
 | Ramp reset and settle per run | 82 cycles | at most 120 | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
@@ -223,13 +224,15 @@ at present.
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
 | Train conversion, full memory of 16 columns × 36 channels at 12 bits, every comparator near full scale, fall of `i_start_conv_n` to fall of `o_chip_sat` | 135,523 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/full` in CI) |
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +273.2 ps (completion snapshot in `gr_fine_done`) | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,210.5 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 159,140 (36,066 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +404.7 ps (the largest code of `gr_wilk`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.7 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 53,700 (14,095 registers, three fakeram7_256x34, two fakeram7_128x64); 53,712 and 14,095 before the fine time stamps, which add no logic to this build | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis | 612 bits in three copies each in `gr_cont_top`, 589 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| Train conversion of a full memory in AUTO, charges spanning both gains, same measure | 135,524 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/gain_full` in CI) |
+| Train readout of the full map converted in AUTO | 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full` |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros, with automatic gain selection | +72.8 ps (placement flag in `gr_fine_hist`); +273.2 ps before the feature | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,212.3 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 165,677 (37,709 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39); 159,140 and 36,066 before automatic gain selection | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +469.9 ps (statistics accumulator of `gr_ped`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,307.6 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 58,050 (14,972 registers, three fakeram7_256x34, two fakeram7_128x64); 53,700 and 14,095 before automatic gain selection | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 640 bits in three copies each in `gr_cont_top`, 617 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator | 100 % (3,468 of 3,468, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,310 of 1,310) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 216 of 216 reached, one for every run case of the fine time stamps at the top among them | all | `make coverage` |
@@ -265,7 +268,7 @@ at present.
   analog memory, the comparators (driven by the ramp range output), the fast
   command source, the I2C master and the receivers of both links, and
   compares every frame and every trigger-primitive word with the Python
-  reference model (`dv/model`). Its 43 runs include throttle, fast command
+  reference model (`dv/model`). Its 71 runs include throttle, fast command
   errors, each soft reset alone in traffic and with an accept in every bunch
   of its handshake, ECRs around soft resets, `i_rst_n` in traffic, a random
   start state, an accept, a hit and an
@@ -282,7 +285,7 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 22 runs cover random
+  end-of-event word included. Its 26 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
   limit, wrong-phase edges, chips without a map, each soft reset alone in
@@ -308,6 +311,24 @@ at present.
   drains, each soft reset alone, `i_rst_n` in traffic, a random start state
   and the trigger-primitive link enabled as well. Every run ends by reading
   the new counters.
+- Automatic gain selection is tested at four levels. The `wilk` runs
+  `gain_*` check the dual charge run, `o_rd_dual`, the pick at every
+  resolution one code below, at and above the switch level, the flags, the
+  low-gain count, aborts and the interpolator mode against the unit's
+  model; the `ped` runs `gain_*` check pedestals by the picked gain, the
+  statistics rule of each mode and the abort by a mode change; the `evb`,
+  `dchain` and `cfg` runs check the mode fields, `GAIN_CTRL` and
+  `CNT_GAIN_LOW`. At the continuous top the analog memory model holds a
+  high-gain and a low-gain sample for every capture, the comparator model
+  fires `i_cmp_low` with its own delay in a dual run and drives random
+  levels on it otherwise, and 12 `gain_*` runs compare every frame with the
+  model: the switch level at every resolution, overflows of one and both
+  gains, comparator faults of each gain, each mode, random traffic in
+  AUTO, mode changes in flight and with a resolution change, statistics
+  runs of each gain and their abort, suppression per gain, each soft reset
+  in AUTO and the interpolator with AUTO. At the train top four `gain_*`
+  runs cover a full memory in AUTO, saturation, the chain with random modes
+  and each soft reset.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -351,6 +372,16 @@ at present.
   and its cover point counts the option in the Verilator build.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
+- Automatic gain selection is built and tested but not yet closed: it has
+  no mutant rows and no formal proof of its own, `make loss` and
+  `make conv-time` have no AUTO run, and neither top has been placed and
+  routed with it (`make pnr`, `make gates`). Its synthesis passes at the
+  slow corner with positive slack (`make synth`).
+- With unequal DLL taps a guard stamp of the earlier bunch can decode to
+  340 to 342 units, past the stated range of -32 to 339. By the candidate
+  rule it is not written. Its hit lies at least 7 units after the bunch
+  edge at gr_trig's flops, so its column is the later bunch's, which gets
+  its stamp (`cont_top/fine_edge`, `cont_top/fine_contention`).
 
 - The proof of the fine stamp store runs at 2 columns and 2 hit registers
   (larger sizes gave no answer within 25 minutes). The 4-column, 4-register
@@ -367,8 +398,6 @@ at present.
   lies half a core period after a core edge, so that run never places an
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
-- No run combines the uplink's turns on the shared derandomizer port with
-  the heaviest contention for the stamp port during one drain.
 - Hold at the fast corner of `gr_cont_top` passes by only 5.8 ps (write
   data of the stamp RAM) and 6.9 ps (`o_up_data[0]`), with the hold repair
   margin of 10 ps (`make pnr`). The router leaves about 14 ps after global
@@ -386,8 +415,6 @@ at present.
   short latency a conversion then waits for it.
 - A bunch whose reference edge is missing makes the next bunch lose its
   hits in the guard before its own edge (specified, `dv/units/fine`).
-- The `gr_fine` unit model takes the 32 DLL taps as exactly equal, while the
-  specification allows them to differ by one unit.
 
 - A leading edge in the tagging window just after a rising bunch edge is
   always tagged with its own bunch in simulation, because the RTL has no
