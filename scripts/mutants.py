@@ -443,18 +443,33 @@ def committed_rows():
     return rows
 
 
+def tree_files():
+    """Files a mutant run may read: those git tracks and the untracked ones it does not ignore."""
+    try:
+        listing = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+                                 capture_output=True, check=True).stdout.decode()
+        names = {name for name in listing.split("\0") if name}
+    except (OSError, subprocess.CalledProcessError):
+        names = {str(path) for path in Path(".").rglob("*") if not path.is_dir()}
+    return sorted(name for name in names
+                  if Path(name).parts[0] not in (".git", "build") and "__pycache__" not in Path(name).parts)
+
+
 def copy_tree(destination):
     if destination.exists():
         shutil.rmtree(destination)
-    ignore = shutil.ignore_patterns(".git", "build", "__pycache__", "*.pyc")
     destination.mkdir(parents=True)
-    for entry in Path(".").iterdir():
-        if entry.name in (".git", "build"):
+
+    # Pass over a file that vanishes before it is copied, because other steps
+    # running beside this one (the simulator's compiler among them) make and
+    # remove temporary files in the working tree
+    for name in tree_files():
+        target = destination / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        try:
+            shutil.copy2(name, target, follow_symlinks=False)
+        except FileNotFoundError:
             continue
-        if entry.is_dir():
-            shutil.copytree(entry, destination / entry.name, ignore=ignore, symlinks=True)
-        else:
-            shutil.copy2(entry, destination / entry.name)
 
 
 def locate(row, lines):
@@ -520,19 +535,34 @@ def run_one(row, timeout, make):
     return "survived", ""
 
 
-def baseline(folder, make):
-    """Run the unit's own tests on the unchanged tree; they must pass."""
-    print(f"baseline: {folder}", flush=True)
+def baseline(folder, runs, make):
+    """Run the unit's tests that the mutants use on the unchanged tree; they must pass."""
+    print(f"baseline: {folder} ({', '.join(runs) if runs else 'every run'})", flush=True)
     start = time.monotonic()
 
     # Keep apart from the folder of make test, which may run at the same time
-    result = subprocess.run([make, "--no-print-directory", "test-unit", f"UNIT={folder}",
-                             f"BUILD={WORK / 'baseline'}"], capture_output=True, text=True)
+    command = [make, "--no-print-directory", "test-unit", f"UNIT={folder}", f"BUILD={WORK / 'baseline'}"]
+    if runs:
+        command.append(f"RUNS={','.join(runs)}")
+    result = subprocess.run(command, capture_output=True, text=True)
     seconds = time.monotonic() - start
     if result.returncode != 0:
         print(result.stdout[-4000:], result.stderr[-2000:])
         fail(f"the tests of {folder} fail without a mutant; mutants cannot be judged")
     return seconds
+
+
+def baseline_runs(rows):
+    """Runs of each test folder that the rows name; none where a row runs the whole folder."""
+    runs = {}
+    for row in rows:
+        folder, _, name = row["test"].partition("/")
+        wanted = runs.setdefault(folder, set())
+        if wanted is None or not name or name == "*":
+            runs[folder] = None
+        else:
+            wanted.add(name)
+    return {folder: sorted(names) if names else [] for folder, names in sorted(runs.items())}
 
 
 def command_run(args):
@@ -563,11 +593,9 @@ def command_run(args):
     WORK.mkdir(parents=True, exist_ok=True)
     slots = Slots(args.jobs)
     timeouts = {}
-    for unit in units:
-        folder = {row["test"].split("/")[0] for row in selected if row["unit"] == unit}
-        for name in folder:
-            seconds = baseline(name, make)
-            timeouts[name] = max(args.min_timeout, math.ceil(seconds * 5))
+    for folder, runs in baseline_runs(selected).items():
+        seconds = baseline(folder, runs, make)
+        timeouts[folder] = max(args.min_timeout, math.ceil(seconds * 5))
 
     print(f"running {len(selected)} mutants of {' '.join(units)}", flush=True)
     outcomes = {}
