@@ -82,13 +82,21 @@ MODEL_CFLAGS := -O2 -mcx16
 # code is not linted. The build takes no -j, so that its compiler runs share
 # the jobserver that scripts/units.py sets up or finds. Large functions are
 # split, because the compiler takes minutes over the single function that
-# holds the clocked logic of a top. Where ccache is installed, the runtime
-# library is compiled once and shared by every testbench.
+# holds the clocked logic of a top. The runtime library is compiled once for
+# every build of a call of scripts/units.py (scripts/runtime_cache.sh).
+# The model's code is compiled with -O1, which built the testbenches in about
+# half the processor time of the default -Os and ran them as fast.
 VERILATOR_SPLIT ?= 2000
-CCACHE ?= $(shell command -v ccache 2>/dev/null)
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+VERILATOR_OPT ?= -O1
 VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --output-split-cfuncs $(VERILATOR_SPLIT) \
-  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) lint/verilator.vlt
+  -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OBJCACHE=$(abspath scripts/runtime_cache.sh) lint/verilator.vlt
+
+# Model outputs of the top-level runs, shared by the simulator and the
+# Verilator runs
+MODELS_DIR := $(BUILD)/models
+
+# Runs that the coverage step leaves to the simulator alone
+SIMULATOR_ONLY ?= dv/simulator_only.txt
 
 # Every RTL file, packages first, for use until the top file lists exist
 write_rtl_list = { ls rtl/pkg/*.sv 2>/dev/null; printf '%s\n' $(sort $(RTL_SOURCES)) | grep -v '^rtl/pkg/'; }
@@ -117,7 +125,7 @@ help:
 	@echo "make conv-time               column conversion time at 8 to 12 bits, Wilkinson and interpolator"
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
 	@echo "make fine-bounds             edge to write and read age of the fine time stamps against their bounds"
-	@echo "make train-full              full-memory train conversion and readout targets (outside CI)"
+	@echo "make train-full              full-memory train conversion and readout targets, EXTERNAL and AUTO (outside CI)"
 	@echo "make coverage                line and branch coverage of the RTL over every unit run"
 	@echo "make formal                  every proof in dv/formal, with the depth of each bounded one"
 	@echo "make formal-faults           planted faults that the simulator twins of the proofs must catch"
@@ -175,26 +183,29 @@ ci-step@%:
 test-unit:
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
 	@$(call require_file,dv/units/$(UNIT))
-	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run $(UNIT) --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test --models-dir $(MODELS_DIR) run $(UNIT) \
+	  --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
 	  --jobs $(JOBS) $(if $(RUNS),--runs $(RUNS)) $(if $(SIM_TIMEOUT),--timeout $(SIM_TIMEOUT))
 
 verilate-unit:
 	@test -n "$(UNIT)" || { echo "error: give UNIT=<name>" >&2; exit 2; }
 	@$(call require,$(VERILATOR))
 	@$(call require_file,dv/units/$(UNIT))
-	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNIT) --verilator "$(VERILATOR_BUILD)" --jobs $(JOBS)
+	@$(PYTHON) scripts/units.py --build-dir $(BUILD)/test --models-dir $(MODELS_DIR) verilate $(UNIT) \
+	  --verilator "$(VERILATOR_BUILD)" --jobs $(JOBS)
 
 # Every unit in one pool, so that the runs of one unit fill the slots that
 # another leaves idle
 test:
 	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
 	@status=0; \
-	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run $(UNITS) --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test --models-dir $(MODELS_DIR) run $(UNITS) \
+	  --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
 	  --jobs $(JOBS) $(if $(SIM_TIMEOUT),--timeout $(SIM_TIMEOUT)) || status=1; \
 	if [ "$(TEST_VERILATOR)" = 1 ]; then \
 	  $(call require,$(VERILATOR)); \
-	  $(PYTHON) scripts/units.py --build-dir $(BUILD)/test verilate $(UNITS) --verilator "$(VERILATOR_BUILD)" \
-	    --jobs $(JOBS) || status=1; \
+	  $(PYTHON) scripts/units.py --build-dir $(BUILD)/test --models-dir $(MODELS_DIR) verilate $(UNITS) \
+	    --verilator "$(VERILATOR_BUILD)" --jobs $(JOBS) || status=1; \
 	fi; \
 	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test summary $(UNITS) \
 	  $(if $(filter 0,$(TEST_VERILATOR)),--no-verilator) || status=1; \
@@ -363,24 +374,28 @@ conv-time:
 	if [ $$status -ne 0 ]; then echo "FAIL: conv-time (simulator exit $$status)"; exit 1; fi
 
 # Bounds of the fine time stamps: the worst edge to write and read age of the
-# burst run and the back-to-back drain run of the gr_fine unit
+# burst run and the back-to-back drain run of the gr_fine unit, and of the
+# top-level run that adds the uplink's turns on the derandomizer port
 FINE_BOUNDS_RUNS := burst_guard drain_back_to_back
+FINE_BOUNDS_TOP_RUNS := fine_contention
 FINE_EDGE_TO_WRITE_MAX := 320
 FINE_READ_AGE_MAX := 480
 fine-bounds:
 	@status=0; \
 	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run fine --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
 	  --jobs $(JOBS) --runs $$(echo $(FINE_BOUNDS_RUNS) | tr ' ' ',') || status=1; \
-	for run in $(FINE_BOUNDS_RUNS); do \
-	  log=$(BUILD)/test/fine/$$run.log; \
+	$(PYTHON) scripts/units.py --build-dir $(BUILD)/test run cont_top --compile "$(SIM_COMPILE)" --run "$(SIM_RUN)" \
+	  --jobs $(JOBS) --runs $$(echo $(FINE_BOUNDS_TOP_RUNS) | tr ' ' ',') || status=1; \
+	for run in $(addprefix fine/,$(FINE_BOUNDS_RUNS)) $(addprefix cont_top/,$(FINE_BOUNDS_TOP_RUNS)); do \
+	  log=$(BUILD)/test/$$run.log; \
 	  edge=$$(sed -n 's/^figure edge_to_write: \([0-9][0-9]*\)$$/\1/p' $$log 2>/dev/null | tail -1); \
 	  age=$$(sed -n 's/^figure read_age: \([0-9][0-9]*\)$$/\1/p' $$log 2>/dev/null | tail -1); \
 	  if [ -z "$$edge" ] || [ -z "$$age" ]; then \
-	    echo "  FAIL  fine/$$run: figures missing from $$log"; status=1; continue; \
+	    echo "  FAIL  $$run: figures missing from $$log"; status=1; continue; \
 	  fi; \
 	  verdict=PASS; \
 	  if [ $$edge -gt $(FINE_EDGE_TO_WRITE_MAX) ] || [ $$age -gt $(FINE_READ_AGE_MAX) ]; then verdict=FAIL; status=1; fi; \
-	  echo "  $$verdict  fine/$$run: edge to write at most $$edge core cycles (bound $(FINE_EDGE_TO_WRITE_MAX)), read age at most $$age (bound $(FINE_READ_AGE_MAX))"; \
+	  echo "  $$verdict  $$run: edge to write at most $$edge core cycles (bound $(FINE_EDGE_TO_WRITE_MAX)), read age at most $$age (bound $(FINE_READ_AGE_MAX))"; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS: make fine-bounds"; else echo "FAIL: make fine-bounds"; fi; \
 	exit $$status
@@ -399,14 +414,21 @@ stats-k10:
 # converts within 139,000 core cycles, and each record leaves within
 # 20,000 bunch clocks (4 ms at 5 MHz) (outside CI)
 TRAIN_FULL_DIR := $(BUILD)/train_full
+
+# Full memories in EXTERNAL and in AUTO, each with the seed of its run in tests.txt
+TRAIN_FULL_CASES ?= train_full train_gain_full
 train-full:
 	@mkdir -p $(TRAIN_FULL_DIR)/model
-	$(PYTHON) dv/model/gr_train_model.py --stim dv/tests/cases/train_full.stim \
-	  --out $(TRAIN_FULL_DIR)/model/train_full
-	$(SIM_RUN) dv/units/train_top/files.f tb_train_top $(TRAIN_FULL_DIR)/sim 2 +case=train_full \
-	  +model_dir=$(TRAIN_FULL_DIR)/model +conv_limit=139000 +readout_limit=20000 \
-	  | tee $(TRAIN_FULL_DIR)/train_full.log
-	@grep -q "PASS" $(TRAIN_FULL_DIR)/train_full.log && ! grep -q "FAIL" $(TRAIN_FULL_DIR)/train_full.log
+	@status=0; for name in $(TRAIN_FULL_CASES); do \
+	  seed=$$(awk -v plusarg=+case=$$name '$$4 == plusarg { print $$3 }' dv/units/train_top/tests.txt); \
+	  echo "train-full: $$name, seed $$seed"; \
+	  $(PYTHON) dv/model/gr_train_model.py --stim dv/tests/cases/$$name.stim \
+	    --out $(TRAIN_FULL_DIR)/model/$$name || status=1; \
+	  $(SIM_RUN) dv/units/train_top/files.f tb_train_top $(TRAIN_FULL_DIR)/sim $${seed:-2} +case=$$name \
+	    +model_dir=$(TRAIN_FULL_DIR)/model +conv_limit=139000 +readout_limit=20000 \
+	    | tee $(TRAIN_FULL_DIR)/$$name.log || status=1; \
+	  grep -q "PASS" $(TRAIN_FULL_DIR)/$$name.log && ! grep -q "FAIL" $(TRAIN_FULL_DIR)/$$name.log || status=1; \
+	done; exit $$status
 
 # Synthesis
 
@@ -459,7 +481,10 @@ gates:
 	if [ $$status -eq 0 ]; then echo "PASS: make gates"; else echo "FAIL: make gates"; fi; \
 	exit $$status
 
-# Line and branch coverage of the RTL over every unit run in Verilator
+# Line and branch coverage of the RTL in Verilator, over every unit run but
+# those that SIMULATOR_ONLY leaves to the simulator. With any run left out,
+# every line and branch outside the exclusions must still be reached.
+# Give SIMULATOR_ONLY= to run every line.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 coverage:
@@ -468,9 +493,11 @@ coverage:
 	@test -n "$(UNITS)" || { echo "error: no unit folder under dv/units" >&2; exit 2; }
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
 	@status=0; \
-	$(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) verilate $(UNITS) --all-runs --coverage \
+	$(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) --models-dir $(MODELS_DIR) verilate $(UNITS) \
+	  --all-runs --coverage $(if $(SIMULATOR_ONLY),--simulator-only $(SIMULATOR_ONLY)) \
 	  --jobs $(JOBS) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
 	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --minimum $(COVERAGE_MIN) \
+	  $(if $(SIMULATOR_ONLY),--simulator-only $(SIMULATOR_ONLY)) \
 	  --verilator-coverage $(VERILATOR_COVERAGE) $(UNITS) || status=1; \
 	if [ $$status -eq 0 ]; then echo "PASS: make coverage"; else echo "FAIL: make coverage"; fi; \
 	exit $$status
@@ -572,4 +599,5 @@ versions:
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/model $(BUILD)/mutants $(BUILD)/synth $(BUILD)/coverage $(BUILD)/formal \
+	  $(MODELS_DIR) \
 	  $(BUILD)/formal_faults $(BUILD)/gates $(PNR_DIR) $(CI_DIR)

@@ -8,7 +8,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from units import list_files
+from units import list_files, read_simulator_only
 
 EXCLUSIONS = Path("dv/coverage_exclusions.txt")
 COVER_PLAN = Path("dv/cover_points.txt")
@@ -218,13 +218,21 @@ def main():
     parser.add_argument("--build-dir", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--simulator-only", help="list of runs left out of the coverage runs")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     build = Path(args.build_dir)
     tool = args.verilator_coverage
     excluded, listed = read_exclusions()
     plan = read_plan()
+    left_out = read_simulator_only(args.simulator_only)
     print(f"coverage: {len(listed)} exclusions and {len(plan)} planned cover points read", flush=True)
+
+    # Runs left to the simulator must lose nothing: with any of them listed,
+    # every line and branch outside the exclusions has to be reached
+    if left_out:
+        print(f"coverage: {len(left_out)} runs left to the simulator alone ({args.simulator_only}), "
+              "so every line and branch must be reached", flush=True)
 
     # Merge each unit's runs, then every unit
     print(f"coverage: merging the runs of {len(args.units)} units", flush=True)
@@ -238,6 +246,7 @@ def main():
             continue
         names = [line.split("#", 1)[0].split()[0] for line in tests.read_text().splitlines()
                  if line.split("#", 1)[0].strip()]
+        names = [name for name in names if f"{unit}/{name}" not in left_out]
         dats = [work / f"{name}.dat" for name in names]
         missing += [str(dat) for dat in dats if not dat.is_file()]
         present = [str(dat) for dat in dats if dat.is_file()]
@@ -306,6 +315,10 @@ def main():
     line_hit, line_all, branch_hit, branch_all = total
     line_pct, branch_pct = percent(line_hit, line_all), percent(branch_hit, branch_all)
     ok = not missing and not never and not stale and line_pct >= args.minimum and branch_pct >= args.minimum
+    if left_out and (line_hit < line_all or branch_hit < branch_all):
+        print(f"  UNREACHED  {line_all - line_hit} lines and {branch_all - branch_hit} branches, which the runs "
+              f"left to the simulator may have reached (see {build / 'summary.txt'})")
+        ok = False
     print(f"{'PASS' if ok else 'FAIL'}: coverage lines {line_pct:.1f} %, branches {branch_pct:.1f} % "
           f"(at least {args.minimum:g} % each)")
     return 0 if ok else 1

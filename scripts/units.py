@@ -2,6 +2,7 @@
 """Unit test runner."""
 
 import argparse
+import fcntl
 import os
 import re
 import shlex
@@ -17,6 +18,7 @@ from slots import Schedule, Slots
 UNITS_DIR = Path("dv/units")
 KNOWN_ISSUES = Path("dv/known_issues.txt")
 BUILD_DIR = Path("build/test")
+MODELS_DIR = None
 
 PASS_LINE = re.compile(r"\bPASS(ED)?\b")
 FAIL_LINE = re.compile(r"\bFAIL(ED|URE)?\b")
@@ -65,6 +67,27 @@ def read_known_issues():
     return known
 
 
+def read_simulator_only(path):
+    """Runs that the coverage step leaves to the simulator, as unit/run."""
+    left_out = set()
+    if not path:
+        return left_out
+    listing = Path(path)
+    if not listing.is_file():
+        fail(f"{listing} not found")
+    for number, raw in enumerate(listing.read_text().splitlines(), 1):
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        unit, _, name = words[0].partition("/")
+        if len(words) > 1 or not name or not (UNITS_DIR / unit / "tests.txt").is_file():
+            fail(f"{listing}:{number}: expected '<unit>/<run-name>' with a unit of {UNITS_DIR}")
+        if name not in {test["name"] for test in read_tests(unit)}:
+            fail(f"{listing}:{number}: {unit} has no run named {name}")
+        left_out.add(words[0])
+    return left_out
+
+
 def check_files(unit):
     files = UNITS_DIR / unit / "files.f"
     if not files.is_file():
@@ -81,6 +104,11 @@ def check_files(unit):
     return files
 
 
+def model_work(unit):
+    """Folder of the unit's model outputs, which the runs get as +unit_work."""
+    return (MODELS_DIR or BUILD_DIR) / unit
+
+
 def run_hook(unit, work, name):
     """Run one of the unit's own generators, if it has it.
 
@@ -91,10 +119,17 @@ def run_hook(unit, work, name):
     hook = UNITS_DIR / unit / name
     if not hook.exists():
         return True
+    work.mkdir(parents=True, exist_ok=True)
     log = work / f"{name}.log"
     print(f"  {name:<8} {hook}", flush=True)
-    with open(log, "w") as out:
-        result = subprocess.run([str(hook), str(work)], stdout=out, stderr=subprocess.STDOUT)
+
+    # Hold the folder while the hook writes it, because the simulator runs and
+    # the coverage step share the model outputs and may start the hook together.
+    # The second caller then finds every case up to date.
+    with open(work / f".{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        with open(log, "w") as out:
+            result = subprocess.run([str(hook), str(work)], stdout=out, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         print(f"  BUILD-ERROR  {hook} failed, see {log}", flush=True)
         return False
@@ -235,8 +270,8 @@ def command_run(args):
         if not run_hook(unit, work, "prepare"):
             broken.add(unit)
 
-    def models_step(unit, work):
-        if unit not in broken and not run_hook(unit, work, "models"):
+    def models_step(unit):
+        if unit not in broken and not run_hook(unit, model_work(unit), "models"):
             broken.add((unit, "models"))
 
     def compile_step(unit, files, top, work):
@@ -261,7 +296,7 @@ def command_run(args):
         else:
             log = work / f"{test['name']}.log"
             command = (run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]]
-                       + test["plusargs"] + [f"+unit_work={work}"])
+                       + test["plusargs"] + [f"+unit_work={model_work(unit)}"])
             code, seconds = run_command(command, log, args.timeout)
             if code is None:
                 outcome = ("TIMEOUT", f"no end after {args.timeout:.0f} s")
@@ -279,7 +314,7 @@ def command_run(args):
         print(f"unit {unit}: {len(tests)} runs", flush=True)
         size = source_bytes(files)
         ready = schedule.add(partial(prepare_step, unit, work), rank=fixed(0))
-        modelled = schedule.add(partial(models_step, unit, work), after=[ready], rank=fixed(1, -size))
+        modelled = schedule.add(partial(models_step, unit), after=[ready], rank=fixed(1, -size))
         firsts = {}
         for test in tests:
             top = test["top"]
@@ -320,9 +355,19 @@ def command_verilate(args):
         forget(BUILD_DIR / unit / "verilator" / "results.tsv")
         if not (UNITS_DIR / unit).is_dir():
             fail(f"{UNITS_DIR / unit} not found")
+    left_out = read_simulator_only(args.simulator_only) if args.all_runs else set()
+
+    # Compile Verilator's runtime library once for every build of this call
+    os.environ["VERILATOR_RUNTIME_CACHE"] = str((BUILD_DIR / "verilator-runtime").resolve())
     plans = {}
     for unit in args.units:
         tests = read_tests(unit)
+        if args.all_runs:
+            kept = [test for test in tests if f"{unit}/{test['name']}" not in left_out]
+            if len(kept) < len(tests):
+                print(f"unit {unit}: {len(tests) - len(kept)} of {len(tests)} runs left to the simulator alone "
+                      f"({args.simulator_only})", flush=True)
+            tests = kept
         plans[unit] = (tests if args.all_runs else tests[:1], check_files(unit))
     known = read_known_issues()
 
@@ -352,7 +397,7 @@ def command_verilate(args):
             broken[unit] = "prepare failed"
 
     def models_step(unit):
-        if unit not in broken and not run_hook(unit, BUILD_DIR / unit, "models"):
+        if unit not in broken and not run_hook(unit, model_work(unit), "models"):
             broken[unit] = "models failed"
 
     # The build holds one slot, and the make that Verilator starts takes
@@ -379,7 +424,12 @@ def command_verilate(args):
         work = BUILD_DIR / unit / "verilator"
         log = work / f"{test['name']}.log"
         runner = ([str(obj_of(unit, test["top"]) / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
-                  + [f"+unit_work={BUILD_DIR / unit}"])
+                  + [f"+unit_work={model_work(unit)}"])
+
+        # Start every register and memory from values drawn from the seed,
+        # as the simulator does for the module that +random_state names
+        if any(word.startswith("+random_state=") for word in test["plusargs"]):
+            runner.append("+verilator+rand+reset+2")
         if args.coverage:
             forget(work / f"{test['name']}.dat")
             runner.append(f"+verilator+coverage+file+{work / (test['name'] + '.dat')}")
@@ -461,9 +511,11 @@ def command_summary(args):
 
 
 def main():
-    global BUILD_DIR
+    global BUILD_DIR, MODELS_DIR
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=str(BUILD_DIR), help="output folder (default: build/test)")
+    parser.add_argument("--models-dir", help="folder of the model outputs, shared by the calls that name it "
+                                             "(default: the output folder)")
     sub = parser.add_subparsers(dest="command", required=True)
 
     run = sub.add_parser("run", help="run the tests of units in the simulator")
@@ -483,6 +535,7 @@ def main():
                           help="wall-clock limit of each build in seconds")
     verilate.add_argument("--all-runs", action="store_true", help="build every top and run every line")
     verilate.add_argument("--coverage", action="store_true", help="write a coverage file per run")
+    verilate.add_argument("--simulator-only", help="list of runs that --all-runs leaves out")
     verilate.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     verilate.set_defaults(handler=command_verilate)
 
@@ -494,6 +547,7 @@ def main():
 
     args = parser.parse_args()
     BUILD_DIR = Path(args.build_dir)
+    MODELS_DIR = Path(args.models_dir) if args.models_dir else None
     sys.exit(args.handler(args))
 
 
