@@ -177,17 +177,21 @@ module tb_cover_cont
     end
   end
 
-  // Note each pulse still high after the sample that closed it at TOT 255
+  // Note each pulse still high after the sample that closed it at TOT 255. The
+  // channels are gathered into vectors, so that one block per core cycle
+  // samples them all.
+  logic [CONT_CHANNELS-1:0] tot_close;
+  logic [CONT_CHANNELS-1:0] tot_disc;
+  logic [CONT_CHANNELS-1:0] tot_full_r;
+
   for (genvar channel = 0; channel < CONT_CHANNELS; channel++) begin : g_channel
-    logic full_r;
-
-    always @(posedge i_clk_core) begin
-      full_r <= u_core.g_tp.u_tp.g_channel[channel].u_chan.close
-          && u_core.g_tp.u_tp.g_channel[channel].u_chan.i_disc;
-    end
-
-    assign tot_clipped[channel] = full_r && u_core.g_tp.u_tp.g_channel[channel].u_chan.i_disc;
+    assign tot_close[channel] = u_core.g_tp.u_tp.g_channel[channel].u_chan.close;
+    assign tot_disc[channel]  = u_core.g_tp.u_tp.g_channel[channel].u_chan.i_disc;
   end
+
+  always @(posedge i_clk_core) tot_full_r <= tot_close & tot_disc;
+
+  assign tot_clipped = tot_full_r & tot_disc;
 
   always @(posedge i_clk_core) begin
     if (i_core_rst_n) tp_tot_saturated <= tp_tot_saturated + $countones(tot_clipped);

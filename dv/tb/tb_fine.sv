@@ -580,10 +580,13 @@ module tb_fine
     if (waiting) cover_drain_wait++;
   end
 
+  // Each binary bit is the XOR of the Gray bits at and above it
   function automatic logic [8:0] gray_to_binary(logic [8:0] code);
-    logic [8:0] value = '0;
-    for (int position = 8; position >= 0; position--)
-      value[position] = code[position] ^ (position < 8 ? value[position+1] : 1'b0);
+    logic [8:0] value = code;
+    value ^= value >> 1;
+    value ^= value >> 2;
+    value ^= value >> 4;
+    value ^= value >> 8;
     return value;
   endfunction
 
@@ -676,8 +679,7 @@ module tb_fine
     show("fine_rst_n_in_traffic", cover_rst_n_in_traffic);
     show("fine_stamp_checked", fine_stamps_exact + fine_stamps_near);
     show("fine_counters_read", fine_counters_read());
-    show("fine_stamp_after_random_start", random_start || $test$plusargs("random_state") ?
-                                          fine_stamps_exact + fine_stamps_near : 0);
+    show("fine_stamp_after_random_start", random_start ? fine_stamps_exact + fine_stamps_near : 0);
   end
 
   // Print a cover point only once it is reached, because every printed point must be reached over the runs

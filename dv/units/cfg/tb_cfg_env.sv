@@ -542,6 +542,13 @@ module tb_cfg_env
     if (!condition) fail(message);
   endfunction
 
+  // Count a check whose message is formatted only when it fails, for the
+  // checks made at every bunch clock
+  function automatic bit checked(bit condition);
+    checks++;
+    return condition;
+  endfunction
+
   function automatic longint cycle_at(realtime at);
     return longint'($floor(at / PERIOD + 0.5));
   endfunction
@@ -631,35 +638,36 @@ module tb_cfg_env
     automask_clear_seen = '0;
   end
 
+  // Counter steps of the latest edge, in the order of counter_entries. The
+  // queue is emptied and filled again at every edge, which costs far less
+  // than building a new queue there.
+  longint unsigned step[$];
+
   // Record what the DUT samples at each edge
   always @(posedge clk) begin
-    longint unsigned step[$];
     cycle++;
-    step = '{
-        64'(cnt_sec),
-        64'(cnt_ded),
-        64'(cnt_blind),
-        64'(cnt_overflow),
-        64'(cnt_veto),
-        64'(cnt_automask_n),
-        64'(cnt_timeout),
-        64'(cnt_stuck),
-        64'(cnt_truncated),
-        64'(cnt_wrong_phase),
-        cnt_lost_valid ? 64'(cnt_lost_count) : 64'd0,
-        64'(cnt_frame),
-        64'(cnt_ped_stale),
-        64'(cnt_dropped_hits)
-    };
-    if (!TRAIN) step = {step, 64'(cnt_tp_lost), 64'(cnt_tp_missing)};
+    step.delete();
+    step.push_back(64'(cnt_sec));
+    step.push_back(64'(cnt_ded));
+    step.push_back(64'(cnt_blind));
+    step.push_back(64'(cnt_overflow));
+    step.push_back(64'(cnt_veto));
+    step.push_back(64'(cnt_automask_n));
+    step.push_back(64'(cnt_timeout));
+    step.push_back(64'(cnt_stuck));
+    step.push_back(64'(cnt_truncated));
+    step.push_back(64'(cnt_wrong_phase));
+    step.push_back(cnt_lost_valid ? 64'(cnt_lost_count) : 64'd0);
+    step.push_back(64'(cnt_frame));
+    step.push_back(64'(cnt_ped_stale));
+    step.push_back(64'(cnt_dropped_hits));
     if (!TRAIN) begin
-      step = {
-        step,
-        64'(cnt_fine[FCNT_BAD_TAPS]),
-        64'(cnt_fine[FCNT_NO_STAMP]),
-        64'(cnt_fine[FCNT_NO_BUNCH]),
-        64'(cnt_fine[FCNT_LOCK_LOSS])
-      };
+      step.push_back(64'(cnt_tp_lost));
+      step.push_back(64'(cnt_tp_missing));
+      step.push_back(64'(cnt_fine[FCNT_BAD_TAPS]));
+      step.push_back(64'(cnt_fine[FCNT_NO_STAMP]));
+      step.push_back(64'(cnt_fine[FCNT_NO_BUNCH]));
+      step.push_back(64'(cnt_fine[FCNT_LOCK_LOSS]));
     end
     step.push_back(64'(cnt_gain_low));
     foreach (counter_entries[index]) begin
@@ -701,16 +709,17 @@ module tb_cfg_env
         tp_expected = expected_tp();
         boundary_owed = 1'b0;
       end
-      check(bx_cfg == bx_expected, $sformatf("bunch shadows %h, expected %h", bx_cfg, bx_expected));
+      if (!checked(bx_cfg == bx_expected)) fail($sformatf("bunch shadows %h, expected %h", bx_cfg, bx_expected));
 
       // The link takes TP_CTRL one bunch clock ahead of the shadow
       if (tp_ctrl_checked) begin
-        check(tp_ctrl_before == tp_expected,
-              $sformatf("TP_CTRL ahead %h, expected %h", tp_ctrl_before, tp_expected));
+        if (!checked(tp_ctrl_before == tp_expected))
+          fail($sformatf("TP_CTRL ahead %h, expected %h", tp_ctrl_before, tp_expected));
       end
       tp_ctrl_before  = tp_ctrl;
       tp_ctrl_checked = 1'b1;
-      check(core_cfg == core_expected, $sformatf("core snapshot %h, expected %h", core_cfg, core_expected));
+      if (!checked(core_cfg == core_expected))
+        fail($sformatf("core snapshot %h, expected %h", core_cfg, core_expected));
       if (boundary_owed && !u_master.busy) begin
         realtime due;
         due = (boundary_time > u_master.stop_time ? boundary_time : u_master.stop_time) + LIMIT * PERIOD;
@@ -731,8 +740,8 @@ module tb_cfg_env
     settling = !u_master.busy && $realtime - u_master.stop_time <= LIMIT * PERIOD;
     if (!u_master.busy && !settling) ctrl_applied = rw_model[GR_REG_CTRL][2:0];
     if (rst_n && !settling) begin
-      check({direct.pwr_force, direct.cal_en, direct.run} == ctrl_applied,
-            $sformatf("CTRL applied %b, expected %b", {direct.pwr_force, direct.cal_en, direct.run}, ctrl_applied));
+      if (!checked({direct.pwr_force, direct.cal_en, direct.run} == ctrl_applied))
+        fail($sformatf("CTRL applied %b, expected %b", {direct.pwr_force, direct.cal_en, direct.run}, ctrl_applied));
     end
   end
 
