@@ -972,15 +972,21 @@ module tb_cont_top;
   bit conv_time = 1'b0;
   longint core_cycles = 0;
   logic rd_col_en_past = 1'b0;
-  initial conv_time = $test$plusargs("conv_time");
 
-  // Print every rise of o_rd_col_en with the core cycle, so that the periods can be taken per block
-  always @(posedge clk_core) begin
-    core_cycles++;
-    if (conv_time && rst_n && rd_col_en === 1'b1 && !rd_col_en_past)
-      $display("conv_time: start at core cycle %0d, bunch %0d, column %0d, range %0d, rd_time %0b", core_cycles,
-               bunch, rd_col, ramp_range, rd_time);
-    rd_col_en_past = rd_col_en === 1'b1;
+  // Print every rise of o_rd_col_en with the core cycle, so that the periods can be taken per block. Only the
+  // conversion time run follows the core clock here, so that the other runs spend nothing on each core cycle.
+  initial begin
+    conv_time = $test$plusargs("conv_time");
+    if (conv_time) begin
+      forever begin
+        @(posedge clk_core);
+        core_cycles++;
+        if (rst_n && rd_col_en === 1'b1 && !rd_col_en_past)
+          $display("conv_time: start at core cycle %0d, bunch %0d, column %0d, range %0d, rd_time %0b",
+                   core_cycles, bunch, rd_col, ramp_range, rd_time);
+        rd_col_en_past = rd_col_en === 1'b1;
+      end
+    end
   end
 
   // Final checks and the result line
