@@ -2615,7 +2615,11 @@ Coverage
 
 ``make coverage`` builds the testbench of every unit folder under
 ``dv/units`` in Verilator with line coverage, runs every line of each
-``tests.txt`` and merges the coverage files of all runs. ``JOBS`` sets how
+``tests.txt`` but the top-level runs listed in ``dv/simulator_only.txt``,
+and merges the coverage files of all runs. The listed runs reach nothing
+that the others miss and run in the simulator alone. With any run listed,
+the target also fails when a line or branch outside the exclusions is not
+reached. ``JOBS`` sets how
 many runs go at once. The line and branch figures count the RTL under
 ``rtl/`` alone, summed over every instance. The target fails when:
 

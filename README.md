@@ -152,8 +152,29 @@ undriven or multiply driven nets, runs the formal proofs and the planted
 faults of their simulator twins, measures line and branch coverage, and runs
 the mutants of the units listed in `MUTANT_UNITS` with the equivalence proofs
 of their survivors. The Verilator runs of `make ci` are those of the coverage
-step, which builds every testbench in Verilator and runs every line, so
-`make test` is called there with `TEST_VERILATOR=0`. The steps run side by
+step, which builds every testbench in Verilator, so `make test` is called
+there with `TEST_VERILATOR=0`. The coverage step runs every line of every
+unit's `tests.txt` except the top-level runs listed in
+`dv/simulator_only.txt`, which run in the simulator alone (in `make test`)
+because they reach no line, branch or cover point that the other runs miss.
+With any run left out, the step fails unless every line and branch outside
+the exclusions is reached and every cover point is counted. Give
+`SIMULATOR_ONLY=` to run every line in Verilator. The runs left to the
+simulator are, of `cont_top`: smoke, tp_reset_traffic, stats_abort,
+ped_stats, stats_table_write, suppression, throttle, overflow, fcmd_errors,
+sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3, truncation,
+loss_short, latency_1, latency_128, latency_255, overlap, blind, trigger,
+first_bunch, first_sreset_bunch, first_sreset_core, sreset_bunch_accepts,
+sreset_core_accepts, ecr_sreset, tp_random, tp_drift, tp_mask,
+tp_sreset_bunch, tp_burst, fine_random, fine_burst, fine_clear_edge,
+fine_full_reg, fine_sreset_core and fine_reset; of `train_top`: smoke,
+full, stats_mask, cmp_faults, status, sreset_core, saturation, suppression,
+wrong_phase, no_map, sreset_bunch, sreset_acq, sreset_conv, reset_traffic,
+long, sreset_flag_bunch and sreset_flag_core. The model outputs of the
+top-level runs are written once into `build/models` and shared by both
+simulators, the Verilator testbenches are compiled at `-O1`, and Verilator's
+runtime library is compiled once per call of the runner
+(`scripts/runtime_cache.sh`). The steps run side by
 side in one make jobserver of `JOBS` slots (one per core unless you give
 `JOBS`). The unit runner, the model hooks, the compiler runs of the Verilator
 builds, the proofs and the mutant runs take a slot for each job they start,
