@@ -327,9 +327,20 @@ module tb_train_top;
     assert property (@(negedge clk_bx) disable iff (!rst_n || !checks_on) $fell(pwr_adc) |-> ##[0:1] !chip_sat[chip])
     else error($sformatf("chip %0d: o_pwr_adc fell while o_chip_sat stayed high", chip));
 
-    // The dual pin changes only with the rise of the ramp reset
+    // The dual pin changes only with the rise of the ramp reset. The previous
+    // values are kept per chip, because Verilator shares the sampled past of
+    // $changed and $rose between the instances of this loop.
+    logic rd_dual_past;
+    logic ramp_reset_past;
+
+    always @(posedge clk_core) begin
+      rd_dual_past <= rd_dual;
+      ramp_reset_past <= ramp_reset;
+    end
+
     a_dual_with_reset :
-    assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on) $changed(rd_dual) |-> $rose(ramp_reset))
+    assert property (@(posedge clk_core) disable iff (!rst_n || !checks_on)
+      (rd_dual !== rd_dual_past) |-> (ramp_reset && !ramp_reset_past))
     else error($sformatf("chip %0d: o_rd_dual changed without a rise of o_ramp_reset", chip));
 
     // End-readout follows the release of the line

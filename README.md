@@ -162,7 +162,7 @@ the exclusions is reached and every cover point is counted. Give
 `SIMULATOR_ONLY=` to run every line in Verilator. The runs left to the
 simulator are, of `cont_top`: smoke, tp_reset_traffic, stats_abort,
 ped_stats, stats_table_write, suppression, throttle, overflow, fcmd_errors,
-sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3, truncation,
+sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3,
 loss_short, latency_1, latency_128, latency_255, overlap, blind, trigger,
 first_bunch, first_sreset_bunch, first_sreset_core, sreset_bunch_accepts,
 sreset_core_accepts, ecr_sreset, tp_random, tp_drift, tp_mask,
@@ -183,8 +183,8 @@ so `JOBS` bounds the whole run. Each step writes its output to
 its result, wall time and processor seconds. A failed step does not stop the
 others, and at the end `make ci` prints the log of every failed step and
 fails. On this project's machine (eight cores, 23 GiB) `make ci` took
-1,909 s (about 32 minutes) and 14,502 processor seconds, over the half-hour
-aim (see Known issues).
+1,925 s (about 32 minutes) and 14,780 processor seconds, over the half-hour
+aim and over the processor-time limit (see Known issues).
 `make help` lists the other targets, and `tools/README.rst` names the tool
 behind each step.
 
@@ -381,13 +381,20 @@ at present.
 
 ## Known issues
 
-- `make ci` takes more than the half-hour aim on eight cores: 1,909 s
-  (about 32 minutes) and 14,502 processor seconds with the steps side by
-  side, after about 51 minutes with the steps one after another (`make ci`).
-  The processor time alone, spread evenly over eight cores, comes to about
-  30 minutes. Most of it is the coverage step (9,130 processor seconds), in
-  which every testbench is built and every run made again in Verilator,
-  and the top-level runs take longer there than in the simulator.
+- `make ci` is far above its processor-time limit of 7,200 s, which a
+  two-core machine needs to finish it in about an hour. With automatic
+  gain selection it took 1,925 s and 14,780 processor seconds on eight
+  slots (coverage 7,399, test 4,747, formal 1,449, mutant proofs 663),
+  against 2,820 s and 15,961 processor seconds for the suite before the
+  feature, measured the same way. (That run failed its coverage step on
+  a testbench check of three train runs in Verilator, since fixed, and on
+  one branch that the run `truncation` reaches, since given back to the
+  coverage step.) The shared model outputs, the `-O1`
+  Verilator builds, the runs left to the simulator in the coverage step
+  and the lighter testbench hot paths cut the coverage step by about a
+  quarter, while the feature added 16 top-level runs. A run of
+  `make ci JOBS=2` was started and stopped before it ended, so no
+  two-core figure is given.
 - The Verilator builds start from zeros and ignore `+random_state`, so the
   `fine_random_state` run reaches its random start only in the simulator,
   and its cover point counts the option in the Verilator build.
