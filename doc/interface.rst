@@ -2783,6 +2783,97 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - WC
      - now
      - converted channels for which AUTO picked the low gain
+   * - 0x7C
+     - CNT_SEU_REG
+     - 15:0
+     - 0
+     - WC
+     - now
+     - cycles in which the copies of a register-file bit disagreed (see `Upset counts`_)
+   * - 0x7E
+     - CNT_SEU_SHADOW
+     - 15:0
+     - 0
+     - WC
+     - now
+     - cycles in which the copies of a shadow or other triplicated bit disagreed
+   * - 0x80
+     - CNT_SHADOW_ERR
+     - 15:0
+     - 0
+     - WC
+     - now
+     - shadow check failures (see `Shadow check`_)
+   * - 0x82
+     - CNT_REG_CRC_ERR
+     - 15:0
+     - 0
+     - WC
+     - now
+     - declared register signature faults (see `Checking the signatures`_)
+   * - 0x84
+     - CNT_TAB_CRC_ERR
+     - 15:0
+     - 0
+     - WC
+     - now
+     - declared table signature faults
+   * - 0x86
+     - CRC_CTRL
+     - 1:0
+     - 0
+     - RW
+     - STOP
+     - bit 0 REG_CHECK, bit 1 TAB_CHECK
+   * - 0x87
+     - CRC_STATUS
+     - 2:0
+     - 0
+     - W1C
+     - now
+     - bit 0 REG_CRC_ERR, bit 1 TAB_CRC_ERR, bit 2 SHADOW_ERR
+   * - 0x88
+     - REG_CRC
+     - 31:0
+     - 0
+     - RO
+     - ---
+     - register signature of the last complete pass
+   * - 0x8C
+     - REG_CRC_REF
+     - 31:0
+     - 0
+     - RW
+     - STOP
+     - reference of the register signature
+   * - 0x90
+     - REG_CRC_PASSES
+     - 7:0
+     - 0
+     - RO
+     - ---
+     - complete register passes, wrapping
+   * - 0x91
+     - TAB_CRC_PASSES
+     - 7:0
+     - 0
+     - RO
+     - ---
+     - table results received, wrapping
+   * - 0x94
+     - TAB_CRC
+     - 31:0
+     - 0
+     - RO
+     - ---
+     - table signature of the last result received
+   * - 0x98
+     - TAB_CRC_REF
+     - 31:0
+     - 0
+     - RW
+     - STOP
+     - reference of the table signature
 
 Counters saturate at their maximum. A write to any byte of a counter clears
 the whole counter; an increment in the same bunch as the clear is lost.
@@ -2963,6 +3054,371 @@ when a change of ``GAIN_CTRL.MODE`` caused it. Both can be set by one
 CONFIG entry. The
 core counters of comparator timeouts and stuck comparators count a channel
 once per column.
+
+Readback signatures and upset counters
+--------------------------------------
+
+The register file and the shadows are triplicated and repaired every bunch
+clock, and the pedestal tables and the trigger-primitive settings are not
+protected at all. This part of ``gr_cfg`` lets you see what upsets do to
+them. Upset counters count the corrections of the triplicated state. Two
+CRC-32 signatures, one of the register file and one of the per-channel
+tables, are computed all the time, and each can be read in one access and
+compared on the chip with a reference that you write. A check of the shadows
+against the register file covers the settings in use in the bunch domain.
+The feature has no pins of its own, and the frames and chain records do not
+change.
+
+Both signatures are zlib's CRC-32 (reflected polynomial 0xEDB88320, initial
+value 0xFFFFFFFF, final inversion) over the bytes of an image in the order
+of its table, so ``zlib.crc32(bytes(image))`` gives the value that the chip
+reads back.
+
+Upset counts
+~~~~~~~~~~~~
+
+Every triplicated register reports each bunch clock in which its three
+copies do not all agree. A single upset of one copy is repaired by the
+write-back at the next edge, so it gives one such bunch clock, or none when
+it lands too close to an edge for the compare to settle. The reports are
+ORed into one flop, passed through a second flop and counted, so the count
+is made in the third bunch clock after the upset. Two groups are counted
+apart:
+
+* ``CNT_SEU_REG``: the register file, that is every RW register including
+  ``CRC_CTRL``, ``REG_CRC_REF`` and ``TAB_CRC_REF``;
+* ``CNT_SEU_SHADOW``: the bunch-domain shadows, the CONFIG snapshot, the
+  applied ``CTRL`` and the trigger-primitive shadow.
+
+A counter adds at most one for each upset, and several upsets in one bunch
+clock count once in their group. Upsets in consecutive bunch clocks count
+once each. Two copies of one bit upset in the same bunch clock count once
+and change the voted value, which the vote cannot repair (see `Shadow
+check`_ and `Checking the signatures`_). A register write loads all three
+copies and never counts, and nothing is counted while ``i_rst_n`` is low.
+
+Shadow check
+~~~~~~~~~~~~
+
+Every bunch clock, ``gr_cfg`` compares each voted shadow with the value
+that the next phase boundary would load into it from the register file,
+clamping included:
+
+* the bunch-domain shadows of ``LATENCY``, ``WINDOW``, ``DEPTH``,
+  ``TRIG_CTRL``, ``RATE_WINDOW``, ``RATE_LIMIT``, ``AQ_HIGH_WATER``,
+  ``CH_MASK``, ``FE_SETTLE``, ``ADC_SETTLE``, ``HOLD_LIMIT`` and ``TP_CTRL``;
+* the CONFIG snapshot of ``CH_MASK``, ``RESOLUTION``, ``RAMP_RESET``,
+  ``RAMP_SETTLE``, ``PED_CTRL``, ``TRUNC_LIMIT``, ``DERAND_HW``,
+  ``FINE_CTRL`` and ``GAIN_CTRL``;
+* the applied ``CTRL`` against ``CTRL``.
+
+The shadows may differ from their registers after a write until the next
+boundary. A data byte written to a register marked *shadow* or *config*
+therefore opens a window, at its ACK, in which the shadows and the snapshot
+are not compared, and the next boundary load closes it. A data byte written
+to ``CTRL`` opens the window of the applied ``CTRL`` until its transaction
+ends. Outside its window a difference sets ``SHADOW_ERR`` within three bunch
+clocks of the change, and ``CNT_SHADOW_ERR`` counts each change from no
+difference to a difference. A double upset of one shadow bit, which the
+register signature cannot see, is found this way, and so is a double upset
+of a shadowed register, whose shadow then no longer matches. The next
+boundary reloads the shadow and ends the difference.
+
+The core's working copies of the settings, which travel in the CONFIG entry
+and are held by each core unit in stream order, are not covered. They are
+loaded again at every phase boundary.
+
+Register signature
+~~~~~~~~~~~~~~~~~~
+
+A walker reads the register image one byte per bunch clock, in the order of
+the table below, and folds each byte into its CRC state. Each image byte is
+the value that a read of its address returns, so the bits a read returns as
+0 are 0, in the train build ``TP_CTRL``, ``FINE_CTRL`` and bits 63:36 of
+``CH_MASK`` included. The image leaves out the read-only and self-clearing
+registers, ``AUTOMASK``, the indirect window, the counters and this
+feature's own registers.
+
+.. list-table:: Register image (40 bytes, both builds)
+   :header-rows: 1
+   :widths: 10 12 30 48
+
+   * - Byte
+     - Address
+     - Register
+     - Bits in the byte
+   * - 0
+     - 0x02
+     - ``CTRL``
+     - 2:0, bits 7:3 are 0
+   * - 1
+     - 0x04
+     - ``LATENCY``
+     - 7:0
+   * - 2
+     - 0x05
+     - ``WINDOW``
+     - 1:0
+   * - 3
+     - 0x06
+     - ``DEPTH``
+     - 5:0
+   * - 4
+     - 0x07
+     - ``TRIG_CTRL``
+     - 2:0
+   * - 5, 6
+     - 0x08, 0x09
+     - ``BC0_OFFSET``
+     - 7:0, then 11:8 in bits 3:0
+   * - 7, 8
+     - 0x0A, 0x0B
+     - ``RATE_WINDOW``
+     - 7:0, 15:8
+   * - 9, 10
+     - 0x0C, 0x0D
+     - ``RATE_LIMIT``
+     - 7:0, 15:8
+   * - 11
+     - 0x0E
+     - ``AQ_HIGH_WATER``
+     - 4:0
+   * - 12
+     - 0x0F
+     - ``UPLINK_GAP``
+     - 7:0
+   * - 13 to 20
+     - 0x10 to 0x17
+     - ``CH_MASK``
+     - 7:0 to 63:56
+   * - 21
+     - 0x20
+     - ``RESOLUTION``
+     - 3:0
+   * - 22
+     - 0x21
+     - ``RAMP_RESET``
+     - 7:0
+   * - 23
+     - 0x22
+     - ``RAMP_SETTLE``
+     - 7:0
+   * - 24
+     - 0x23
+     - ``PED_CTRL``
+     - 3:0
+   * - 25, 26
+     - 0x24, 0x25
+     - ``TRUNC_LIMIT``
+     - 7:0, then 8 in bit 0
+   * - 27, 28
+     - 0x26, 0x27
+     - ``DERAND_HW``
+     - 7:0, then 8 in bit 0
+   * - 29, 30
+     - 0x28, 0x29
+     - ``FE_SETTLE``
+     - 7:0, 15:8
+   * - 31, 32
+     - 0x2A, 0x2B
+     - ``ADC_SETTLE``
+     - 7:0, 15:8
+   * - 33, 34
+     - 0x2C, 0x2D
+     - ``HOLD_LIMIT``
+     - 7:0, 15:8
+   * - 35, 36
+     - 0x2E, 0x2F
+     - ``TP_CTRL``
+     - bit 0 ``ENABLE`` in bit 0, then 13:8 in bits 5:0
+   * - 37
+     - 0x3C
+     - ``FINE_CTRL``
+     - bit 0
+   * - 38, 39
+     - 0x3E, 0x3F
+     - ``GAIN_CTRL``
+     - 7:0 with bits 3:2 as 0, then 15:8
+
+A pass reads byte 0 in its first bunch clock and byte 39 in its fortieth.
+At the edge that ends the fortieth, ``REG_CRC`` takes the inverted CRC
+state and ``REG_CRC_PASSES`` increments, and the next pass reads byte 0 in
+the following bunch clock. A pass therefore takes 40 bunch clocks, 1 µs at
+40 MHz and 8 µs at 5 MHz. The first pass starts in the first bunch clock
+after ``i_rst_n``, and ``REG_CRC`` reads 0 until it ends.
+
+A pass must describe the image as it stood after a complete write. The ACK
+of a data byte written to an address of the image discards the pass in
+progress, a pass that would end in that bunch clock included. The walker
+then stays at byte 0 with its initial state until the transaction ends, and
+starts a new pass in the following bunch clock. A transaction ends at its
+STOP. As for the phase boundaries, a repeated START does not end it, so a
+write followed by a repeated START and a read holds the walker until the
+STOP, and a transaction that never sees a STOP holds it until a STOP or
+``i_rst_n``. Reads, the register address byte of every transaction and data
+bytes written to other addresses discard nothing, so polling
+``REG_CRC_PASSES`` never stops the passes. After a write, a pass that
+starts after its STOP gives the new signature, so ``REG_CRC_PASSES``
+advancing by two after the STOP is enough to wait.
+
+Table signature
+~~~~~~~~~~~~~~~
+
+The core unit ``gr_tabcrc`` computes the signature of the table image one
+byte per core cycle. It reads the pedestal table through a read-only scan
+port of ``gr_ped``, which is served only in core cycles when the table port
+has no other user (the stream, a statistics finalization, an indirect
+access or the default fill), so the scan never delays them. In the
+continuous build it then reads the settings of ``gr_tp`` through a scan port
+into its flops. The statistics accumulators are working state and are not
+in the image.
+
+.. list-table:: Table image
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Bytes
+     - Build
+     - Content
+   * - 0 to 8N - 1
+     - both
+     - the 64-bit pedestal table entry of each index ``i = gain * channels
+       + channel`` from 0 to N - 1, in index order, as the indirect window
+       reads it, least significant byte first (N is 128 in the continuous
+       build and 72 in the train build)
+   * - 1024 to 1151
+     - continuous
+     - for each channel 0 to 63, the 16-bit value that target 3 reads at
+       index ``ch`` (bits 7:0 ``OFFSET``, bits 9:8 ``TP_CELL``, bit 10
+       ``TP_EN``, bits 15:11 as 0), least significant byte first
+   * - 1152 to 1159
+     - continuous
+     - for each cell 0 to 3, the 16-bit value that target 3 reads at index
+       ``64 + c`` (bits 13:0 ``TP_THR``, bits 15:14 as 0), least significant
+       byte first
+
+The image is 1,160 bytes in the continuous build and 576 bytes in the
+train build. With the table port idle a pass takes at most 1,200 core
+cycles in the continuous build and 620 in the train build. The port is
+free for most of every column period, because a drain takes at most two
+cycles per channel against at least 256 cycles of ramp, so a pass takes a
+few column periods under full load.
+
+Every write into the image restarts the pass in progress: a write of
+target 0 or target 3 through the indirect window, each entry written by the
+finalization of a statistics run, and each entry of the default fill after
+``i_rst_n``, whatever value it writes. ``gr_tabcrc`` also reports each such
+write to ``gr_cfg``. A finished pass hands its result to ``gr_xdom``, which
+carries one message at a time to ``gr_cfg`` on a request and acknowledge
+handshake, with the data held until acknowledged. A message is a write
+report or a result. A pending write report is sent before a result, so a
+result never reaches ``gr_cfg`` ahead of the report of a write that came
+before its pass. Reports of several writes that wait together are sent as
+one. Each result that reaches ``gr_cfg`` loads ``TAB_CRC`` and increments
+``TAB_CRC_PASSES``, and the walker starts its next pass as soon as it has
+handed over the result. As for the register signature,
+``TAB_CRC_PASSES`` advancing by two after the write has completed
+(``IND_STATUS.BUSY`` clear, or the statistics run done) is enough to wait.
+
+Checking the signatures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``REG_CHECK`` and ``TAB_CHECK`` in ``CRC_CTRL`` enable the two compares.
+The walkers and the results on their way are not triplicated, so an upset
+there gives one wrong pass. A real fault of an image repeats exactly, so a
+fault is declared only when two compared passes in a row give the same
+value and it differs from the reference.
+
+Each compare is in one of two states. It is matching after it resumes, and
+becomes faulty when a compared pass gives the value of the previous
+compared pass and that value differs from the reference (``REG_CRC_REF`` or
+``TAB_CRC_REF``). It returns to matching when a compared pass equals the
+reference. Every compared pass that declares a fault in this way sets the
+sticky status bit (``REG_CRC_ERR`` or ``TAB_CRC_ERR``), also while the
+compare is already faulty, and the counter (``CNT_REG_CRC_ERR`` or
+``CNT_TAB_CRC_ERR``) counts each change from matching to faulty, so a
+lasting fault counts once. A single wrong pass between right passes never
+declares a fault.
+
+A change of an image is not a fault. The ACK of a data byte written to an
+address of the register image suspends the register compare, and a write
+report suspends the table compare. A suspended compare compares nothing.
+A compare resumes at the end of a transaction that wrote any byte of its
+reference, or that set its enable bit while it was clear. It then forgets
+the previous compared pass, returns to matching and compares the passes
+that start after that end:
+
+* the register compare takes the first pass that starts after the STOP;
+* for the table compare, ``gr_cfg`` sends a restart request to
+  ``gr_tabcrc`` after the STOP. ``gr_tabcrc`` abandons its pass and starts
+  a new one, and each result carries the request it followed, so a result
+  in flight from an earlier pass still loads ``TAB_CRC`` but is not
+  compared.
+
+Clearing an enable bit stops its compare and returns it to matching. A
+faulty compare stays faulty while its image is unchanged, so after a
+declared fault you can read the signature, find the change, restore it or
+accept it, and write the reference again.
+
+Use the checks in this order:
+
+#. Write the settings or the tables, and wait for the write to complete.
+#. Wait until ``REG_CRC_PASSES`` or ``TAB_CRC_PASSES`` has advanced by two.
+#. Read ``REG_CRC`` or ``TAB_CRC`` and check it against your own zlib
+   CRC-32 of the image, or keep it.
+#. Write it into ``REG_CRC_REF`` or ``TAB_CRC_REF`` in one transaction, and
+   set the enable bit if it is clear.
+
+A statistics run rewrites pedestal entries when it ends, so write the new
+table reference after each run. A reference written in several transactions
+resumes the compare at the end of each, and a fault is declared when the
+first part is wrong long enough for two passes.
+
+``REG_CRC`` and ``TAB_CRC`` read as one latched field, like the
+multi-byte counters. ``CRC_STATUS`` bits are cleared by writing 1, and a bit
+set in the same bunch clock as its clear stays set. The five counters
+saturate at 65,535 and clear on a write to any of their bytes, like the
+other counters.
+
+Resets
+~~~~~~
+
+``i_rst_n`` clears every register of this feature, the references and the
+counters included, so both compares start disabled. ``REG_CRC``,
+``TAB_CRC`` and both pass counts read 0 until the first result. A bunch
+soft reset does not touch ``gr_cfg``, so the signatures, the references,
+the status, the counters, the walker and both compares carry on through
+it. A core soft reset abandons the table pass in progress, and the walker
+starts a new pass once the core has left reset. The messages of the table
+crossing and a pending write report are kept, because the crossing is
+cleared only by ``i_rst_n``, and the table compare goes on with the first
+result after it. A soft reset changes no table word. The scan ports accept
+no request while the core is in reset.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Figure
+   * - Register pass
+     - 40 bunch clocks
+   * - Register fault after a double upset of an image bit
+     - declared at the end of the second equal pass, within three passes
+       (120 bunch clocks) of the upset
+   * - Table pass, table port idle
+     - at most 1,200 core cycles (continuous), 620 (train)
+   * - Table fault after a changed table word
+     - declared by the second compared result after the change, within
+       three passes and the crossing
+   * - Shadow check
+     - ``SHADOW_ERR`` within three bunch clocks of a changed shadow
+   * - Upset count
+     - made in the third bunch clock after the upset
+
 
 Errors
 ------

@@ -63,6 +63,19 @@
 #define GR_REG_CNT_FINE_NO_BUNCH  0x76u
 #define GR_REG_CNT_FINE_LOCK_LOSS 0x78u
 #define GR_REG_CNT_GAIN_LOW     0x7Au
+#define GR_REG_CNT_SEU_REG      0x7Cu
+#define GR_REG_CNT_SEU_SHADOW   0x7Eu
+#define GR_REG_CNT_SHADOW_ERR   0x80u
+#define GR_REG_CNT_REG_CRC_ERR  0x82u
+#define GR_REG_CNT_TAB_CRC_ERR  0x84u
+#define GR_REG_CRC_CTRL         0x86u
+#define GR_REG_CRC_STATUS       0x87u
+#define GR_REG_REG_CRC          0x88u
+#define GR_REG_REG_CRC_REF      0x8Cu
+#define GR_REG_REG_CRC_PASSES   0x90u
+#define GR_REG_TAB_CRC_PASSES   0x91u
+#define GR_REG_TAB_CRC          0x94u
+#define GR_REG_TAB_CRC_REF      0x98u
 
 /* Field bit positions */
 #define GR_BIT_PED_W                16u
@@ -155,5 +168,15 @@
 
 /* Statistics status: aborted by a gain-mode change */
 #define GR_BIT_STAT_ABORT_MODE  9u
+
+/* Readback signatures: zlib CRC-32 of the register and table images */
+#define GR_BIT_CRC_CTRL_REG_CHECK   0u
+#define GR_BIT_CRC_CTRL_TAB_CHECK   1u
+#define GR_BIT_CRC_STATUS_REG_ERR   0u
+#define GR_BIT_CRC_STATUS_TAB_ERR   1u
+#define GR_BIT_CRC_STATUS_SHADOW_ERR 2u
+#define GR_REG_IMAGE_BYTES      40u
+#define GR_TAB_IMAGE_BYTES_CONT 1160u
+#define GR_TAB_IMAGE_BYTES_TRAIN 576u
 
 #endif

@@ -434,8 +434,26 @@ package gr_pkg;
   localparam logic [7:0] GR_REG_CNT_FINE_NO_BUNCH = 8'h76;
   localparam logic [7:0] GR_REG_CNT_FINE_LOCK_LOSS = 8'h78;
   localparam logic [7:0] GR_REG_CNT_GAIN_LOW = 8'h7A;
+  localparam logic [7:0] GR_REG_CNT_SEU_REG = 8'h7C;
+  localparam logic [7:0] GR_REG_CNT_SEU_SHADOW = 8'h7E;
+  localparam logic [7:0] GR_REG_CNT_SHADOW_ERR = 8'h80;
+  localparam logic [7:0] GR_REG_CNT_REG_CRC_ERR = 8'h82;
+  localparam logic [7:0] GR_REG_CNT_TAB_CRC_ERR = 8'h84;
+  localparam logic [7:0] GR_REG_CRC_CTRL = 8'h86;
+  localparam logic [7:0] GR_REG_CRC_STATUS = 8'h87;
+  localparam logic [7:0] GR_REG_REG_CRC = 8'h88;
+  localparam logic [7:0] GR_REG_REG_CRC_REF = 8'h8C;
+  localparam logic [7:0] GR_REG_REG_CRC_PASSES = 8'h90;
+  localparam logic [7:0] GR_REG_TAB_CRC_PASSES = 8'h91;
+  localparam logic [7:0] GR_REG_TAB_CRC = 8'h94;
+  localparam logic [7:0] GR_REG_TAB_CRC_REF = 8'h98;
 
   // Register fields
+  localparam int CRC_CTRL_REG_CHECK = 0;
+  localparam int CRC_CTRL_TAB_CHECK = 1;
+  localparam int CRC_STATUS_REG_CRC_ERR = 0;
+  localparam int CRC_STATUS_TAB_CRC_ERR = 1;
+  localparam int CRC_STATUS_SHADOW_ERR = 2;
   localparam int CTRL_RUN = 0;
   localparam int CTRL_CAL_EN = 1;
   localparam int CTRL_PWR_FORCE = 2;
@@ -744,5 +762,37 @@ package gr_pkg;
   localparam int FCNT_NO_BUNCH = 2;
   localparam int FCNT_LOCK_LOSS = 3;
   localparam int FCNT_COUNT = 4;
+
+  // Readback signatures
+  localparam int SIG_W = 32;
+  localparam logic [SIG_W-1:0] SIG_POLY = 32'hEDB8_8320;
+  localparam logic [SIG_W-1:0] SIG_INIT = 32'hFFFF_FFFF;
+  localparam int SIG_PASSES_W = 8;
+  localparam int REG_IMAGE_BYTES = 40;
+  localparam int PED_ENTRY_W = 64;
+  localparam int PED_INDEX_W = 7;
+  localparam int TP_SCAN_INDEX_W = 7;
+  localparam int TP_SCAN_W = 16;
+  localparam int TP_SCAN_WORDS = CONT_CHANNELS + 4;
+  localparam int SEU_COUNT_W = 16;
+
+  typedef logic [SIG_W-1:0] sig_t;
+
+  // Table-signature message, core to bunch: a covered write or a result
+  typedef struct packed {
+    logic write;
+    logic epoch;
+    sig_t signature;
+  } tab_msg_t;
+
+  // Next value of a zlib CRC-32 after one byte
+  function automatic sig_t sig_byte(sig_t state, logic [7:0] data);
+    sig_t next;
+    next = state ^ sig_t'(data);
+    for (int step = 0; step < 8; step++) begin
+      next = next[0] ? ((next >> 1) ^ SIG_POLY) : (next >> 1);
+    end
+    return next;
+  endfunction
 
 endpackage
