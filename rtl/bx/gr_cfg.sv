@@ -59,7 +59,10 @@ module gr_cfg
     output ind_req_t                      o_req_data,
     input  logic                          i_rsp_valid,
     input  ind_rsp_t                      i_rsp_data,
-    input  logic                          i_rsp_not_ready
+    input  logic                          i_rsp_not_ready,
+    input  logic                          i_tab_msg_valid,
+    input  tab_msg_t                      i_tab_msg,
+    output logic                          o_tab_epoch
 );
 
   localparam logic [6:0] BUILD_VERSION = 7'd1;
@@ -132,6 +135,8 @@ module gr_cfg
   // Indirect window
   logic [15:0] ind_addr;
   logic [63:0] ind_data;
+  logic seu_reg;
+  logic seu_shadow;
   logic [IND_CMD_W-1:0] ind_pending_r;
   logic ind_busy_r;
   logic ind_not_ready_r;
@@ -202,7 +207,9 @@ module gr_cfg
       .o_direct       (o_direct),
       .o_tp_ctrl      (o_tp_ctrl),
       .o_ind_addr     (ind_addr),
-      .o_ind_data     (ind_data)
+      .o_ind_data     (ind_data),
+      .o_seu_reg      (seu_reg),
+      .o_seu_shadow   (seu_shadow)
   );
 
   gr_cfg_counters #(
@@ -415,6 +422,12 @@ module gr_cfg
   assign o_sreq_core      = sreq_core_r;
   assign o_req_valid      = req_valid_r;
   assign o_req_data       = req_data_r;
+
+  // Table signature messages, not yet used
+  logic unused_tab_msg;
+
+  assign unused_tab_msg = i_tab_msg_valid ^ (^i_tab_msg) ^ seu_reg ^ seu_shadow;
+  assign o_tab_epoch    = 1'b0;
 
 `ifndef SYNTHESIS
 

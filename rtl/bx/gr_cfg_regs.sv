@@ -26,7 +26,9 @@ module gr_cfg_regs
     output direct_cfg_t                  o_direct,
     output tp_ctrl_t                     o_tp_ctrl,
     output logic        [IND_ADDR_W-1:0] o_ind_addr,
-    output logic        [IND_DATA_W-1:0] o_ind_data
+    output logic        [IND_DATA_W-1:0] o_ind_data,
+    output logic                         o_seu_reg,
+    output logic                         o_seu_shadow
 );
 
   localparam int VALUE_W = 64;
@@ -200,6 +202,14 @@ module gr_cfg_regs
   logic unused_gain_reserved;
   logic [CORE_SHADOW_W-1:0] core_shadow_d;
   logic [CORE_SHADOW_W-1:0] core_shadow_q;
+  logic [FIELDS-1:0] field_disagree;
+  logic bx_disagree;
+  logic core_disagree;
+  logic ctrl_disagree;
+  logic tp_field_disagree;
+  logic tp_shadow_disagree;
+  logic fine_disagree;
+  logic gain_disagree;
 
   // Register file, one triplicated register per field
   for (genvar field = 0; field < FIELDS; field++) begin : g_field
@@ -240,8 +250,9 @@ module gr_cfg_regs
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_load (written),
-        .i_d    (merged[WIDTH-1:0]),
-        .o_q    (voted)
+        .i_d       (merged[WIDTH-1:0]),
+        .o_q       (voted),
+        .o_disagree(field_disagree[field])
     );
 
     assign field_q[field] = value_t'(voted);
@@ -328,8 +339,9 @@ module gr_cfg_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (load),
-      .i_d    (bx_next),
-      .o_q    (bx_shadow)
+      .i_d       (bx_next),
+      .o_q       (bx_shadow),
+      .o_disagree(bx_disagree)
   );
 
   // Leave TIME_SRC out of the train build's copies. It is fixed there, and
@@ -342,8 +354,9 @@ module gr_cfg_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (load),
-      .i_d    (core_shadow_d),
-      .o_q    (core_shadow_q)
+      .i_d       (core_shadow_d),
+      .o_q       (core_shadow_q),
+      .o_disagree(core_disagree)
   );
 
   // Apply CTRL only outside a transaction, so it acts after the STOP
@@ -354,8 +367,9 @@ module gr_cfg_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (!i_open),
-      .i_d    (CTRL_W'(field_q[F_CTRL])),
-      .o_q    (ctrl_applied)
+      .i_d       (CTRL_W'(field_q[F_CTRL])),
+      .o_q       (ctrl_applied),
+      .o_disagree(ctrl_disagree)
   );
 
   // Direct settings
@@ -408,8 +422,9 @@ module gr_cfg_regs
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_load (written),
-        .i_d    (merged[TP_CTRL_W-1:0]),
-        .o_q    (field)
+        .i_d       (merged[TP_CTRL_W-1:0]),
+        .o_q       (field),
+        .o_disagree(tp_field_disagree)
     );
 
     // Clamp the latency on its way into the shadow
@@ -426,8 +441,9 @@ module gr_cfg_regs
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_load (load),
-        .i_d    (next),
-        .o_q    (shadow)
+        .i_d       (next),
+        .o_q       (shadow),
+        .o_disagree(tp_shadow_disagree)
     );
 
     // Hand the link the value it will have in the next bunch, because its
@@ -443,8 +459,10 @@ module gr_cfg_regs
       end
     end
   end else begin : g_no_tp_ctrl
-    assign o_tp_ctrl  = TP_CTRL_RESET;
-    assign tp_rd_data = '0;
+    assign o_tp_ctrl          = TP_CTRL_RESET;
+    assign tp_rd_data         = '0;
+    assign tp_field_disagree  = 1'b0;
+    assign tp_shadow_disagree = 1'b0;
   end
 
   // Time source of the channel words, in the continuous build only
@@ -461,8 +479,9 @@ module gr_cfg_regs
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_load (written),
-        .i_d    (i_wr_data[FINE_CTRL_TIME_SRC]),
-        .o_q    (field)
+        .i_d       (i_wr_data[FINE_CTRL_TIME_SRC]),
+        .o_q       (field),
+        .o_disagree(fine_disagree)
     );
 
     assign time_src = time_src_e'(field);
@@ -474,6 +493,7 @@ module gr_cfg_regs
 
     assign time_src = TIME_SRC_WILK;
     assign fine_rd_data = '0;
+    assign fine_disagree = 1'b0;
     assign core_shadow_d = {
       core_next[CORE_CFG_W-1:TIME_SRC_LSB+TIME_SRC_W], core_next[TIME_SRC_LSB-1:0]
     };
@@ -514,8 +534,9 @@ module gr_cfg_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_load (gain_written),
-      .i_d    (gain_next),
-      .o_q    (gain_field)
+      .i_d       (gain_next),
+      .o_q       (gain_field),
+      .o_disagree(gain_disagree)
   );
 
   assign gain_switch = gain_field[GAIN_MODE_W+:CODE_W];
@@ -536,6 +557,10 @@ module gr_cfg_regs
   assign o_cfg_load = cfg_load_r;
   assign o_ind_addr = IND_ADDR_W'(field_q[F_IND_ADDR]);
   assign o_ind_data = IND_DATA_W'(field_q[F_IND_DATA]);
+
+  // Collect copy disagreements by group
+  assign o_seu_reg = |field_disagree || tp_field_disagree || fine_disagree || gain_disagree;
+  assign o_seu_shadow = bx_disagree || core_disagree || ctrl_disagree || tp_shadow_disagree;
 
 `ifndef SYNTHESIS
 

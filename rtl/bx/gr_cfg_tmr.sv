@@ -8,7 +8,8 @@ module gr_cfg_tmr #(
     input  logic             i_rst_n,
     input  logic             i_load,
     input  logic [WIDTH-1:0] i_d,
-    output logic [WIDTH-1:0] o_q
+    output logic [WIDTH-1:0] o_q,
+    output logic             o_disagree
 );
 
   localparam int COPIES = 3;
@@ -36,6 +37,9 @@ module gr_cfg_tmr #(
   end
 
   assign o_q = vote;
+
+  // Flag any bit on which the copies differ
+  assign o_disagree = |((copy_q[0] ^ copy_q[1]) | (copy_q[0] ^ copy_q[2]));
 
 `ifndef SYNTHESIS
 
