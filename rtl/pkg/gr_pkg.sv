@@ -795,4 +795,7 @@ package gr_pkg;
     return next;
   endfunction
 
+  // Register image, byte 0 first
+  typedef logic [REG_IMAGE_BYTES-1:0][7:0] reg_image_t;
+
 endpackage
