@@ -1,0 +1,734 @@
+// Table signature unit testbench
+
+`timescale 1ps / 1ps
+
+module tb_tabcrc #(
+    parameter gr_pkg::build_e BUILD = gr_pkg::BUILD_CONT,
+    parameter int CHANNELS = gr_pkg::CONT_CHANNELS
+);
+  import gr_pkg::*;
+
+  localparam bit TRAIN = BUILD == BUILD_TRAIN;
+  localparam int PERIOD = 2604;
+  localparam int ENTRIES = GAINS * CHANNELS;
+  localparam int TP_WORDS = TRAIN ? 0 : TP_SCAN_WORDS;
+  localparam int IMAGE_BYTES = 8 * ENTRIES + 2 * TP_WORDS;
+  localparam int PASS_LIMIT = TRAIN ? 620 : 1200;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int CHANNEL_W = $bits(core_channel_t);
+
+  // Build under test: image size and the standard's check value
+  initial begin
+    if (IMAGE_BYTES != (TRAIN ? 576 : 1160)) $fatal(1, "FAIL: image of %0d bytes", IMAGE_BYTES);
+  end
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic hard_rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+  string test_name = "init";
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Pedestal units: one with the scan, one without as the reference, on the same stimulus
+
+  logic in_valid = 1'b0;
+  core_ent_t in_data = '0;
+  logic out_ready = 1'b1;
+  logic abort = 1'b0;
+  logic mreq_valid = 1'b0;
+  ind_req_t mreq_data = '0;
+  logic evt_built = 1'b0;
+  logic evt_truncated = 1'b0;
+
+  // Outputs of the unit with the scan [0] and of the reference [1]
+  logic in_ready_of[2];
+  logic out_valid_of[2];
+  core_ent_t out_data_of[2];
+  logic mrsp_valid_of[2];
+  ind_rsp_t mrsp_data_of[2];
+  logic cnt_stale_of[2];
+  logic table_write_of[2];
+  logic scan_valid_of[2];
+  logic [PED_ENTRY_W-1:0] scan_data_of[2];
+
+  logic scan_req;
+  logic [PED_INDEX_W-1:0] scan_index;
+
+  for (genvar unit = 0; unit < 2; unit++) begin : g_ped
+    gr_ped #(
+        .BUILD   (BUILD),
+        .CHANNELS(CHANNELS)
+    ) u_ped (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_hard_rst_n   (hard_rst_n),
+        .i_c_valid      (in_valid),
+        .o_c_ready      (in_ready_of[unit]),
+        .i_c_data       (in_data),
+        .o_c_valid      (out_valid_of[unit]),
+        .i_c_ready      (out_ready),
+        .o_c_data       (out_data_of[unit]),
+        .i_abort        (abort),
+        .i_mreq_valid   (mreq_valid),
+        .i_mreq_data    (mreq_data),
+        .o_mrsp_valid   (mrsp_valid_of[unit]),
+        .o_mrsp_data    (mrsp_data_of[unit]),
+        .i_evt_built    (evt_built),
+        .i_evt_truncated(evt_truncated),
+        .o_cnt_stale    (cnt_stale_of[unit]),
+        .i_scan_req     (unit == 0 ? scan_req : 1'b0),
+        .i_scan_index   (unit == 0 ? scan_index : '0),
+        .o_scan_valid   (scan_valid_of[unit]),
+        .o_scan_data    (scan_data_of[unit]),
+        .o_table_write  (table_write_of[unit])
+    );
+  end
+
+  logic in_ready;
+  logic mrsp_valid;
+  ind_rsp_t mrsp_data;
+  logic table_write;
+  logic scan_valid;
+  logic [PED_ENTRY_W-1:0] scan_data;
+
+  assign in_ready = in_ready_of[0];
+  assign mrsp_valid = mrsp_valid_of[0];
+  assign mrsp_data = mrsp_data_of[0];
+  assign table_write = table_write_of[0];
+  assign scan_valid = scan_valid_of[0];
+  assign scan_data = scan_data_of[0];
+
+  // ---------------------------------------------------------------------------
+  // Signature unit, with the settings scan of gr_tp and the crossing as models
+
+  logic [TP_SCAN_INDEX_W-1:0] tp_index;
+  logic [TP_SCAN_W-1:0] tp_scan_data = '0;
+  logic tp_write = 1'b0;
+  logic msg_valid;
+  logic msg_ready = 1'b1;
+  tab_msg_t msg;
+  logic epoch = 1'b0;
+
+  gr_tabcrc #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hard_rst_n    (hard_rst_n),
+      .o_ped_scan_req  (scan_req),
+      .o_ped_scan_index(scan_index),
+      .i_ped_scan_valid(scan_valid),
+      .i_ped_scan_data (scan_data),
+      .o_tp_scan_index (tp_index),
+      .i_tp_scan_data  (tp_scan_data),
+      .i_ped_write     (table_write),
+      .i_tp_write      (tp_write),
+      .o_msg_valid     (msg_valid),
+      .i_msg_ready     (msg_ready),
+      .o_msg           (msg),
+      .i_epoch         (epoch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%0d] %s: %s", cycle, test_name, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: tb_tabcrc watchdog after %0d cycles", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Image model
+
+  logic [63:0] model_table[ENTRIES];
+  logic [15:0] model_tp[TP_SCAN_WORDS];
+  typedef struct {
+    int index;
+    logic [63:0] data;
+  } table_write_t;
+  table_write_t writes_due[$];
+
+  function automatic logic [31:0] crc_step(logic [31:0] state, logic [7:0] data);
+    state ^= 32'(data);
+    for (int step = 0; step < 8; step++) state = state[0] ? (state >> 1) ^ 32'hEDB8_8320 : state >> 1;
+    return state;
+  endfunction
+
+  // zlib's CRC-32 over the image: the table entries in index order, then the
+  // settings words, each least significant byte first
+  function automatic logic [31:0] image_crc();
+    logic [31:0] state;
+    state = 32'hFFFF_FFFF;
+    for (int index = 0; index < ENTRIES; index++) begin
+      for (int part = 0; part < 8; part++) state = crc_step(state, model_table[index][8*part+:8]);
+    end
+    for (int word = 0; word < TP_WORDS; word++) begin
+      state = crc_step(state, model_tp[word][7:0]);
+      state = crc_step(state, model_tp[word][15:8]);
+    end
+    return ~state;
+  endfunction
+
+  function automatic logic [15:0] tp_reset_word(int word);
+    return word < CONT_CHANNELS ? 16'((1 << 10) | ((word / 16) << 8)) : 16'h0000;
+  endfunction
+
+  // Settings word in the format of a target-3 read
+  function automatic logic [15:0] tp_random_word(int word);
+    return word < CONT_CHANNELS ? 16'($urandom) & 16'h07FF : 16'($urandom) & 16'h3FFF;
+  endfunction
+
+  logic [31:0] model_crc;
+  bit model_changed = 1'b1;
+  logic [31:0] standard_check;
+
+  initial begin
+    logic [31:0] state;
+    automatic string text = "123456789";
+    state = 32'hFFFF_FFFF;
+    foreach (text[index]) state = crc_step(state, text[index]);
+    standard_check = ~state;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settings scan of gr_tp: registered, for the index of the previous cycle.
+  // An index past the settings reads unknown, so that a signature that takes
+  // it in fails.
+  int tp_index_outside = 0;
+
+  always @(posedge clk) begin
+    if (TRAIN) tp_scan_data <= '0;
+    else tp_scan_data <= int'(tp_index) < TP_SCAN_WORDS ? model_tp[tp_index] : 'x;
+  end
+
+  task automatic tp_setting_write();
+    int word;
+    logic [15:0] value;
+    if (TRAIN) return;
+    word  = $urandom_range(0, TP_SCAN_WORDS - 1);
+    value = tp_random_word(word);
+    @(posedge clk);
+    model_tp[word] <= value;
+    model_changed <= 1'b1;
+    tp_write <= 1'b1;
+    @(posedge clk);
+    tp_write <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Crossing model: takes a message, then stays busy for a while
+
+  bit ready_always = 1'b1;
+  bit ready_blocked = 1'b0;
+  int busy_left = 0;
+
+  always @(posedge clk) begin
+    if (msg_valid && msg_ready) busy_left = ready_always ? 0 : $urandom_range(8, 60);
+    if (busy_left > 0) busy_left--;
+    msg_ready <= !ready_blocked && busy_left == 0 && (ready_always || $urandom_range(0, 99) < 60);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks at every edge
+
+  bit report_owed = 1'b0;
+  longint last_restart = 0;
+  longint last_handover = 0;
+  longint offer_since = -1;
+  longint finalize_from = -1;
+  int finalize_left = 0;
+  int results = 0;
+  int reports = 0;
+  int interval_max = 0;
+  int interval_min = 1 << 30;
+  bit measure = 1'b0;
+  // An epoch change may take up to two cycles to restart the pass
+  localparam int EPOCH_LATENCY = 2;
+  logic [EPOCH_LATENCY-1:0] epoch_delay = '0;
+  bit epoch_effective = 1'b0;
+  bit msg_valid_before = 1'b0;
+  bit msg_ready_before = 1'b0;
+  tab_msg_t msg_before;
+  bit scan_req_before = 1'b0;
+  bit scan_valid_before = 1'b0;
+  logic [PED_INDEX_W-1:0] scan_index_before;
+  bit restart_before = 1'b0;
+  bit rst_before = 1'b0;
+  int restarts = 0;
+  int dropped = 0;
+
+  always @(posedge clk) begin
+    bit restart;
+    if (!hard_rst_n) report_owed = 1'b0;
+
+    // Messages: reports ahead of results, results of the image and epoch of now
+    if (rst_n && msg_valid && (!msg_valid_before || msg != msg_before)) offer_since = cycle;
+    // The crossing stays out of a core soft reset, so a report may pass during one
+    if (hard_rst_n && msg_valid && msg_ready) begin
+      if (msg.write) begin
+        reports++;
+        report_owed = 1'b0;
+      end else begin
+        results++;
+        check(rst_n, "result sent during a core soft reset");
+        check(!report_owed, "result sent while a write report was pending");
+        check(msg.signature == model_crc,
+              $sformatf("result 0x%08h, zlib CRC-32 of the image 0x%08h", msg.signature, model_crc));
+        check(msg.epoch == epoch_effective, $sformatf("result with epoch %0d, level %0d", msg.epoch, epoch_effective));
+        check(offer_since - last_restart >= IMAGE_BYTES,
+              $sformatf("result offered %0d cycles after a restart, the image is %0d bytes", offer_since - last_restart,
+                        IMAGE_BYTES));
+        check(finalize_left == 0 || finalize_from < 0, "result inside a statistics finalization");
+        if (measure) begin
+          int interval;
+          interval = int'(offer_since - (last_handover > last_restart ? last_handover : last_restart));
+          if (interval > interval_max) interval_max = interval;
+          if (interval < interval_min) interval_min = interval;
+          check(interval <= PASS_LIMIT, $sformatf("idle pass of %0d core cycles, limit %0d", interval, PASS_LIMIT));
+        end
+        last_handover = cycle;
+      end
+    end
+
+    // A held message stays until taken, unless a restart drops it
+    if (rst_n && msg_valid_before && !msg_ready_before && !restart_before) begin
+      check(msg_valid && msg == msg_before, "message changed or withdrawn before it was taken");
+    end
+    if (rst_n && msg_valid_before && !msg_ready_before && restart_before && !(msg_valid && msg == msg_before)) dropped++;
+
+    // Scan request held with its index until served, inside the table
+    if (rst_n && scan_req_before && !scan_valid_before) begin
+      check(scan_req && scan_index == scan_index_before, "scan request dropped or moved before it was served");
+    end
+    if (scan_req) check(int'(scan_index) < ENTRIES, $sformatf("scan index %0d", scan_index));
+    if (!TRAIN && int'(tp_index) >= TP_SCAN_WORDS) tp_index_outside++;
+    if (scan_valid) check(scan_req_before && rst_before, "scan answered without a request or in reset");
+
+    // Covered writes and epoch changes restart the pass
+    restart = (table_write || tp_write) && rst_n;
+    if (table_write || tp_write) report_owed = hard_rst_n;
+    if (table_write) begin
+      if (writes_due.size() == 0) begin
+        fail("table write that the stimulus did not make");
+      end else begin
+        table_write_t write;
+        write = writes_due.pop_front();
+        model_table[write.index] = write.data;
+        model_changed = 1'b1;
+        if (finalize_left > 0) begin
+          finalize_left--;
+          if (finalize_from < 0) finalize_from = cycle;
+        end
+      end
+    end
+    if (epoch_delay[EPOCH_LATENCY-1] != epoch_effective) restart = 1'b1;
+    if (!rst_n) restart = 1'b1;
+    if (restart) begin
+      last_restart = cycle;
+      restarts++;
+    end
+    if (model_changed) model_crc = image_crc();
+    model_changed = 1'b0;
+
+    epoch_effective = epoch_delay[EPOCH_LATENCY-1];
+    epoch_delay = {epoch_delay[EPOCH_LATENCY-2:0], epoch};
+    msg_valid_before = msg_valid;
+    msg_ready_before = msg_ready;
+    msg_before = msg;
+    scan_req_before = scan_req;
+    scan_valid_before = scan_valid;
+    scan_index_before = scan_index;
+    restart_before = restart;
+    rst_before = rst_n;
+  end
+
+  // The scan takes no cycle of the table port: both units answer alike
+  always @(negedge clk) begin
+    if (hard_rst_n) begin
+      checks++;
+      if (in_ready_of[0] !== in_ready_of[1] || out_valid_of[0] !== out_valid_of[1] ||
+          (out_valid_of[0] && out_data_of[0] !== out_data_of[1]) || mrsp_valid_of[0] !== mrsp_valid_of[1] ||
+          (mrsp_valid_of[0] && mrsp_data_of[0] !== mrsp_data_of[1]) || cnt_stale_of[0] !== cnt_stale_of[1] ||
+          table_write_of[0] !== table_write_of[1]) begin
+        fail($sformatf("pedestal unit with the scan differs from the one without: ready %b/%b valid %b/%b rsp %b/%b",
+                       in_ready_of[0], in_ready_of[1], out_valid_of[0], out_valid_of[1], mrsp_valid_of[0],
+                       mrsp_valid_of[1]));
+      end
+      if (scan_valid_of[1]) fail("scan answered without a request");
+    end
+  end
+
+  // Scan data is the entry as the model holds it
+  always @(posedge clk) begin
+    if (scan_valid && writes_due.size() == 0 && !table_write) begin
+      check(scan_data == model_table[scan_index_before],
+            $sformatf("scan of entry %0d gave 0x%016h, expected 0x%016h", scan_index_before, scan_data,
+                      model_table[scan_index_before]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+
+  core_ent_t source[$];
+  int ready_percent = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) void'(source.pop_front());
+      if (in_valid && !in_ready) begin
+        in_valid <= 1'b1;
+      end else if (source.size() > 0 && $urandom_range(0, 99) < 80) begin
+        in_valid <= 1'b1;
+        in_data  <= source[0];
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end
+    out_ready <= $urandom_range(0, 99) < ready_percent;
+    evt_built <= $urandom_range(0, 99) < 2;
+    evt_truncated <= $urandom_range(0, 99) < 1;
+  end
+
+  task automatic push_config(int resolution);
+    ent_config_t config_entry;
+    core_ent_t entry;
+    config_entry = ent_config_t'({5{$urandom}});
+    config_entry.pad = '0;
+    config_entry.cfg.res_code = res_t'(resolution - RES_MIN);
+    config_entry.cfg.gain_mode = GAIN_MODE_EXTERNAL;
+    entry.tag = CORE_CONFIG;
+    entry.payload = PAYLOAD_W'(config_entry);
+    source.push_back(entry);
+  endtask
+
+  // One column; a code of -1 draws one at random
+  task automatic push_column(chmask_t present, int code);
+    core_ent_t entry;
+    ent_column_t column_entry;
+    column_entry = ent_column_t'({5{$urandom}});
+    column_entry.gain = '0;
+    entry.tag = CORE_COLUMN;
+    entry.payload = PAYLOAD_W'(column_entry);
+    source.push_back(entry);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (present[channel]) begin
+        core_channel_t channel_word;
+        channel_word = '0;
+        channel_word.ch = ch_t'(channel);
+        channel_word.hit = 1'($urandom);
+        channel_word.charge = code < 0 ? code_t'($urandom) : code_t'(code + 16 * channel);
+        channel_word.time_code = code_t'($urandom);
+        entry.tag = CORE_CHANNEL;
+        entry.payload = PAYLOAD_W'(channel_word);
+        source.push_back(entry);
+      end
+    end
+    entry.tag = CORE_COL_END;
+    entry.payload = '0;
+    entry.payload[COL_W-1:0] = column_entry.col;
+    source.push_back(entry);
+  endtask
+
+  function automatic chmask_t all_channels();
+    return chmask_t'((65'd1 << CHANNELS) - 65'd1);
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_source();
+    while (source.size() > 0 || in_valid) @(posedge clk);
+    wait_cycles(20);
+  endtask
+
+  // Indirect access through the mailbox port
+  task automatic access(bit write, ind_target_e target, int index, logic [63:0] data, output ind_rsp_t answer);
+    ind_req_t request;
+    request.write = write;
+    request.target = target;
+    request.index = 12'(index);
+    request.data = data;
+    @(posedge clk);
+    mreq_valid <= 1'b1;
+    mreq_data  <= request;
+    @(posedge clk);
+    mreq_valid <= 1'b0;
+    while (!mrsp_valid) @(posedge clk);
+    answer = mrsp_data;
+  endtask
+
+  task automatic table_write_access(int index, logic [63:0] data);
+    ind_rsp_t answer;
+    writes_due.push_back('{index: index, data: data});
+    access(1'b1, IND_PED_TABLE, index, data, answer);
+    check(!answer.error, $sformatf("table write at %0d answered with an error", index));
+  endtask
+
+  task automatic table_read_access(int index);
+    ind_rsp_t answer;
+    access(1'b0, IND_PED_TABLE, index, '0, answer);
+    check(!answer.error && answer.data == model_table[index],
+          $sformatf("table read at %0d gave 0x%016h, expected 0x%016h", index, answer.data, model_table[index]));
+  endtask
+
+  task automatic hard_reset();
+    @(posedge clk);
+    hard_rst_n <= 1'b0;
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    writes_due = {};
+    for (int index = 0; index < ENTRIES; index++) writes_due.push_back('{index: index, data: 64'(PED_ENTRY_RESET)});
+    for (int word = 0; word < TP_SCAN_WORDS; word++) model_tp[word] = tp_reset_word(word);
+    model_changed = 1'b1;
+    source = {};
+    hard_rst_n <= 1'b1;
+    rst_n <= 1'b1;
+    wait_cycles(2 * ENTRIES + 8);
+    check(writes_due.size() == 0, $sformatf("default fill left %0d entries unwritten", writes_due.size()));
+  endtask
+
+  task automatic soft_reset(int length);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(length);
+    source = {};
+    rst_n <= 1'b1;
+  endtask
+
+  // Wait for a number of results, with a limit
+  task automatic wait_results(int count);
+    int target;
+    longint limit;
+    target = results + count;
+    limit = cycle + longint'(count + 2) * 20 * PASS_LIMIT;
+    while (results < target && cycle < limit) @(posedge clk);
+    check(results >= target, $sformatf("%0d results missing", target - results));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_idle();
+    test_name = "idle";
+    $display("[%0d] idle: results of the reset image with the table port idle", cycle);
+    ready_always = 1'b1;
+    measure = 1'b1;
+    wait_results(6);
+    measure = 1'b0;
+    $display("[%0d] idle: passes of %0d to %0d core cycles (limit %0d), image %0d bytes", cycle, interval_min,
+             interval_max, PASS_LIMIT, IMAGE_BYTES);
+    check(interval_min >= IMAGE_BYTES, "idle pass shorter than one cycle per byte");
+  endtask
+
+  task automatic test_writes();
+    test_name = "writes";
+    ready_always = 1'b0;
+    for (int round = 0; round < 24; round++) begin
+      int gap;
+      gap = round % 3 == 0 ? $urandom_range(10, 200) : $urandom_range(PASS_LIMIT, 3 * PASS_LIMIT);
+      wait_cycles(gap);
+      if (!TRAIN && round % 4 == 1) begin
+        $display("[%0d] writes: settings word written", cycle);
+        tp_setting_write();
+      end else begin
+        int index;
+        ped_entry_t entry;
+        index = $urandom_range(0, ENTRIES - 1);
+        entry = ped_entry_t'({$urandom, $urandom});
+        if (round % 5 == 4) entry = ped_entry_t'(model_table[index]);
+        $display("[%0d] writes: table entry %0d written%s", cycle, index, round % 5 == 4 ? " with its own value" : "");
+        table_write_access(index, 64'(entry));
+        if (round % 6 == 0) table_read_access(index);
+      end
+    end
+    wait_results(2);
+
+    $display("[%0d] writes: three writes while the crossing holds off, sent as one report", cycle);
+    begin
+      int reports_before;
+      int results_before;
+      ready_blocked = 1'b1;
+      wait (msg_valid);
+      for (int write = 0; write < 3; write++) begin
+        wait_cycles($urandom_range(5, 100));
+        table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+      end
+      wait_cycles(2 * PASS_LIMIT);
+      reports_before = reports;
+      results_before = results;
+      ready_blocked = 1'b0;
+      while (results == results_before) @(posedge clk);
+      check(reports - reports_before == 1, $sformatf("%0d write reports for writes that waited together",
+                                                     reports - reports_before));
+    end
+    ready_always = 1'b1;
+    measure = 1'b1;
+    wait_results(3);
+    measure = 1'b0;
+  endtask
+
+  task automatic test_epoch();
+    test_name = "epoch";
+    ready_always = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      wait_cycles(round % 2 == 0 ? $urandom_range(5, 300) : $urandom_range(PASS_LIMIT, 2 * PASS_LIMIT));
+      $display("[%0d] epoch: restart level to %0d", cycle, !epoch);
+      @(posedge clk);
+      epoch <= !epoch;
+      if (round == 5) begin
+        wait_cycles($urandom_range(1, 20));
+        table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+      end
+    end
+    wait_results(3);
+  endtask
+
+  task automatic test_soft_reset();
+    test_name = "soft_reset";
+    ready_always = 1'b0;
+    for (int round = 0; round < 5; round++) begin
+      wait_cycles($urandom_range(100, 2 * PASS_LIMIT));
+      if (round % 2 == 1) table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+      if (round == 3) begin
+        int waited;
+        waited = 0;
+        while (!(msg_valid && !msg_ready) && waited < 20 * PASS_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      $display("[%0d] soft_reset: core soft reset%s", cycle, report_owed ? " with a write report pending" : "");
+      soft_reset($urandom_range(1, 12));
+    end
+    wait_results(3);
+  endtask
+
+  // Stream, indirect accesses and a statistics run while the scan runs
+  task automatic test_traffic();
+    int resolution;
+    chmask_t mask;
+    ind_rsp_t answer;
+    int base;
+    test_name = "traffic";
+    ready_always = 1'b0;
+    ready_percent = 70;
+    resolution = $urandom_range(RES_MIN, RES_MAX);
+    $display("[%0d] traffic: columns at resolution %0d with reads and writes between them", cycle, resolution);
+    push_config(resolution);
+    for (int column = 0; column < 30; column++) begin
+      push_column(column % 3 == 0 ? all_channels() : chmask_t'({$urandom, $urandom}) & all_channels(), -1);
+      if (column % 5 == 2) begin
+        table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+        table_read_access($urandom_range(0, ENTRIES - 1));
+      end
+      if (column % 7 == 3) access(1'b0, IND_CORE_COUNTERS, $urandom_range(0, 5), '0, answer);
+    end
+    wait_source();
+    wait_results(1);
+
+    $display("[%0d] traffic: statistics run of K 4 on the low gain", cycle);
+    mask = chmask_t'({$urandom, $urandom}) & all_channels();
+    mask[0] = 1'b1;
+    base = 16 * $urandom_range(1, 100);
+    access(1'b1, IND_STATISTICS, STAT_MASK, 64'(mask), answer);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (mask[channel]) begin
+        ped_entry_t entry;
+        entry = ped_entry_t'(model_table[channel]);
+        entry.ped = PED_W'(16 * (base + 16 * channel));
+        entry.rms = '0;
+        entry.thr = entry.ped;
+        entry.res_tag = res_t'(resolution - RES_MIN);
+        writes_due.push_back('{index: channel, data: 64'(entry)});
+        finalize_left++;
+      end
+    end
+    finalize_from = -1;
+    access(1'b1, IND_STATISTICS, STAT_CONTROL, 64'h104, answer);
+    for (int column = 0; column < 18; column++) push_column(mask, base);
+    wait_source();
+    begin
+      logic [63:0] status;
+      int polls;
+      polls = 0;
+      do begin
+        wait_cycles(50);
+        access(1'b0, IND_STATISTICS, STAT_CONTROL, '0, answer);
+        status = answer.data;
+        polls++;
+      end while (status[0] && polls < 400);
+      check(!status[0] && status[1], $sformatf("statistics run not done, status 0x%0h", status));
+    end
+    wait_cycles(200);
+    check(finalize_left == 0, $sformatf("finalization left %0d entries unwritten", finalize_left));
+    finalize_from = -1;
+    wait_results(2);
+    for (int round = 0; round < 4; round++) table_read_access($urandom_range(0, CHANNELS - 1));
+    ready_percent = 100;
+  endtask
+
+  task automatic test_hard_reset();
+    test_name = "hard_reset";
+    ready_always = 1'b0;
+    wait_cycles($urandom_range(100, PASS_LIMIT));
+    table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+    $display("[%0d] hard_reset: i_rst_n with a write report pending, then the default fill", cycle);
+    hard_reset();
+    wait_results(3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    string tests;
+    $timeformat(-9, 1, " ns", 12);
+    if (!$value$plusargs("test=%s", tests)) tests = "all";
+    $display("tb_tabcrc: %s build, %0d channels, image %0d bytes, idle pass limit %0d core cycles",
+             TRAIN ? "train" : "continuous", CHANNELS, IMAGE_BYTES, PASS_LIMIT);
+    check(standard_check == 32'hCBF4_3926, $sformatf("model CRC-32 of \"123456789\" 0x%08h", standard_check));
+    foreach (model_table[index]) model_table[index] = '0;
+    foreach (model_tp[word]) model_tp[word] = '0;
+    hard_reset();
+    test_idle();
+    if (tests == "all" || tests == "writes") test_writes();
+    if (tests == "all" || tests == "epoch") test_epoch();
+    if (tests == "all" || tests == "soft_reset") test_soft_reset();
+    if (tests == "all" || tests == "traffic") test_traffic();
+    if (tests == "all" || tests == "hard_reset") test_hard_reset();
+    wait_cycles(20);
+    check(writes_due.size() == 0, $sformatf("%0d table writes never seen", writes_due.size()));
+    $display("  cover tabcrc_results: %0d", results);
+    $display("  cover tabcrc_reports: %0d", reports);
+    $display("  cover tabcrc_restarts: %0d", restarts);
+    $display("  cover tabcrc_dropped: %0d", dropped);
+    $display("tb_tabcrc: settings scan index past the settings in %0d cycles", tp_index_outside);
+    $display("tb_tabcrc: %0d checks, %0d results, %0d write reports", checks, results, reports);
+    if (errors == 0) begin
+      $display("PASS: tb_tabcrc %s %s", TRAIN ? "train" : "continuous", tests);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL: tb_tabcrc %s %s, %0d errors", TRAIN ? "train" : "continuous", tests, errors);
+    end
+  end
+
+endmodule
