@@ -3134,8 +3134,9 @@ Register signature
 A walker reads the register image one byte per bunch clock, in the order of
 the table below, and folds each byte into its CRC state. Each image byte is
 the value that a read of its address returns, so the bits a read returns as
-0 are 0, in the train build ``TP_CTRL``, ``FINE_CTRL`` and bits 63:36 of
-``CH_MASK`` included. The image leaves out the read-only and self-clearing
+0 are 0 (in the train build ``TP_CTRL`` and ``FINE_CTRL`` whole), and the
+bits that a read returns as written are in it as written (``CH_MASK``
+63:36 in the train build, bits 7:1 of ``TP_CTRL``). The image leaves out the read-only and self-clearing
 registers, ``AUTOMASK``, the indirect window, the counters and this
 feature's own registers.
 
@@ -3230,7 +3231,7 @@ feature's own registers.
    * - 35, 36
      - 0x2E, 0x2F
      - ``TP_CTRL``
-     - bit 0 ``ENABLE`` in bit 0, then 13:8 in bits 5:0
+     - 7:0, then 13:8 in bits 5:0
    * - 37
      - 0x3C
      - ``FINE_CTRL``
