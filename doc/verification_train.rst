@@ -426,8 +426,9 @@ same chip holds the token. It does not cover:
 
 * a soft reset in the few bunches in which the train event starts streaming;
 * a token that arrives during a soft-reset handshake;
-* ``CTRL.PWR_FORCE``, the statistics run, bits 35:0 of the unfilled
-  buckets and the core counters of the indirect window;
+* ``CTRL.PWR_FORCE``, the statistics run in the dual modes and its aborts,
+  bits 35:0 of the unfilled buckets and the core counters of the indirect
+  window;
 * ``CNT_FRAMES``, and ``AQ_LEVEL`` and ``FREE_COLUMNS`` while the columns of a
   train are streamed and returned.
 
@@ -445,7 +446,7 @@ of masked and suppressed channels included. The conversion fault bit takes
 the picked gain's timeout and a stuck comparator of either gain.
 ``CNT_GAIN_LOW`` counts the channels that AUTO picked low, and the model
 leaves it unknown while such a train converts, as it does the column fault
-counters. The train runs do not start a statistics run.
+counters. The gain runs do not start a statistics run.
 
 Stimulus and checks
 ~~~~~~~~~~~~~~~~~~~
@@ -550,3 +551,191 @@ loaded at its phase boundary.
    * - ``gain_saturation_auto``
      - the column manager raises saturation while a train in AUTO acquires
      - ``gain_saturation``
+
+Readback signatures and upset counters
+--------------------------------------
+
+The train model predicts the registers of this feature with the signature
+timeline of ``dv/model/gr_sig_model.py``, which the continuous model uses as
+well. Each chip has its own timeline. The train model feeds it the I2C
+transactions with the times of the testbench's master at 100 kHz, the phase
+boundaries, every write into the pedestal table, the core soft resets, and
+the upsets, flips and deposits of the stimulus. The register image follows
+the stored registers of the train build, so ``TP_CTRL``, ``FINE_CTRL`` and
+bits 63:36 of ``CH_MASK`` are 0 in it, and the table image holds the 72
+entries that the model predicts, the results of a statistics run included.
+The timeline runs twice, with every time that the specification leaves open
+at its earliest and at its latest, and a byte is compared only where both
+runs agree.
+
+The statistics run is modelled in EXTERNAL. Each drained channel of an
+enabled bucket adds its charge code while the bucket has fewer than ``2^K``
+samples, and the full buckets are finalized into the table when the last
+one fills. The timeline takes the new table at a time between the start of
+the conversion and its end.
+
+Stimulus
+~~~~~~~~
+
+An upset, a flip or a deposit acts at the stated offset into its bunch (100
+ns in every case, the falling bunch edge), far from the edge at which the
+copies are repaired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Keyword
+     - Fields
+     - Meaning
+   * - ``upset``
+     - ``%d %s %d %d %f``
+     - chip, target, bit, copies (a mask of the three copies) and offset in
+       ns. The target is a register of the triplicated file (``CTRL`` to
+       ``IND_DATA``, ``CRC_CTRL``, ``REG_CRC_REF``, ``TAB_CRC_REF`` and
+       ``GAIN_CTRL``) or ``BX_SHADOW``, ``CORE_SHADOW`` or ``CTRL_APPLIED``
+   * - ``pedflip``
+     - ``%d %d %d %f``
+     - chip, table index, bit and offset: the bit of the entry is inverted in
+       the table RAM
+   * - ``walkflip``
+     - ``%d %d %f``
+     - chip, bit and offset: the bit of the register walker's CRC state is
+       inverted
+   * - ``msgflip``
+     - ``%d %d``
+     - chip and bit: the signature bit of the next message that the table
+       crossing takes is inverted while the crossing holds it
+   * - ``setcount``
+     - ``%d %s %d``
+     - chip, counter of this feature and value, deposited at the falling
+       edge of the bunch
+
+The testbench forces the flipped value into the copy's flop (``copy_r`` of
+each ``gr_cell_tmr``) for 1 ps and releases it, so the flop holds it until
+the next bunch edge writes the voted value back. Two upsets at one time are
+applied one after the other, 2 ps apart. A double upset changes the voted
+value, and the model follows it only for bits that the train build does not
+use: ``UPLINK_GAP``, ``BC0_OFFSET`` and ``LATENCY`` in the register file and
+``LATENCY`` in the bunch shadows (bits 167:160 of ``bx_cfg_t``). The
+generator fails a case with any other double upset.
+
+Expected values
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Known value
+   * - the five counters, ``CRC_CTRL``, ``CRC_STATUS``, the references
+     - the value of both timeline runs at the fetch; an upset counts in its
+       own bunch, a register fault by the third register pass (120 bunch
+       clocks) after the change, a table fault by the third table pass of
+       620 core cycles and the crossing, ``SHADOW_ERR`` within three bunch
+       clocks
+   * - ``REG_CRC``, ``TAB_CRC``
+     - the CRC-32 of the image as it stands, once both runs have completed a
+       pass of it; unknown while a flipped pass or result is the last one
+   * - ``REG_CRC_PASSES``
+     - a range: the counts of both runs at the fetch, widened by two passes
+       on each side and by two more for each write that held the walker,
+       modulo 256, and only before the first ``wait`` line, because the
+       stimulus holds its count for a time that the model does not know
+   * - ``TAB_CRC_PASSES``
+     - not compared, because the two runs differ by more than 255 results at
+       the first fetch that a read can reach (1,412 bunches after its START)
+
+The model writes the ranges to ``ranges.txt``, one line per pass count read:
+chip, bunch of the read's START, register address, low and span. The
+testbench checks each against the byte it read, modulo 256, and fails a run
+in which a range was not checked.
+
+Runs
+~~~~
+
+Every run uses the stored values of ``smoke``. A reference is written from
+the generator's own copy of the registers (or from the table that the model
+predicts after a statistics run), and each case is failed by the generator
+when a value it intends is not the model's or is not known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Run
+     - What it covers
+   * - ``sig_upsets``
+     - during a train, eight single upsets of random bits and copies of the
+       register file and ``GAIN_CTRL`` in chip 0, and four of the shadows in
+       chip 1 (the top and bottom bit of the 119-bit CONFIG snapshot of the
+       train build, a bunch shadow bit and ``CTRL_APPLIED``); in chip 2, two
+       register upsets and a shadow upset in one bunch clock (one count in
+       each counter), and register upsets in two consecutive bunch clocks;
+       every record equal to the model, ``CNT_SEU_REG`` and
+       ``CNT_SEU_SHADOW`` of every chip read back, ``CRC_STATUS`` 0
+   * - ``sig_double``
+     - ``REG_CHECK`` on in chip 0 and a double upset of ``UPLINK_GAP`` bit 3:
+       ``REG_CRC_ERR`` fetched 154 bunch clocks after the upset; a double
+       upset of the bunch shadow's ``LATENCY`` in chip 1: ``SHADOW_ERR``
+       fetched 40 bunch clocks after it; the counters of both chips, the
+       changed ``UPLINK_GAP``, and ``SHADOW_ERR`` cleared after the next
+       boundary stays clear
+   * - ``sig_flips``
+     - both checks on in chips 0 and 2, four flips of the register walker's
+       CRC state and four of a table result in the crossing in each: no
+       fault, no count, and ``REG_CRC`` and ``TAB_CRC`` equal to their
+       references
+   * - ``sig_table``
+     - ``TAB_CHECK`` on in chip 1 and a random bit of a random table entry
+       flipped: ``TAB_CRC_ERR`` fetched 64 bunch clocks after the flip,
+       ``TAB_CRC`` of the changed table, the bit flipped back and
+       ``CNT_TAB_CRC_ERR`` 1
+   * - ``sig_writes``
+     - ``REG_CHECK`` on in chip 2, then ``CH_MASK`` (8 bytes, about 80
+       register passes from its first data byte to its STOP), ``HOLD_LIMIT``
+       and ``BC0_OFFSET`` written, and the new reference written last: no
+       fault, ``REG_CRC`` of the new image, and a train with the new mask
+   * - ``sig_poll``
+     - six reads of ``REG_CRC_PASSES`` of chip 3, the first in the first
+       bunch clock after ``i_rst_n`` and each following one 26 bunches after
+       the previous STOP: each in its range
+   * - ``sig_stats``
+     - ``TAB_CHECK`` on in chip 0, a statistics run of the low gain of
+       channels 0 to 5 with K 4 over one train of 16 columns (its record cut
+       by a hold limit of 1,500), then the table reference of the model's
+       new table: no fault, and ``TAB_CRC`` equal to it
+   * - ``sig_train``
+     - both checks on in chips 0 and 3 through a train of one to three
+       columns per chip read out without ``wait`` lines: ``REG_CRC_PASSES``
+       in its range before and during the readout, a walker flip in chip 0
+       without a fault, and a table entry of chip 3 flipped during the
+       readout, which gives ``TAB_CRC_ERR`` and one count
+   * - ``sig_resets``
+     - a read in the first bunch clock after ``i_rst_n``, both checks on in
+       chip 1, a bunch soft reset and then a core soft reset, each followed by
+       a read 26 bunches after its STOP: the pass count goes on, no fault,
+       ``TAB_CRC`` unchanged, and the soft-reset bit on the next train
+   * - ``sig_reset_traffic``
+     - ``sig_resets`` with ``i_rst_n`` pulled at stimulus bunch 5,017, in a
+       register pass, and the case replayed from bunch 0, 20 bunch clocks
+       after the release
+   * - ``sig_saturation``
+     - the five counters of chip 0 set to 65,534, then three upsets of each
+       group, a shadow bit upset twice in three changes of the difference,
+       and a register bit and a table bit each changed, restored and changed
+       again: all five read 65,535
+
+Limits
+~~~~~~
+
+* ``TAB_CRC_PASSES`` is never compared, and ``REG_CRC_PASSES`` only before
+  the first ``wait`` line of a case.
+* Double upsets are made only of bits that the train build does not use,
+  and never of ``CTRL_APPLIED``, whose reload the specification does not
+  give.
+* After ``i_rst_n`` in mid-run the case is replayed 20 bunch clocks after the
+  release, so the first access after that reset is not in its first bunch
+  clock. The first bunch clock after the initial release is covered by
+  ``sig_poll`` and ``sig_resets``.

@@ -11,6 +11,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gr_model import (  # noqa: E402
+    CHANNELS as STATS_TABLE_CHANNELS,
     CMD_ECR,
     GAIN_AUTO,
     GAIN_EXTERNAL,
@@ -20,11 +21,15 @@ from gr_model import (  # noqa: E402
     REG,
     REG_AT,
     REGISTERS,
+    STATS_K_MAX,
+    STATS_K_MIN,
     StimulusError,
+    Statistics,
     convert,
     fcmd_decode,
     pick_gain,
 )
+from gr_sig_model import SIG_COUNTERS, SIG_REGISTERS, I2cTiming, SigTimeline, sig_address, table_image  # noqa: E402
 
 BUNCH_NS = 200.0
 CORE_PER_BUNCH = 76.8
@@ -113,6 +118,35 @@ TRUNCATED = 1 << 27
 NO_MAP = 1 << 26
 SOFT_RESET = 1 << 25
 
+# Registers of the readback signatures and upset counters
+REGISTERS = REGISTERS + [row for row in SIG_REGISTERS if row[0] not in REG]
+REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
+REG_AT = {addr + offset: name for name, addr, nbytes, *_rest in REGISTERS for offset in range(nbytes)}
+
+# Registers with the reset values of the train build
+TRAIN_REGISTERS = [(name, addr, nbytes, width, TRAIN_RESET.get(name, reset), access)
+                   for name, addr, nbytes, width, reset, access in REGISTERS]
+
+# Upset targets: the triplicated register file, and the shadows of the train build
+REGISTER_TARGETS = ["CTRL", "LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "BC0_OFFSET", "RATE_WINDOW", "RATE_LIMIT",
+                    "AQ_HIGH_WATER", "UPLINK_GAP", "CH_MASK", "RESOLUTION", "RAMP_RESET", "RAMP_SETTLE", "PED_CTRL",
+                    "TRUNC_LIMIT", "DERAND_HW", "FE_SETTLE", "ADC_SETTLE", "HOLD_LIMIT", "IND_ADDR", "IND_DATA",
+                    "CRC_CTRL", "REG_CRC_REF", "TAB_CRC_REF", "GAIN_CTRL"]
+SHADOW_TARGETS = ["BX_SHADOW", "CORE_SHADOW", "CTRL_APPLIED"]
+
+# Double upsets the model follows: bits whose value the train build does not use. LATENCY of the bunch shadows
+# is bits 167:160 of bx_cfg_t.
+DOUBLE_UPSET_REGISTERS = ["UPLINK_GAP", "BC0_OFFSET", "LATENCY"]
+BX_LATENCY_LSB = 160
+DOUBLE_UPSET_SHADOW_BITS = {"BX_SHADOW": range(BX_LATENCY_LSB, BX_LATENCY_LSB + 8)}
+
+# I2C times of the testbench's master for the signature timeline, with a STOP seen up to 8 bunches late
+I2C_TIMING = I2cTiming(bit=I2C_BIT_BUNCHES, start=I2C_START_BUNCHES, stop=I2C_STOP_BUNCHES,
+                       detect=STOP_DETECT_BUNCHES)
+
+# Bunch clocks an indirect table write may wait for the column in conversion
+INDIRECT_WAIT_BUNCHES = 120
+
 
 def i2c_write_span(nbytes):
     return I2C_BIT_BUNCHES * (9 * (nbytes + 2) + 4)
@@ -157,6 +191,33 @@ def near_full_scale(stored, resolution):
     value = stored / (1 << (12 - resolution))
     full = (1 << resolution) - 1
     return full - 1 < value < full + 3
+
+
+def train_registers(chip_id):
+    """Stored register bytes of a train chip after i_rst_n."""
+    regs = bytearray(256)
+    for name, addr, nbytes, width, reset, _access in TRAIN_REGISTERS:
+        value = (chip_id if name == "CHIP_ID" else reset) & ((1 << width) - 1)
+        regs[addr:addr + nbytes] = value.to_bytes(nbytes, "little")
+    return regs
+
+
+def store_write(regs, address, nbytes, value):
+    """Store the RW bytes of a write as reads return them; return the other bytes with their register names."""
+    others = []
+    for index in range(nbytes):
+        byte = (value >> (8 * index)) & 0xFF
+        addr = (address + index) & 0xFF
+        name = REG_AT.get(addr)
+        if name is None:
+            continue
+        reg_addr, _nbytes, width, _reset, access = REG[name]
+        if access == "RW":
+            writable = ((1 << width) - 1) & ~READ_ZERO.get(name, 0)
+            regs[addr] = byte & (writable >> (8 * (addr - reg_addr)) & 0xFF)
+        else:
+            others.append((name, byte))
+    return others
 
 
 def record_bits(columns):
@@ -272,6 +333,25 @@ class TrainStimulus:
             line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3], 16), int(args[4]))
         elif key == "rd":
             line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3]))
+        elif key == "upset":
+            chip, target, bit, copies = self.chip(args[0]), args[1], int(args[2]), int(args[3]) & 7
+            if target not in REGISTER_TARGETS + SHADOW_TARGETS:
+                raise ValueError(f"unknown upset target {target}")
+            if bin(copies).count("1") > 1 and not (target in DOUBLE_UPSET_REGISTERS or
+                                                   bit in DOUBLE_UPSET_SHADOW_BITS.get(target, ())):
+                raise ValueError(f"a double upset of {target} bit {bit} is not modelled")
+            line = (key, chip, target, bit, copies)
+        elif key == "pedflip":
+            index = int(args[1])
+            if not 0 <= index < 2 * CHANNELS:
+                raise ValueError("pedestal index out of range")
+            line = (key, self.chip(args[0]), index, int(args[2]))
+        elif key in ("walkflip", "msgflip"):
+            line = (key, self.chip(args[0]), int(args[1]))
+        elif key == "setcount":
+            if args[1] not in SIG_COUNTERS:
+                raise ValueError(f"no counter {args[1]} to deposit into")
+            line = (key, self.chip(args[0]), args[1], int(args[2]))
         elif key == "end":
             self.end = bunch
             self.drain = int(args[0])
@@ -320,10 +400,7 @@ class Chip:
         self.model = model
         self.index = index
         self.chip_id = chip_id
-        self.regs = bytearray(256)
-        for name, _addr, _nbytes, _width, reset, _access in REGISTERS:
-            self.set_reg(name, TRAIN_RESET.get(name, reset))
-        self.set_reg("CHIP_ID", chip_id)
+        self.regs = train_registers(chip_id)
         self.counters = {name: 0 for name, *_rest, access in REGISTERS if access == "WC"}
         self.ped = [PED_RESET] * (2 * CHANNELS)
         self.load_shadows()
@@ -367,6 +444,10 @@ class Chip:
         self.ind_known = (1 << 64) - 1
         self.queue_unknown_until = RESET_SYNC_BUNCHES + 2
         self.pins = {name: [(RESET_SYNC_BUNCHES, 0)] for name in PINS}
+        self.stats = Statistics()
+        self.stats_table = None
+        self.timeline = SigTimeline("train", TRAIN_REGISTERS, I2C_TIMING)
+        self.timeline.initial_table = table_image(self.ped)
 
     def pin(self, name, bunch, level):
         """From this bunch on, after PIN_SLACK bunch clocks, the output holds this level (None: unknown)."""
@@ -403,33 +484,23 @@ class Chip:
         width = REG[name][2]
         self.counters[name] = min((1 << width) - 1, self.counters[name] + amount)
 
-    def write(self, bunch, address, nbytes, value):
+    def write(self, bunch, address, nbytes, value, start=None):
         soft_reset = 0
         indirect = 0
-        for index in range(nbytes):
-            byte = (value >> (8 * index)) & 0xFF
-            addr = (address + index) & 0xFF
-            name = REG_AT.get(addr)
-            if name is None:
-                continue
-            reg_addr, _nbytes, width, _reset, access = REG[name]
-            shift = 8 * (addr - reg_addr)
-            if access == "RW":
-                writable = ((1 << width) - 1) & ~READ_ZERO.get(name, 0)
-                self.regs[addr] = byte & (writable >> shift & 0xFF)
-            elif name == "SOFT_RESET":
+        for name, byte in store_write(self.regs, address, nbytes, value):
+            if name == "SOFT_RESET":
                 soft_reset |= byte & 3
             elif name == "IND_CMD":
                 indirect |= byte & 3
-            elif access == "WC":
+            elif REG[name][4] == "WC":
                 self.counters[name] = 0
                 self.unknown_counters.discard(name)
         if indirect:
-            self.indirect(bunch, indirect)
+            self.indirect(bunch, indirect, start, nbytes)
         if soft_reset:
             self.soft_reset(bunch, "bunch" if soft_reset & 1 else "core")
 
-    def indirect(self, bunch, command):
+    def indirect(self, bunch, command, start=None, nbytes=0):
         """An indirect access, served at once, and the part of IND_DATA that the model then knows."""
         target, index = self.get_reg("IND_ADDR") >> 12, self.get_reg("IND_ADDR") & 0xFFF
         data = self.get_reg("IND_DATA")
@@ -437,6 +508,11 @@ class Chip:
         everything = (1 << 64) - 1
         if command == 2 and target == 0 and index < 2 * CHANNELS:
             self.ped[index] = data
+            stop = bunch if start is None else start + i2c_write_stop(nbytes)
+            wait = INDIRECT_WAIT_BUNCHES if self.phase == CONVERSION else STOP_DETECT_BUNCHES
+            self.timeline.table_change(stop, stop + wait, table_image(self.ped), True)
+        elif command == 2 and target == 2 and index == 0:
+            self.stats_control(bunch, data)
         elif command == 2 and target == 2 and index == 1:
             # The mask keeps one bit per channel of the build
             self.stats_mask = data & channels
@@ -453,6 +529,32 @@ class Chip:
             self.ind_known = 0
             self.model.note(f"bunch {bunch}: chip {self.index} indirect read of target {target} not modelled")
 
+    def stats_control(self, bunch, data):
+        """Statistics control write: K and the gain while no run is busy, the start, or an abort."""
+        stats = self.stats
+        if stats.busy:
+            if data >> 9 & 1:
+                self.model.note(f"bunch {bunch}: chip {self.index} statistics abort not modelled", ambiguous=True)
+            return
+        stats.k = min(STATS_K_MAX, max(STATS_K_MIN, data & 0xF))
+        stats.gain = data >> 4 & 1
+        if data >> 8 & 1:
+            stats.mask = self.stats_mask
+            stats.start(self.core_cfg["res"])
+            self.model.note(f"bunch {bunch}: chip {self.index} statistics run starts, K {stats.k}, gain {stats.gain}")
+
+    def finish_statistics(self, bunch):
+        """Finalize the full buckets into the train build's table of 2 x 36 entries."""
+        table = [0] * (2 * STATS_TABLE_CHANNELS)
+        for index, entry in enumerate(self.ped):
+            table[index // CHANNELS * STATS_TABLE_CHANNELS + index % CHANNELS] = entry
+        self.stats.finish(table)
+        for index in range(2 * CHANNELS):
+            self.ped[index] = table[index // CHANNELS * STATS_TABLE_CHANNELS + index % CHANNELS]
+        self.stats_table = table_image(self.ped)
+        self.model.note(f"bunch {bunch}: chip {self.index} statistics run ends, unfilled "
+                        f"{self.stats.unfilled:09x}")
+
     def read(self, address, nbytes):
         value = mask = 0
         for index in range(nbytes):
@@ -468,6 +570,9 @@ class Chip:
             elif name == "IND_DATA":
                 shift = 8 * (addr - REG[name][0])
                 byte, known = (self.get_reg(name) >> shift) & 0xFF, (self.ind_known >> shift) & 0xFF
+            elif sig_address(addr):
+                # The signature timeline gives these bytes once the run is over
+                byte, known = 0, 0
             elif name is not None:
                 field = self.read_value(name)
                 if field is None:
@@ -560,6 +665,7 @@ class Chip:
             if stop is None:
                 self.load_shadows()
                 self.core_cfg = self.snapshot()
+                self.timeline.boundary(bunch, bunch)
             else:
                 self.deferred = stop
                 self.model.note(f"bunch {bunch}: chip {self.index} boundary inside an I2C transaction, "
@@ -643,6 +749,10 @@ class Chip:
 
     def end_conversion(self, bunch):
         """The core has reported the end of the train event by this bunch."""
+        if self.stats_table is not None:
+            # The finalization writes the table at a time of the conversion the model does not know
+            self.timeline.table_change(self.conv_start, bunch, self.stats_table, True)
+            self.stats_table = None
         self.phase = CONVERTED
         self.pin("pwr_adc", bunch, 0)
         self.pin("chip_sat", bunch, 0)
@@ -764,6 +874,10 @@ class Chip:
                     charges.append(mode)
                     continue
                 gain, charge, charge_flags = self.pick(column, channel)
+                if self.stats.busy:
+                    if cfg["gain_mode"] != GAIN_EXTERNAL:
+                        self.model.note(f"chip {self.index}: statistics in a dual mode not modelled", ambiguous=True)
+                    self.stats.add(channel, gain, charge)
                 self.picks[f"{MODE_NAMES[cfg['gain_mode']]} {'high' if gain else 'low'}"] += 1
                 _high, _high_delay, _low, _low_delay, t, dt = self.stored(column["bunch"], channel)
                 time_code, time_flag = convert(t, dt, res)
@@ -800,6 +914,8 @@ class Chip:
             words.extend(times)
             words.extend(charges)
             self.columns_file.append((number, column["bunch"], res, cfg["gain_mode"]))
+            if self.stats.busy and self.stats.complete():
+                self.finish_statistics(self.model.bunch)
             for flag in flags:
                 faults[flag] += 1
         eoe = EOE_MARKER | (int(self.sreset_flag) << 25) | (int(self.saturated) << 24) | (hits << 14) | number
@@ -815,6 +931,8 @@ class Chip:
     def soft_reset(self, bunch, kind):
         """Soft reset whose STOP is in this bunch; its handshake ends SRESET_BUNCHES later at the latest."""
         last = bunch + SRESET_BUNCHES
+        if kind == "core":
+            self.timeline.core_reset(bunch, last)
         self.model.note(f"bunch {bunch}: chip {self.index} {kind} soft reset in {PHASE_NAMES[self.phase]}, "
                         f"handshake over by bunch {last}")
         self.sreset_flag = True
@@ -898,11 +1016,68 @@ class TrainModel:
         self.pin_levels = (0, 1)
         self.readouts = 0
         self.bunch = 0
+        self.ranges = []
+        self.timeline_reads = []
+        self.first_wait = None
 
     def note(self, text, ambiguous=False):
         self.notes.append(text)
         if ambiguous:
             self.ambiguous.append(text)
+
+    def signature_lines(self, bunch, lines):
+        """Upsets, flips and deposits of this bunch, each at its offset into the bunch."""
+        for line in lines:
+            key = line[0]
+            if key not in ("upset", "pedflip", "walkflip", "msgflip", "setcount"):
+                continue
+            chip = self.chips[line[1]]
+            timeline = chip.timeline
+            if key == "upset":
+                _key, _chip, target, bit, copies = line
+                effect = None
+                if bin(copies).count("1") > 1 and target in REGISTER_TARGETS:
+                    address, mask = REG[target][0] + bit // 8, 1 << (bit % 8)
+                    chip.regs[address] ^= mask
+                    effect = ("register", address, mask)
+                elif bin(copies).count("1") > 1:
+                    effect = ("shadow", (target, bit))
+                timeline.upset(bunch, "reg" if target in REGISTER_TARGETS else "shadow", effect)
+            elif key == "pedflip":
+                chip.ped[line[2]] ^= 1 << line[3]
+                timeline.table_change(bunch, bunch, table_image(chip.ped), False)
+            elif key == "walkflip":
+                timeline.walker_flip(bunch, line[2])
+            elif key == "msgflip":
+                timeline.message_flip(bunch, line[2])
+            else:
+                timeline.deposit(bunch, line[2], line[3])
+
+    def predict_signatures(self):
+        """Merge the timeline's bytes of the feature into the reads, and keep the pass-count ranges."""
+        predictions = {}
+        for chip in self.chips:
+            chip.timeline.end = self.stim.end
+            predictions[chip.index] = chip.timeline.predict()
+            for note in chip.timeline.notes:
+                self.note(f"chip {chip.index}: {note}")
+            for name, value in predictions[chip.index][2].items():
+                if name in SIG_COUNTERS:
+                    chip.counters[name] = value
+        for chip, position, result in self.timeline_reads:
+            reads, ranges, _final = predictions[chip]
+            reader, start, address, nbytes, value, mask = self.read_results[result]
+            if position in reads:
+                value |= reads[position][0]
+                mask |= reads[position][1]
+                self.read_results[result] = (reader, start, address, nbytes, value, mask)
+            for _position, index, low, span in (item for item in ranges if item[0] == position):
+                if self.first_wait is not None and start + index * 9 * I2C_BIT_BUNCHES > self.first_wait:
+                    # The stimulus held for a time the model does not know, so the count is not known
+                    self.note(f"bunch {start}: chip {chip} pass count at {address + index:02x} after a wait, "
+                              "not compared")
+                    continue
+                self.ranges.append((chip, start, (address + index) & 0xFF, low, span))
 
     def sample_read(self, read, bunch):
         """The chip fetches each byte of a read inside its window, so the byte must hold there."""
@@ -921,6 +1096,8 @@ class TrainModel:
         if bunch == read["last"]:
             value = sum(byte << (8 * index) for index, (byte, _known) in enumerate(read["bytes"]))
             mask = sum(known << (8 * index) for index, (_byte, known) in enumerate(read["bytes"]))
+            if "position" in read:
+                self.timeline_reads.append((chip, read["position"], len(self.read_results)))
             self.read_results.append((chip, read["start"], address, nbytes, value, mask))
 
     def open_transaction(self, bunch):
@@ -1051,6 +1228,7 @@ class TrainModel:
                 soft_reset = line[2] <= REG["SOFT_RESET"][0] < line[2] + line[3]
                 applied = bunch + (i2c_write_stop(line[3]) if soft_reset else line[5])
                 writes_at[applied].append((bunch, line))
+                self.chips[line[1]].timeline.write(bunch, line[2], line[3], line[4])
                 self.write_times.append((applied, line[1]))
                 self.open_transactions.append((bunch, bunch + i2c_write_stop(line[3]) + STOP_DETECT_BUNCHES))
             elif line[0] == "rd":
@@ -1059,6 +1237,10 @@ class TrainModel:
                 first, last = min(window[0] for window in windows), max(window[1] for window in windows)
                 reads.append({"start": bunch, "line": line, "first": first, "last": last, "windows": windows,
                               "bytes": [None] * line[3]})
+                if any(sig_address((line[2] + index) & 0xFF) for index in range(line[3])):
+                    timeline = self.chips[line[1]].timeline
+                    reads[-1]["position"] = len(timeline.reads)
+                    timeline.read(bunch, line[2], line[3])
                 if any(bunch <= wait <= last for wait in waits):
                     self.note(f"bunch {bunch}: read of chip {line[1]} register {line[2]:02x} across a wait line",
                               ambiguous=True)
@@ -1069,13 +1251,15 @@ class TrainModel:
             for start, line in writes_at.get(bunch, []):
                 _key, chip, address, nbytes, value, _span = line
                 self.check_chain_margin(bunch, f"write to chip {chip}")
-                self.chips[chip].write(bunch, address, nbytes, value)
+                self.chips[chip].write(bunch, address, nbytes, value, start)
             for chip in self.chips:
                 if chip.deferred == bunch:
                     chip.deferred = None
                     chip.load_shadows()
                     chip.core_cfg = chip.snapshot()
+                    chip.timeline.boundary(bunch - STOP_DETECT_BUNCHES, bunch)
                     chip.queue_unknown_until = bunch + 2
+            self.signature_lines(bunch, lines.get(bunch, []))
             for read in reads:
                 if read["first"] <= bunch <= read["last"]:
                     self.sample_read(read, bunch)
@@ -1132,12 +1316,14 @@ class TrainModel:
             for line in lines.get(bunch, []):
                 if line[0] == "wait":
                     self.wait(bunch, line[1], line[2])
+                    self.first_wait = bunch if self.first_wait is None else self.first_wait
             self.step_chain(bunch)
             for chip in self.chips:
                 if chip.phase == CONVERSION and bunch >= chip.conv_end + MARGIN:
                     chip.end_conversion(bunch)
         if self.chain is not None:
             self.note("the chain had not finished at the end line", ambiguous=True)
+        self.predict_signatures()
 
     def wait(self, bunch, what, chip_index):
         if what == "conv":
@@ -1197,6 +1383,11 @@ def write_outputs(directory, stim_path, model):
     with open(os.path.join(directory, "reads.txt"), "w") as handle:
         for chip, start, address, nbytes, value, mask in model.read_results:
             handle.write(f"{chip} {start} {address:02x} {nbytes} {value:0{2 * nbytes}x} {mask:0{2 * nbytes}x}\n")
+    with open(os.path.join(directory, "ranges.txt"), "w") as handle:
+        handle.write("# chip start address low span: the pass count read at this address lies in low to low + span, "
+                     "modulo 256\n")
+        for chip, start, address, low, span in model.ranges:
+            handle.write(f"{chip} {start} {address:02x} {low} {span}\n")
     with open(os.path.join(directory, "check.txt"), "w") as handle:
         handle.write(f"records {len(model.records)}\n")
         handle.write(f"readouts {model.readouts}\n")
@@ -1210,7 +1401,7 @@ def write_outputs(directory, stim_path, model):
                          f"words {record.cut_low}..{record.cut_high} of {len(record.words)} eoe {record.eoe:08x} "
                          f"({record.note})\n")
         for chip in model.chips:
-            for name in TRAIN_COUNTERS:
+            for name in TRAIN_COUNTERS + SIG_COUNTERS:
                 handle.write(f"counter chip {chip.index} {name} {chip.counters[name]}\n")
             handle.write(f"train_counter chip {chip.index} {chip.train_counter}\n")
             for name, count in sorted(chip.picks.items()):

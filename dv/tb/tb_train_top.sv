@@ -50,6 +50,11 @@ module tb_train_top;
   int chip_errors[CHIPS];
   bit restart_chips = 1'b0;
 
+  // Pass counts of the readback feature, checked against ranges.txt
+  count_range_t count_ranges[$];
+  bit count_range_seen[string];
+  int count_checks = 0;
+
   // Error counts
   int errors = 0;
   int daq_errors;
@@ -228,6 +233,23 @@ module tb_train_top;
 
     assign chip_errors[chip] = amem_errors + cmp_errors;
 
+    // Requests of the upset and flip models below
+    event upset_go;
+    bit upset_busy = 1'b0;
+    int upset_index;
+    int upset_bit;
+    logic [COPIES-1:0] upset_copies;
+    event deposit_go;
+    int deposit_counter;
+    logic [15:0] deposit_value;
+    event walk_go;
+    int walk_bit;
+    event message_go;
+    int message_bit;
+    event pedestal_go;
+    int pedestal_index;
+    int pedestal_bit;
+
     // Apply this chip's lines of the coming bunch
     always @(lines_ready) begin
       while (chip_lines[chip].size() > 0) begin
@@ -240,6 +262,9 @@ module tb_train_top;
         real width;
         logic [CHANNELS-1:0] value;
         tb_cont_pkg::cell_t values;
+        string name;
+        int bit_index;
+        int copies;
         text = chip_lines[chip].pop_front();
         void'($sscanf(text, "%d %s", line_at, key));
         case (key)
@@ -288,9 +313,182 @@ module tb_train_top;
             if (key == "amdualdef") u_amem.set_default(line_at, channel, values);
             else u_amem.set_override(line_at, channel, values);
           end
+          "upset": begin
+            offset = BUNCH_PERIOD / 2 / 1ns;
+            void'($sscanf(text, "%d %s %d %s %d %d %f", line_at, key, index, name, bit_index, copies, offset));
+            fork
+              automatic string target = name;
+              automatic int upset_at_bit = bit_index;
+              automatic int upset_at_copies = copies;
+              automatic real upset_at_offset = offset;
+              upset(target, upset_at_bit, upset_at_copies, upset_at_offset);
+            join_none
+          end
+          "pedflip": begin
+            offset = BUNCH_PERIOD / 2 / 1ns;
+            void'($sscanf(text, "%d %s %d %d %d %f", line_at, key, index, channel, bit_index, offset));
+            fork
+              automatic int entry = channel;
+              automatic int entry_bit = bit_index;
+              automatic real entry_offset = offset;
+              flip_pedestal(entry, entry_bit, entry_offset);
+            join_none
+          end
+          "walkflip": begin
+            offset = BUNCH_PERIOD / 2 / 1ns;
+            void'($sscanf(text, "%d %s %d %d %f", line_at, key, index, bit_index, offset));
+            fork
+              automatic int walker_bit = bit_index;
+              automatic real walker_offset = offset;
+              flip_walker(walker_bit, walker_offset);
+            join_none
+          end
+          "msgflip": begin
+            void'($sscanf(text, "%d %s %d %d", line_at, key, index, bit_index));
+            message_bit = bit_index;
+            ->message_go;
+          end
+          "setcount": begin
+            void'($sscanf(text, "%d %s %d %s %d", line_at, key, index, name, copies));
+            fork
+              automatic string counter = name;
+              automatic int count_value = copies;
+              set_count(counter, count_value);
+            join_none
+          end
           default: ;
         endcase
       end
+    end
+
+    // Upsets, flips and deposits into this chip's state, each at its offset into the bunch
+
+    task automatic upset(string name, int bit_index, int copies, real offset);
+      #(BUNCH_PERIOD / 2 + offset * 1ns);
+
+      // Take the targets one at a time, so that two upsets at one time both land
+      wait (!upset_busy);
+      upset_busy = 1'b1;
+      upset_index = upset_target(name);
+      upset_bit = bit_index;
+      upset_copies = COPIES'(copies);
+      if (upset_index < 0) error($sformatf("chip %0d: no upset target %s", chip, name));
+      else begin
+        $display("%0t bunch %0d: chip %0d %s bit %0d upset in copies %b", $realtime, bunch, chip, name, bit_index,
+                 upset_copies);
+        ->upset_go;
+      end
+      #2ps;
+      upset_busy = 1'b0;
+    endtask
+
+    task automatic flip_pedestal(int index, int bit_index, real offset);
+      #(BUNCH_PERIOD / 2 + offset * 1ns);
+      pedestal_index = index;
+      pedestal_bit = bit_index;
+      ->pedestal_go;
+      $display("%0t bunch %0d: chip %0d pedestal entry %0d bit %0d flipped", $realtime, bunch, chip, index, bit_index);
+    endtask
+
+    task automatic flip_walker(int bit_index, real offset);
+      #(BUNCH_PERIOD / 2 + offset * 1ns);
+      walk_bit = bit_index;
+      ->walk_go;
+      $display("%0t bunch %0d: chip %0d register walker CRC bit %0d flipped", $realtime, bunch, chip, bit_index);
+    endtask
+
+    task automatic set_count(string name, int value);
+      #(BUNCH_PERIOD / 2 + BUNCH_PERIOD / 2);
+      deposit_counter = sig_counter(name);
+      deposit_value = 16'(value);
+      if (deposit_counter < 0) error($sformatf("chip %0d: no counter %s to deposit into", chip, name));
+      else begin
+        $display("%0t bunch %0d: chip %0d %s set to %0d", $realtime, bunch, chip, name, value);
+        ->deposit_go;
+      end
+    endtask
+
+    for (genvar field = 0; field < REG_FIELDS; field++) begin : g_field_upset
+      for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+        always @(upset_go) begin
+          if (upset_index == field && upset_copies[copy]) begin
+            logic [255:0] value;
+            value = 256'(u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r);
+            value[upset_bit] = !value[upset_bit];
+            force u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r = value;
+            #1ps;
+            release u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r;
+          end
+        end
+      end
+    end
+
+    for (genvar copy = 0; copy < COPIES; copy++) begin : g_shadow_upset
+      always @(upset_go) begin
+        if (upset_index >= REG_FIELDS && upset_copies[copy]) begin
+          logic [255:0] value;
+          case (upset_index)
+            GAIN_TARGET: value = 256'(u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r);
+            BX_SHADOW: value = 256'(u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r);
+            CORE_SHADOW: value = 256'(u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r);
+            default: value = 256'(u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r);
+          endcase
+          value[upset_bit] = !value[upset_bit];
+          case (upset_index)
+            GAIN_TARGET: force u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r = value;
+            BX_SHADOW: force u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r = value;
+            CORE_SHADOW: force u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r = value;
+            default: force u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r = value;
+          endcase
+          #1ps;
+          case (upset_index)
+            GAIN_TARGET: release u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r;
+            BX_SHADOW: release u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r;
+            CORE_SHADOW: release u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r;
+            default: release u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r;
+          endcase
+        end
+      end
+    end
+
+    for (genvar counter = 0; counter < SIG_COUNTERS; counter++) begin : g_deposit
+      always @(deposit_go) begin
+        if (deposit_counter == counter) begin
+          force u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_FIRST+counter].value_r = deposit_value;
+          #1ps;
+          release u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_FIRST+counter].value_r;
+        end
+      end
+    end
+
+    always @(pedestal_go) begin
+      logic [63:0] value;
+      value = u_dut.u_core.u_ped.u_table_ram.g_flops.mem[pedestal_index];
+      value[pedestal_bit] = !value[pedestal_bit];
+      u_dut.u_core.u_ped.u_table_ram.g_flops.mem[pedestal_index] = value;
+    end
+
+    always @(walk_go) begin
+      logic [31:0] value;
+      value = u_dut.u_core.u_cfg.u_sig.state_r;
+      value[walk_bit] = !value[walk_bit];
+      force u_dut.u_core.u_cfg.u_sig.state_r = value;
+      #1ps;
+      release u_dut.u_core.u_cfg.u_sig.state_r;
+    end
+
+    // Flip a signature bit of the next message that the table crossing takes, once it holds it
+    always @(message_go) begin
+      logic [$bits(u_dut.u_core.u_xdom.tab_data_r)-1:0] value;
+      @(u_dut.u_core.u_xdom.tab_req_r);
+      #10ps;
+      value = u_dut.u_core.u_xdom.tab_data_r;
+      value[message_bit] = !value[message_bit];
+      force u_dut.u_core.u_xdom.tab_data_r = value;
+      #1ps;
+      release u_dut.u_core.u_xdom.tab_data_r;
+      $display("%0t bunch %0d: chip %0d table message bit %0d flipped in the crossing", $realtime, bunch, chip,
+               message_bit);
     end
 
     always @(posedge restart_chips) u_amem.restart();
@@ -420,6 +618,45 @@ module tb_train_top;
     return count;
   endfunction
 
+  // Read ranges.txt: chip, read start, byte address, low and span of a pass count per line
+  function automatic int load_ranges(string path);
+    int file;
+    string line;
+    count_range_t entry;
+    file = $fopen(path, "r");
+    if (file == 0) return -1;
+    count_ranges.delete();
+    while ($fgets(line, file) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %h %d %d", entry.chip, entry.start, entry.address, entry.low, entry.span) == 5)
+        count_ranges.push_back(entry);
+    end
+    $fclose(file);
+    return count_ranges.size();
+  endfunction
+
+  // Check each pass count of a finished read against its range, modulo 256
+  always @(u_i2c.reads_done) begin
+    foreach (count_ranges[item]) begin
+      count_range_t entry;
+      int offset;
+      logic [7:0] seen;
+      entry = count_ranges[item];
+      offset = int'(entry.address - u_i2c.last_read_address);
+      if (entry.start != u_i2c.last_read_start || offset < 0 || offset >= u_i2c.last_read_count) continue;
+      seen = u_i2c.last_read_value[8*offset+:8];
+      count_checks++;
+      count_range_seen[$sformatf("%0d %0d", entry.start, entry.address)] = 1'b1;
+      if (8'(seen - entry.low) > entry.span)
+        error($sformatf("chip %0d: register %02x of the read at bunch %0d reads %0d, the model expects %0d to %0d",
+                        entry.chip, entry.address, entry.start, seen, entry.low % 256,
+                        (entry.low + entry.span) % 256));
+      else
+        $display("%0t bunch %0d: chip %0d register %02x reads %0d, within %0d to %0d", $realtime, bunch, entry.chip,
+                 entry.address, seen, entry.low % 256, (entry.low + entry.span) % 256);
+    end
+  end
+
   // Compare an output with the level the model gives for the current bunch, once the slack has passed
   function automatic void check_pin(int chip, int pin, logic seen);
     int index = chip * PIN_COUNT + pin;
@@ -508,7 +745,8 @@ module tb_train_top;
           void'($sscanf(line, "%d %s %s %d", line_bunch, line_key, wait_for, wait_chip));
           wait_readouts = u_daq.readouts;
         end
-        "disc", "gain", "veto", "amdef", "amem", "amdualdef", "amdual": begin
+        "disc", "gain", "veto", "amdef", "amem", "amdualdef", "amdual", "upset", "pedflip", "walkflip", "msgflip",
+            "setcount": begin
           void'($sscanf(line, "%d %s %d", line_bunch, line_key, chip));
           chip_lines[chip].push_back(line);
         end
@@ -607,7 +845,8 @@ module tb_train_top;
     // Model outputs
     expected_records = u_daq.load({model_path, "/records.txt"});
     count = u_i2c.load({model_path, "/reads.txt"}, stimulus_path, 1'b1);
-    if (expected_records < 0 || count < 0 || load_pins({model_path, "/pins.txt"}) <= 0 || g_chip[0].u_cmp.load(
+    if (expected_records < 0 || count < 0 || load_ranges({model_path, "/ranges.txt"}) < 0 ||
+        load_pins({model_path, "/pins.txt"}) <= 0 || g_chip[0].u_cmp.load(
             {model_path, "/columns_0.txt"}, 1'b1
         ) < 0 || g_chip[1].u_cmp.load(
             {model_path, "/columns_1.txt"}, 1'b1
@@ -620,8 +859,8 @@ module tb_train_top;
       $fatal(1, "no model outputs");
     end
     $display("tb_train_top: case %s, stimulus %s, model %s", case_name, stimulus_path, model_path);
-    $display("tb_train_top: %0d records and %0d reads expected, core period %.4f ns", expected_records, count,
-             core_period);
+    $display("tb_train_top: %0d records, %0d reads and %0d pass counts expected, core period %.4f ns",
+             expected_records, count, count_ranges.size(), core_period);
 
     // Hold the chips' assertions off until their reset has reached every flop
     if ($test$plusargs("assert_after_reset"))
@@ -679,9 +918,12 @@ module tb_train_top;
       error($sformatf("%0d of %0d reads checked", u_i2c.reads_checked, u_i2c.expected_reads.size()));
     if (u_daq.records != expected_records)
       error($sformatf("%0d records received, the model expects %0d", u_daq.records, expected_records));
+    if (count_range_seen.size() != count_ranges.size())
+      error($sformatf("%0d of %0d pass counts checked", count_range_seen.size(), count_ranges.size()));
     if (dout_oe != '0) error("a chip still drives the line at the end");
     $display("tb_train_top: %0d records, %0d map words (%0d cut), %0d readouts, %0d I2C writes, %0d reads",
              u_daq.records, u_daq.map_words, u_daq.cut_records, u_daq.readouts, u_i2c.writes_done, u_i2c.reads_done);
+    if (count_checks > 0) $display("tb_train_top: %0d pass counts checked against their ranges", count_checks);
     $display("tb_train_top: %0d output levels checked against the model, %0d differ", pin_checks,
              pin_mismatches.sum());
     if (u_daq.longest_conversion > 0)
