@@ -561,8 +561,8 @@ well. Each chip has its own timeline. The train model feeds it the I2C
 transactions with the times of the testbench's master at 100 kHz, the phase
 boundaries, every write into the pedestal table, the core soft resets, and
 the upsets, flips and deposits of the stimulus. The register image follows
-the stored registers of the train build, so ``TP_CTRL``, ``FINE_CTRL`` and
-bits 63:36 of ``CH_MASK`` are 0 in it, and the table image holds the 72
+the stored registers of the train build, with ``TP_CTRL`` and ``FINE_CTRL``
+as 0 and bits 63:36 of ``CH_MASK`` as written, and the table image holds the 72
 entries that the model predicts, the results of a statistics run included.
 The timeline runs twice, with every time that the specification leaves open
 at its earliest and at its latest, and a byte is compared only where both
@@ -693,7 +693,8 @@ when a value it intends is not the model's or is not known.
        ``TAB_CRC`` of the changed table, the bit flipped back and
        ``CNT_TAB_CRC_ERR`` 1
    * - ``sig_writes``
-     - ``REG_CHECK`` on in chip 2, then ``CH_MASK`` (8 bytes, about 80
+     - ``REG_CHECK`` on in chip 2, then ``CH_MASK`` with bits above 35 set
+       (8 bytes, about 80
        register passes from its first data byte to its STOP), ``HOLD_LIMIT``
        and ``BC0_OFFSET`` written, and the new reference written last: no
        fault, ``REG_CRC`` of the new image, and a train with the new mask
