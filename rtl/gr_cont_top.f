@@ -23,6 +23,10 @@ rtl/bx/gr_uplink_crc.sv
 rtl/bx/gr_uplink.sv
 rtl/bx/gr_cfg_tmr.sv
 rtl/bx/gr_cfg_i2c.sv
+rtl/bx/gr_cfg_shadow_check.sv
+rtl/bx/gr_cfg_sig_compare.sv
+rtl/bx/gr_cfg_sig.sv
+rtl/bx/gr_cfg_tp_ctrl.sv
 rtl/bx/gr_cfg_regs.sv
 rtl/bx/gr_cfg_counters.sv
 rtl/bx/gr_cfg.sv

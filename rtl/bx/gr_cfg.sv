@@ -78,16 +78,22 @@ module gr_cfg
   localparam int L_BCID = 1;
   localparam int L_EVENT_COUNT = 2;
   localparam int L_ORBIT = 3;
-  localparam int LATCHED = 4;
+  localparam int L_REG_CRC = 4;
+  localparam int L_TAB_CRC = 5;
+  localparam int LATCHED = 6;
 
   localparam logic [7:0] LATCHED_ADDR[LATCHED] = '{
       GR_REG_AUTOMASK,
       GR_REG_BCID,
       GR_REG_EVENT_COUNT,
-      GR_REG_ORBIT
+      GR_REG_ORBIT,
+      GR_REG_REG_CRC,
+      GR_REG_TAB_CRC
   };
 
-  localparam int LATCHED_BYTES[LATCHED] = '{CH_MAX / 8, 2, 3, 2};
+  localparam int LATCHED_BYTES[LATCHED] = '{CH_MAX / 8, 2, 3, 2, SIG_W / 8, SIG_W / 8};
+  localparam int CRC_CTRL_W = 2;
+  localparam int CRC_STATUS_W = 3;
 
   typedef logic [FIELD_W-1:0] field_t;
 
@@ -135,8 +141,30 @@ module gr_cfg
   // Indirect window
   logic [15:0] ind_addr;
   logic [63:0] ind_data;
+
+  // Readback signatures and upset counts
+  logic [CRC_CTRL_W-1:0] crc_ctrl;
+  sig_t reg_crc_ref;
+  sig_t tab_crc_ref;
+  reg_image_t image;
+  logic image_write;
+  logic shadow_diff;
+  logic ctrl_diff;
+  logic shadow_err;
+  logic shadow_err_new;
+  sig_t reg_crc;
+  sig_t tab_crc;
+  logic [SIG_PASSES_W-1:0] reg_crc_passes;
+  logic [SIG_PASSES_W-1:0] tab_crc_passes;
+  logic [CRC_STATUS_W-1:0] crc_status;
+  logic reg_fault_new;
+  logic tab_fault_new;
   logic seu_reg;
   logic seu_shadow;
+  logic seu_reg_r;
+  logic seu_shadow_r;
+  logic seu_reg_late_r;
+  logic seu_shadow_late_r;
   logic [IND_CMD_W-1:0] ind_pending_r;
   logic ind_busy_r;
   logic ind_not_ready_r;
@@ -208,9 +236,70 @@ module gr_cfg
       .o_tp_ctrl      (o_tp_ctrl),
       .o_ind_addr     (ind_addr),
       .o_ind_data     (ind_data),
+      .o_crc_ctrl     (crc_ctrl),
+      .o_reg_crc_ref  (reg_crc_ref),
+      .o_tab_crc_ref  (tab_crc_ref),
+      .o_image        (image),
+      .o_image_write  (image_write),
+      .o_shadow_diff  (shadow_diff),
+      .o_ctrl_diff    (ctrl_diff),
       .o_seu_reg      (seu_reg),
       .o_seu_shadow   (seu_shadow)
   );
+
+  gr_cfg_shadow_check u_shadow_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (wr_valid),
+      .i_wr_addr    (wr_addr),
+      .i_stop       (bus_stop),
+      .i_cfg_load   (o_cfg_load),
+      .i_shadow_diff(shadow_diff),
+      .i_ctrl_diff  (ctrl_diff),
+      .o_err        (shadow_err),
+      .o_err_new    (shadow_err_new)
+  );
+
+  gr_cfg_sig u_sig (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_image         (image),
+      .i_image_write   (image_write),
+      .i_wr_valid      (wr_valid),
+      .i_wr_addr       (wr_addr),
+      .i_wr_data       (wr_data),
+      .i_open          (open),
+      .i_stop          (bus_stop),
+      .i_crc_ctrl      (crc_ctrl),
+      .i_reg_crc_ref   (reg_crc_ref),
+      .i_tab_crc_ref   (tab_crc_ref),
+      .i_tab_msg_valid (i_tab_msg_valid),
+      .i_tab_msg       (i_tab_msg),
+      .i_shadow_err    (shadow_err),
+      .o_tab_epoch     (o_tab_epoch),
+      .o_reg_crc       (reg_crc),
+      .o_reg_crc_passes(reg_crc_passes),
+      .o_tab_crc       (tab_crc),
+      .o_tab_crc_passes(tab_crc_passes),
+      .o_status        (crc_status),
+      .o_reg_fault_new (reg_fault_new),
+      .o_tab_fault_new (tab_fault_new)
+  );
+
+  // Count copy disagreements two flops after the copies
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seu_reg_r         <= 1'b0;
+      seu_shadow_r      <= 1'b0;
+      seu_reg_late_r    <= 1'b0;
+      seu_shadow_late_r <= 1'b0;
+    end else begin
+      seu_reg_r         <= seu_reg;
+      seu_shadow_r      <= seu_shadow;
+      seu_reg_late_r    <= seu_reg_r;
+      seu_shadow_late_r <= seu_shadow_r;
+    end
+  end
 
   gr_cfg_counters #(
       .BUILD(BUILD)
@@ -241,7 +330,12 @@ module gr_cfg
       .i_cnt_tp_lost     (i_cnt_tp_lost),
       .i_cnt_tp_missing  (i_cnt_tp_missing),
       .i_cnt_fine        (i_cnt_fine),
-      .i_cnt_gain_low    (i_cnt_gain_low)
+      .i_cnt_gain_low    (i_cnt_gain_low),
+      .i_cnt_seu_reg     (seu_reg_late_r),
+      .i_cnt_seu_shadow  (seu_shadow_late_r),
+      .i_cnt_shadow_err  (shadow_err_new),
+      .i_cnt_reg_crc_err (reg_fault_new),
+      .i_cnt_tab_crc_err (tab_fault_new)
   );
 
   // ---------------------------------------------------------------------------
@@ -251,6 +345,8 @@ module gr_cfg
   assign latched_value[L_BCID] = field_t'(i_status_bcid);
   assign latched_value[L_EVENT_COUNT] = field_t'(i_status_evcount);
   assign latched_value[L_ORBIT] = field_t'(i_status_orbit);
+  assign latched_value[L_REG_CRC] = field_t'(reg_crc);
+  assign latched_value[L_TAB_CRC] = field_t'(tab_crc);
 
   // Find the multi-byte status field or counter holding the read address
   always_comb begin
@@ -300,6 +396,9 @@ module gr_cfg
       GR_REG_FREE_COLUMNS: plain_byte = 8'(free_count_r);
       GR_REG_AQ_LEVEL: plain_byte = 8'(aq_level_r);
       GR_REG_TRAIN_PHASE: plain_byte = 8'(train_phase_r);
+      GR_REG_CRC_STATUS: plain_byte = 8'(crc_status);
+      GR_REG_REG_CRC_PASSES: plain_byte = reg_crc_passes;
+      GR_REG_TAB_CRC_PASSES: plain_byte = tab_crc_passes;
       default: ;
     endcase
   end
@@ -423,12 +522,6 @@ module gr_cfg
   assign o_req_valid      = req_valid_r;
   assign o_req_data       = req_data_r;
 
-  // Table signature messages, not yet used
-  logic unused_tab_msg;
-
-  assign unused_tab_msg = i_tab_msg_valid ^ (^i_tab_msg) ^ seu_reg ^ seu_shadow;
-  assign o_tab_epoch    = 1'b0;
-
 `ifndef SYNTHESIS
 
   a_req_held :
@@ -453,6 +546,16 @@ module gr_cfg
 
   a_sreq_outside_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sreq_bx || o_sreq_core |-> !open);
+
+  // Upsets are counted two flops after the copies
+  a_seu_two_flops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, 2
+  ) |-> seu_reg_late_r == $past(
+      seu_reg, 2
+  ) && seu_shadow_late_r == $past(
+      seu_shadow, 2
+  ));
 
   a_automask_clear_channels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_automask_clear & ~CHANNEL_MASK) == '0);

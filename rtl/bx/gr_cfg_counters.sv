@@ -32,11 +32,16 @@ module gr_cfg_counters
     input  fault_count_t                  i_cnt_tp_lost,
     input  logic                          i_cnt_tp_missing,
     input  fault_count_t [FCNT_COUNT-1:0] i_cnt_fine,
-    input  pulse_count_t                  i_cnt_gain_low
+    input  pulse_count_t                  i_cnt_gain_low,
+    input  logic                          i_cnt_seu_reg,
+    input  logic                          i_cnt_seu_shadow,
+    input  logic                          i_cnt_shadow_err,
+    input  logic                          i_cnt_reg_crc_err,
+    input  logic                          i_cnt_tab_crc_err
 );
 
   localparam int STEP_W = 16;
-  localparam int COUNTERS = 21;
+  localparam int COUNTERS = 26;
 
   // The first counters exist in the continuous build only
   localparam int CONT_ONLY = 6;
@@ -63,7 +68,12 @@ module gr_cfg_counters
       GR_REG_CNT_FRAMES,
       GR_REG_CNT_PED_STALE,
       GR_REG_CNT_GAIN_LOW,
-      GR_REG_CNT_DROPPED_HITS
+      GR_REG_CNT_DROPPED_HITS,
+      GR_REG_CNT_SEU_REG,
+      GR_REG_CNT_SEU_SHADOW,
+      GR_REG_CNT_SHADOW_ERR,
+      GR_REG_CNT_REG_CRC_ERR,
+      GR_REG_CNT_TAB_CRC_ERR
   };
 
   localparam int COUNTER_WIDTH[COUNTERS] = '{
@@ -87,7 +97,12 @@ module gr_cfg_counters
       32,
       16,
       16,
-      16
+      16,
+      SEU_COUNT_W,
+      SEU_COUNT_W,
+      SEU_COUNT_W,
+      SEU_COUNT_W,
+      SEU_COUNT_W
   };
 
   typedef logic [STEP_W-1:0] step_t;
@@ -119,7 +134,12 @@ module gr_cfg_counters
           step_t'(i_cnt_frame),
           step_t'(i_cnt_ped_stale),
           step_t'(i_cnt_gain_low),
-          step_t'(i_cnt_dropped_hits)
+          step_t'(i_cnt_dropped_hits),
+          step_t'(i_cnt_seu_reg),
+          step_t'(i_cnt_seu_shadow),
+          step_t'(i_cnt_shadow_err),
+          step_t'(i_cnt_reg_crc_err),
+          step_t'(i_cnt_tab_crc_err)
       };
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter

@@ -7,7 +7,8 @@ module gr_cfg_regs
     parameter  int CHANNELS   = CONT_CHANNELS,
     parameter  int COLUMNS    = CONT_COLUMNS,
     localparam int IND_ADDR_W = 16,
-    localparam int IND_DATA_W = 64
+    localparam int IND_DATA_W = 64,
+    localparam int CRC_CTRL_W = 2
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -27,6 +28,13 @@ module gr_cfg_regs
     output tp_ctrl_t                     o_tp_ctrl,
     output logic        [IND_ADDR_W-1:0] o_ind_addr,
     output logic        [IND_DATA_W-1:0] o_ind_data,
+    output logic        [CRC_CTRL_W-1:0] o_crc_ctrl,
+    output sig_t                         o_reg_crc_ref,
+    output sig_t                         o_tab_crc_ref,
+    output reg_image_t                   o_image,
+    output logic                         o_image_write,
+    output logic                         o_shadow_diff,
+    output logic                         o_ctrl_diff,
     output logic                         o_seu_reg,
     output logic                         o_seu_shadow
 );
@@ -68,99 +76,76 @@ module gr_cfg_regs
   localparam int F_HOLD_LIMIT = 19;
   localparam int F_IND_ADDR = 20;
   localparam int F_IND_DATA = 21;
-  localparam int FIELDS = 22;
+  localparam int F_CRC_CTRL = 22;
+  localparam int F_REG_CRC_REF = 23;
+  localparam int F_TAB_CRC_REF = 24;
+  localparam int FIELDS = 25;
 
-  localparam logic [7:0] FIELD_ADDR[FIELDS] = '{
-      GR_REG_CTRL,
-      GR_REG_LATENCY,
-      GR_REG_WINDOW,
-      GR_REG_DEPTH,
-      GR_REG_TRIG_CTRL,
-      GR_REG_BC0_OFFSET,
-      GR_REG_RATE_WINDOW,
-      GR_REG_RATE_LIMIT,
-      GR_REG_AQ_HIGH_WATER,
-      GR_REG_UPLINK_GAP,
-      GR_REG_CH_MASK,
-      GR_REG_RESOLUTION,
-      GR_REG_RAMP_RESET,
-      GR_REG_RAMP_SETTLE,
-      GR_REG_PED_CTRL,
-      GR_REG_TRUNC_LIMIT,
-      GR_REG_DERAND_HW,
-      GR_REG_FE_SETTLE,
-      GR_REG_ADC_SETTLE,
-      GR_REG_HOLD_LIMIT,
-      GR_REG_IND_ADDR,
-      GR_REG_IND_DATA
-  };
+  typedef struct packed {
+    logic [7:0]         addr;
+    int                 width;
+    logic [VALUE_W-1:0] reset;
+  } field_desc_t;
 
-  localparam int FIELD_WIDTH[FIELDS] = '{
-      CTRL_W,
-      8,
-      2,
-      NCOL_W,
-      3,
-      BCID_W,
-      16,
-      16,
-      5,
-      8,
-      CH_MAX,
-      4,
-      8,
-      8,
-      4,
-      WCNT_W,
-      WCNT_W,
-      16,
-      16,
-      16,
-      IND_ADDR_W,
-      IND_DATA_W
-  };
-
-  localparam logic [VALUE_W-1:0] FIELD_RESET[FIELDS] = '{
-      64'd0,
-      64'd128,
-      64'd0,
-      64'(COLUMNS),
-      64'd0,
-      64'd0,
-      64'd40000,
-      64'd1000,
-      64'd12,
-      64'd1,
-      64'd0,
-      64'(RES_MAX),
-      64'd40,
-      64'd40,
-      64'd0,
-      64'd511,
-      64'd384,
-      64'd10,
-      64'd6,
-      64'd20000,
-      64'd0,
-      64'd0
+  localparam field_desc_t FIELD[FIELDS] = '{
+      '{GR_REG_CTRL, CTRL_W, 64'd0},
+      '{GR_REG_LATENCY, 8, 64'd128},
+      '{GR_REG_WINDOW, 2, 64'd0},
+      '{GR_REG_DEPTH, NCOL_W, 64'(COLUMNS)},
+      '{GR_REG_TRIG_CTRL, 3, 64'd0},
+      '{GR_REG_BC0_OFFSET, BCID_W, 64'd0},
+      '{GR_REG_RATE_WINDOW, 16, 64'd40000},
+      '{GR_REG_RATE_LIMIT, 16, 64'd1000},
+      '{GR_REG_AQ_HIGH_WATER, 5, 64'd12},
+      '{GR_REG_UPLINK_GAP, 8, 64'd1},
+      '{GR_REG_CH_MASK, CH_MAX, 64'd0},
+      '{GR_REG_RESOLUTION, 4, 64'(RES_MAX)},
+      '{GR_REG_RAMP_RESET, 8, 64'd40},
+      '{GR_REG_RAMP_SETTLE, 8, 64'd40},
+      '{GR_REG_PED_CTRL, 4, 64'd0},
+      '{GR_REG_TRUNC_LIMIT, WCNT_W, 64'd511},
+      '{GR_REG_DERAND_HW, WCNT_W, 64'd384},
+      '{GR_REG_FE_SETTLE, 16, 64'd10},
+      '{GR_REG_ADC_SETTLE, 16, 64'd6},
+      '{GR_REG_HOLD_LIMIT, 16, 64'd20000},
+      '{GR_REG_IND_ADDR, IND_ADDR_W, 64'd0},
+      '{GR_REG_IND_DATA, IND_DATA_W, 64'd0},
+      '{GR_REG_CRC_CTRL, CRC_CTRL_W, 64'd0},
+      '{GR_REG_REG_CRC_REF, SIG_W, 64'd0},
+      '{GR_REG_TAB_CRC_REF, SIG_W, 64'd0}
   };
 
   localparam chmask_t CHANNEL_MASK = chmask_t'((65'd1 << CHANNELS) - 1);
 
+  // Register image in walking order: CTRL, 0x04 to 0x17, 0x20 to 0x2F, FINE_CTRL, GAIN_CTRL
+  localparam int IMAGE_LATENCY = 1;
+  localparam int IMAGE_RESOLUTION = 21;
+  localparam int IMAGE_FINE_CTRL = 37;
+  localparam int IMAGE_GAIN_CTRL = 38;
+  localparam int READ_PORTS = REG_IMAGE_BYTES + 1;
+
+  function automatic logic [7:0] image_addr(int position);
+    if (position < IMAGE_LATENCY) return GR_REG_CTRL;
+    if (position < IMAGE_RESOLUTION) return GR_REG_LATENCY + 8'(position - IMAGE_LATENCY);
+    if (position < IMAGE_FINE_CTRL) return GR_REG_RESOLUTION + 8'(position - IMAGE_RESOLUTION);
+    if (position < IMAGE_GAIN_CTRL) return GR_REG_FINE_CTRL;
+    return GR_REG_GAIN_CTRL + 8'(position - IMAGE_GAIN_CTRL);
+  endfunction
+
   localparam bx_cfg_t BX_CFG_RESET = '{
-      latency: 8'(FIELD_RESET[F_LATENCY]),
-      window: 2'(FIELD_RESET[F_WINDOW]),
+      latency: 8'(FIELD[F_LATENCY].reset),
+      window: 2'(FIELD[F_WINDOW].reset),
       depth: ncol_t'(COLUMNS),
       ext_trig_en: 1'b0,
       valid_en: 1'b0,
       automask_en: 1'b0,
-      rate_window: 16'(FIELD_RESET[F_RATE_WINDOW]),
-      rate_limit: 16'(FIELD_RESET[F_RATE_LIMIT]),
-      aq_high_water: 5'(FIELD_RESET[F_AQ_HIGH_WATER]),
+      rate_window: 16'(FIELD[F_RATE_WINDOW].reset),
+      rate_limit: 16'(FIELD[F_RATE_LIMIT].reset),
+      aq_high_water: 5'(FIELD[F_AQ_HIGH_WATER].reset),
       ch_mask: '0,
-      fe_settle: 16'(FIELD_RESET[F_FE_SETTLE]),
-      adc_settle: 16'(FIELD_RESET[F_ADC_SETTLE]),
-      hold_limit: 16'(FIELD_RESET[F_HOLD_LIMIT])
+      fe_settle: 16'(FIELD[F_FE_SETTLE].reset),
+      adc_settle: 16'(FIELD[F_ADC_SETTLE].reset),
+      hold_limit: 16'(FIELD[F_HOLD_LIMIT].reset)
   };
 
   // GAIN_CTRL stores SWITCH and MODE, and its bits 3:2 read 0
@@ -188,9 +173,9 @@ module gr_cfg_regs
   logic boundary_pending_r;
   logic cfg_load_r;
   logic [3:0] resolution;
-  logic [7:0] tp_rd_data;
+  logic [15:0] tp_stored;
   time_src_e time_src;
-  logic [7:0] fine_rd_data;
+  logic [7:0] fine_stored;
   logic [GAIN_FIELD_W-1:0] gain_field;
   logic [8*GAIN_CTRL_BYTES-1:0] gain_stored;
   logic [8*GAIN_CTRL_BYTES-1:0] gain_merged;
@@ -198,10 +183,13 @@ module gr_cfg_regs
   logic gain_written;
   gain_mode_e gain_mode;
   code_t gain_switch;
-  logic [7:0] gain_rd_data;
   logic unused_gain_reserved;
   logic [CORE_SHADOW_W-1:0] core_shadow_d;
   logic [CORE_SHADOW_W-1:0] core_shadow_q;
+  logic [7:0] port_addr[READ_PORTS];
+  logic [7:0] port_data[READ_PORTS];
+  logic [REG_IMAGE_BYTES-1:0] image_hit;
+  logic tp_shadow_diff;
   logic [FIELDS-1:0] field_disagree;
   logic bx_disagree;
   logic core_disagree;
@@ -213,7 +201,7 @@ module gr_cfg_regs
 
   // Register file, one triplicated register per field
   for (genvar field = 0; field < FIELDS; field++) begin : g_field
-    localparam int WIDTH = FIELD_WIDTH[field];
+    localparam int WIDTH = FIELD[field].width;
     localparam int BYTES = (WIDTH + 7) / 8;
 
     logic [WIDTH-1:0] voted;
@@ -226,7 +214,7 @@ module gr_cfg_regs
       value   = value_t'(voted);
       written = 1'b0;
       for (int index = 0; index < MAX_BYTES; index++) begin
-        if (index < BYTES && i_wr_valid && i_wr_addr == 8'(FIELD_ADDR[field] + index)) begin
+        if (index < BYTES && i_wr_valid && i_wr_addr == 8'(FIELD[field].addr + index)) begin
           value[8*index+:8] = i_wr_data;
           written = 1'b1;
         end
@@ -245,11 +233,11 @@ module gr_cfg_regs
 
     gr_cfg_tmr #(
         .WIDTH      (WIDTH),
-        .RESET_VALUE(FIELD_RESET[field][WIDTH-1:0])
+        .RESET_VALUE(FIELD[field].reset[WIDTH-1:0])
     ) u_field (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_load (written),
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_load    (written),
         .i_d       (merged[WIDTH-1:0]),
         .o_q       (voted),
         .o_disagree(field_disagree[field])
@@ -258,17 +246,46 @@ module gr_cfg_regs
     assign field_q[field] = value_t'(voted);
   end
 
-  // Read one byte; bits above a field's width read 0
-  always_comb begin
-    o_rd_data = tp_rd_data | fine_rd_data | gain_rd_data;
-    for (int field = 0; field < FIELDS; field++) begin
-      for (int index = 0; index < MAX_BYTES; index++) begin
-        if (index < (FIELD_WIDTH[field] + 7) / 8 && i_rd_addr == 8'(FIELD_ADDR[field] + index)) begin
-          o_rd_data = field_q[field][8*index+:8];
+  // Read one byte per port; bits above a field's width read 0
+  assign port_addr[0] = i_rd_addr;
+
+  for (genvar position = 0; position < REG_IMAGE_BYTES; position++) begin : g_image_port
+    assign port_addr[position+1] = image_addr(position);
+  end
+
+  for (genvar port = 0; port < READ_PORTS; port++) begin : g_read_port
+    always_comb begin
+      port_data[port] = '0;
+      for (int field = 0; field < FIELDS; field++) begin
+        for (int index = 0; index < MAX_BYTES; index++) begin
+          if (index < (FIELD[field].width + 7) / 8 && port_addr[port] == 8'(FIELD[field].addr + index)) begin
+            port_data[port] = field_q[field][8*index+:8];
+          end
         end
+      end
+      for (int index = 0; index < 2; index++) begin
+        if (port_addr[port] == 8'(GR_REG_TP_CTRL + index)) begin
+          port_data[port] = tp_stored[8*index+:8];
+        end
+        if (port_addr[port] == 8'(GR_REG_GAIN_CTRL + index)) begin
+          port_data[port] = gain_stored[8*index+:8];
+        end
+      end
+      if (port_addr[port] == GR_REG_FINE_CTRL) begin
+        port_data[port] = fine_stored;
       end
     end
   end
+
+  assign o_rd_data = port_data[0];
+
+  // Image bytes as a read returns them
+  for (genvar position = 0; position < REG_IMAGE_BYTES; position++) begin : g_image
+    assign o_image[position]   = port_data[position+1];
+    assign image_hit[position] = i_wr_valid && i_wr_addr == image_addr(position);
+  end
+
+  assign o_image_write = |image_hit;
 
   // Clamp the bunch-domain settings on their way into the shadows
   always_comb begin
@@ -336,9 +353,9 @@ module gr_cfg_regs
       .WIDTH      ($bits(bx_cfg_t)),
       .RESET_VALUE(BX_CFG_RESET)
   ) u_bx_shadow (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load (load),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (load),
       .i_d       (bx_next),
       .o_q       (bx_shadow),
       .o_disagree(bx_disagree)
@@ -351,9 +368,9 @@ module gr_cfg_regs
       .WIDTH      (CORE_SHADOW_W),
       .RESET_VALUE(CORE_RESET_KEPT[CORE_SHADOW_W-1:0])
   ) u_core_shadow (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load (load),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (load),
       .i_d       (core_shadow_d),
       .o_q       (core_shadow_q),
       .o_disagree(core_disagree)
@@ -362,11 +379,11 @@ module gr_cfg_regs
   // Apply CTRL only outside a transaction, so it acts after the STOP
   gr_cfg_tmr #(
       .WIDTH      (CTRL_W),
-      .RESET_VALUE(CTRL_W'(FIELD_RESET[F_CTRL]))
+      .RESET_VALUE(CTRL_W'(FIELD[F_CTRL].reset))
   ) u_ctrl_applied (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load (!i_open),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (!i_open),
       .i_d       (CTRL_W'(field_q[F_CTRL])),
       .o_q       (ctrl_applied),
       .o_disagree(ctrl_disagree)
@@ -383,87 +400,21 @@ module gr_cfg_regs
     if (o_direct.uplink_gap == '0) o_direct.uplink_gap = 8'd1;
   end
 
-  // Trigger-primitive link settings, in the continuous build only
-  if (BUILD == BUILD_CONT) begin : g_tp_ctrl
-    localparam int TP_CTRL_W = 14;
-    localparam int TP_CTRL_BYTES = 2;
-    localparam logic [TP_CTRL_W-1:0] TP_CTRL_FIELD_RESET = {
-      TP_CTRL_RESET.latency, 7'd0, TP_CTRL_RESET.enable
-    };
-
-    logic [TP_CTRL_W-1:0] field;
-    logic [8*TP_CTRL_BYTES-1:0] stored;
-    logic [8*TP_CTRL_BYTES-1:0] merged;
-    logic written;
-    logic unused_high;
-    tp_ctrl_t next;
-    tp_ctrl_t shadow;
-
-    assign stored = (8 * TP_CTRL_BYTES)'(field);
-
-    // Merge a written byte
-    always_comb begin
-      merged  = stored;
-      written = 1'b0;
-      for (int index = 0; index < TP_CTRL_BYTES; index++) begin
-        if (i_wr_valid && i_wr_addr == 8'(GR_REG_TP_CTRL + index)) begin
-          merged[8*index+:8] = i_wr_data;
-          written = 1'b1;
-        end
-      end
-    end
-
-    assign unused_high = ^merged[8*TP_CTRL_BYTES-1:TP_CTRL_W];
-
-    gr_cfg_tmr #(
-        .WIDTH      (TP_CTRL_W),
-        .RESET_VALUE(TP_CTRL_FIELD_RESET)
-    ) u_tp_field (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_load (written),
-        .i_d       (merged[TP_CTRL_W-1:0]),
-        .o_q       (field),
-        .o_disagree(tp_field_disagree)
-    );
-
-    // Clamp the latency on its way into the shadow
-    always_comb begin
-      next.enable  = field[TP_CTRL_ENABLE];
-      next.latency = field[TP_CTRL_LATENCY_LSB+:TP_LAT_W];
-      if (next.latency < tp_lat_t'(TP_LAT_MIN)) next.latency = tp_lat_t'(TP_LAT_MIN);
-    end
-
-    gr_cfg_tmr #(
-        .WIDTH      ($bits(tp_ctrl_t)),
-        .RESET_VALUE(TP_CTRL_RESET)
-    ) u_tp_shadow (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_load (load),
-        .i_d       (next),
-        .o_q       (shadow),
-        .o_disagree(tp_shadow_disagree)
-    );
-
-    // Hand the link the value it will have in the next bunch, because its
-    // registered word must already follow a boundary in that bunch
-    assign o_tp_ctrl = load ? next : shadow;
-
-    always_comb begin
-      tp_rd_data = '0;
-      for (int index = 0; index < TP_CTRL_BYTES; index++) begin
-        if (i_rd_addr == 8'(GR_REG_TP_CTRL + index)) begin
-          tp_rd_data = stored[8*index+:8];
-        end
-      end
-    end
-  end else begin : g_no_tp_ctrl
-    assign o_tp_ctrl          = TP_CTRL_RESET;
-    assign tp_rd_data         = '0;
-    assign tp_field_disagree  = 1'b0;
-    assign tp_shadow_disagree = 1'b0;
-  end
+  gr_cfg_tp_ctrl #(
+      .BUILD(BUILD)
+  ) u_tp_ctrl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_valid       (i_wr_valid),
+      .i_wr_addr        (i_wr_addr),
+      .i_wr_data        (i_wr_data),
+      .i_load           (load),
+      .o_tp_ctrl        (o_tp_ctrl),
+      .o_stored         (tp_stored),
+      .o_shadow_diff    (tp_shadow_diff),
+      .o_field_disagree (tp_field_disagree),
+      .o_shadow_disagree(tp_shadow_disagree)
+  );
 
   // Time source of the channel words, in the continuous build only
   if (BUILD == BUILD_CONT) begin : g_fine_ctrl
@@ -476,9 +427,9 @@ module gr_cfg_regs
         .WIDTH      (1),
         .RESET_VALUE(1'(TIME_SRC_WILK))
     ) u_fine_field (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_load (written),
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_load    (written),
         .i_d       (i_wr_data[FINE_CTRL_TIME_SRC]),
         .o_q       (field),
         .o_disagree(fine_disagree)
@@ -487,12 +438,12 @@ module gr_cfg_regs
     assign time_src = time_src_e'(field);
     assign core_shadow_d = core_next;
     assign core_shadow = core_shadow_q;
-    assign fine_rd_data = (i_rd_addr == GR_REG_FINE_CTRL) ? 8'(field) << FINE_CTRL_TIME_SRC : '0;
+    assign fine_stored = 8'(field) << FINE_CTRL_TIME_SRC;
   end else begin : g_no_fine_ctrl
     logic unused_time_src;
 
     assign time_src = TIME_SRC_WILK;
-    assign fine_rd_data = '0;
+    assign fine_stored = '0;
     assign fine_disagree = 1'b0;
     assign core_shadow_d = {
       core_next[CORE_CFG_W-1:TIME_SRC_LSB+TIME_SRC_W], core_next[TIME_SRC_LSB-1:0]
@@ -531,32 +482,29 @@ module gr_cfg_regs
       .WIDTH      (GAIN_FIELD_W),
       .RESET_VALUE(GAIN_FIELD_RESET)
   ) u_gain_field (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load (gain_written),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (gain_written),
       .i_d       (gain_next),
       .o_q       (gain_field),
       .o_disagree(gain_disagree)
   );
 
   assign gain_switch = gain_field[GAIN_MODE_W+:CODE_W];
-  assign gain_mode   = gain_mode_e'(gain_field[GAIN_MODE_W-1:0]);
+  assign gain_mode = gain_mode_e'(gain_field[GAIN_MODE_W-1:0]);
 
-  // Read one byte of GAIN_CTRL
-  always_comb begin
-    gain_rd_data = '0;
-    for (int index = 0; index < GAIN_CTRL_BYTES; index++) begin
-      if (i_rd_addr == 8'(GR_REG_GAIN_CTRL + index)) begin
-        gain_rd_data = gain_stored[8*index+:8];
-      end
-    end
-  end
-
-  assign o_bx_cfg   = bx_shadow;
+  assign o_bx_cfg = bx_shadow;
   assign o_core_cfg = core_shadow;
   assign o_cfg_load = cfg_load_r;
   assign o_ind_addr = IND_ADDR_W'(field_q[F_IND_ADDR]);
   assign o_ind_data = IND_DATA_W'(field_q[F_IND_DATA]);
+  assign o_crc_ctrl = CRC_CTRL_W'(field_q[F_CRC_CTRL]);
+  assign o_reg_crc_ref = sig_t'(field_q[F_REG_CRC_REF]);
+  assign o_tab_crc_ref = sig_t'(field_q[F_TAB_CRC_REF]);
+
+  // Compare each shadow with what the next boundary would load
+  assign o_shadow_diff = bx_shadow != bx_next || core_shadow_q != core_shadow_d || tp_shadow_diff;
+  assign o_ctrl_diff = ctrl_applied != CTRL_W'(field_q[F_CTRL]);
 
   // Collect copy disagreements by group
   assign o_seu_reg = |field_disagree || tp_field_disagree || fine_disagree || gain_disagree;
@@ -605,12 +553,16 @@ module gr_cfg_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_addr == GR_REG_GAIN_CTRL |->
       o_rd_data[GAIN_CTRL_SWITCH_LSB-1:GAIN_CTRL_MODE_LSB+GAIN_MODE_W] == '0);
 
+  // Each image byte is what a read of its address returns
+  for (genvar position = 0; position < REG_IMAGE_BYTES; position++) begin : g_image_checks
+    a_image_as_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_addr == image_addr(
+        position
+    ) |-> o_image[position] == o_rd_data);
+  end
+
   a_direct_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct.uplink_gap != '0);
-
-  a_tp_clamped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tp_ctrl.latency >= tp_lat_t'(TP_LAT_MIN));
 
   if (BUILD == BUILD_TRAIN) begin : g_train_checks
     a_train_wilkinson :

@@ -3,9 +3,13 @@ rtl/pkg/gr_pkg.sv
 rtl/cells/gr_cell_sync.sv
 rtl/cells/gr_cell_tmr.sv
 rtl/bx/gr_cfg_tmr.sv
+rtl/bx/gr_cfg_tp_ctrl.sv
 rtl/bx/gr_cfg_regs.sv
 rtl/bx/gr_cfg_counters.sv
 rtl/bx/gr_cfg_i2c.sv
+rtl/bx/gr_cfg_shadow_check.sv
+rtl/bx/gr_cfg_sig_compare.sv
+rtl/bx/gr_cfg_sig.sv
 rtl/bx/gr_cfg.sv
 dv/units/cfg/tb_cfg_i2c_master.sv
 dv/units/cfg/tb_cfg_env.sv
