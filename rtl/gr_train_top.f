@@ -35,6 +35,7 @@ rtl/core/gr_wilk.sv
 rtl/core/gr_ped_isqrt.sv
 rtl/core/gr_ped_stats.sv
 rtl/core/gr_ped.sv
+rtl/core/gr_tabcrc.sv
 rtl/core/gr_evb_inq.sv
 rtl/core/gr_evb_writer.sv
 rtl/core/gr_evb_obuf.sv

@@ -50,6 +50,10 @@ foreach fifo {b2c ret upf} {
 bound_crossing [get_cells u_core.u_xdom.u_mailbox.req_data_r*] [get_cells u_core.u_xdom.u_mailbox.creq_data_r*]
 bound_crossing [get_cells u_core.u_xdom.u_mailbox.crsp_data_r*] [get_cells u_core.u_xdom.u_mailbox.rsp_data_r*]
 
+# Table-signature message into the bunch copy. The data is held until the
+# acknowledge toggle returns.
+bound_crossing [get_cells u_core.u_xdom.tab_data_r*] [get_cells u_core.u_xdom.tab_msg_r*]
+
 # Soft-reset target into the core side. It is set with the request level and
 # held until the acknowledge returns.
 bound_crossing [get_cells u_core.u_xdom.u_sreset_hs.target_core_r*] [get_clocks clk_core]
@@ -58,7 +62,10 @@ bound_crossing [get_cells u_core.u_xdom.u_sreset_hs.target_core_r*] [get_clocks 
 bound_crossing [get_clocks clk_bx] \
   [get_cells {u_core.u_xdom.u_mailbox.u_req_sync.* u_core.u_xdom.u_sreset_hs.u_req_sync.*}]
 bound_crossing [get_clocks clk_core] \
-  [get_cells {u_core.u_xdom.u_mailbox.u_ack_sync.* u_core.u_xdom.u_sreset_hs.u_core_to_bx.* u_core.u_xdom.u_levels_to_bx.*}]
+  [get_cells {u_core.u_xdom.u_mailbox.u_ack_sync.* u_core.u_xdom.u_sreset_hs.u_core_to_bx.* u_core.u_xdom.u_levels_to_bx.*
+    u_core.u_xdom.u_tab_req_sync.*}]
+bound_crossing [get_clocks clk_bx] \
+  [get_cells {u_core.u_xdom.u_tab_ack_sync.* u_core.u_xdom.u_tab_epoch_sync.*}]
 
 # Trigger-primitive bunch count and trigger masks into their core synchronizers.
 # The count is Gray coded and each mask bit acts alone.

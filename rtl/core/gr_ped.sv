@@ -33,7 +33,16 @@ module gr_ped
     input logic i_evt_truncated,
 
     // Column with a stale pedestal entry
-    output logic o_cnt_stale
+    output logic o_cnt_stale,
+
+    // Table scan, served when the table port is otherwise idle
+    input  logic                   i_scan_req,
+    input  logic [PED_INDEX_W-1:0] i_scan_index,
+    output logic                   o_scan_valid,
+    output logic [PED_ENTRY_W-1:0] o_scan_data,
+
+    // Entry written, one pulse each
+    output logic o_table_write
 );
 
   localparam int TABLE_DEPTH = 128;
@@ -120,6 +129,11 @@ module gr_ped
   logic fin_tab_we;
   logic [TABLE_ADDR_W-1:0] fin_tab_addr;
   logic [63:0] fin_tab_wdata;
+  logic stream_read;
+  logic port_busy;
+  logic scan_serve;
+  logic scan_valid_r;
+  logic table_write_r;
 
   // Mailbox
   mb_state_e mb_state_r;
@@ -356,6 +370,12 @@ module gr_ped
   // ---------------------------------------------------------------------------
   // Table RAM
 
+  // Serve the scan last, and not in the cycle its previous answer is out,
+  // because the request is still up then
+  assign stream_read = s0_valid_r && (s0_data_r.tag == CORE_CHANNEL);
+  assign port_busy   = init_busy_r || fin_grant || (mb_state_r != MB_IDLE) || stream_read;
+  assign scan_serve  = i_rst_n && i_scan_req && !scan_valid_r && !port_busy;
+
   always_comb begin
     tab_en = 1'b0;
     tab_we = 1'b0;
@@ -375,8 +395,11 @@ module gr_ped
       tab_en   = mb_table;
       tab_we   = mb_req_r.write;
       tab_addr = TABLE_ADDR_W'(mb_req_r.index);
+    end else if (scan_serve) begin
+      tab_en   = 1'b1;
+      tab_addr = TABLE_ADDR_W'(i_scan_index);
     end else begin
-      tab_en = s0_valid_r && (s0_data_r.tag == CORE_CHANNEL);
+      tab_en = stream_read;
     end
   end
 
@@ -391,6 +414,27 @@ module gr_ped
       .i_wdata(tab_wdata),
       .o_rdata(tab_rdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_valid_r <= 1'b0;
+    end else begin
+      scan_valid_r <= scan_serve;
+    end
+  end
+
+  // Report every entry written, by the fill, a finalization or the window
+  always_ff @(posedge i_clk) begin
+    if (!i_hard_rst_n) begin
+      table_write_r <= 1'b0;
+    end else begin
+      table_write_r <= tab_en && tab_we;
+    end
+  end
+
+  assign o_scan_valid  = scan_valid_r;
+  assign o_scan_data   = tab_rdata;
+  assign o_table_write = table_write_r;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -610,10 +654,26 @@ module gr_ped
       (mode_change && stats_running) |=> !stats_running)
   else $error("gr_ped: statistics run survived a gain-mode change");
 
+  // Table scan at the lowest priority
+  a_scan_takes_idle_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_serve |-> !(init_busy_r || fin_grant || fin_tab_en || mb_state_r == MB_ACCESS
+                       || stream_read))
+  else $error("gr_ped: table scan took the port from another user");
+
+  a_scan_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_serve |-> (tab_en && !tab_we && tab_addr == TABLE_ADDR_W'(i_scan_index)))
+  else $error("gr_ped: scan served without its read");
+
+  a_scan_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_scan_valid)
+  else $error("gr_ped: scan served in reset");
+
   // Table entry of the picked gain
   a_index_by_gain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (tab_en && !init_busy_r && !fin_grant && mb_state_r == MB_IDLE) |->
+      (tab_en && !init_busy_r && !fin_grant && mb_state_r == MB_IDLE && !scan_serve) |->
       (tab_addr == table_index(
       s0_channel.gain, s0_channel.ch
   )))

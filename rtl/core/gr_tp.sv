@@ -20,6 +20,11 @@ module gr_tp
     output logic     o_mrsp_valid,
     output ind_rsp_t o_mrsp_data,
 
+    // Settings scan and writes
+    input  logic [TP_SCAN_INDEX_W-1:0] i_scan_index,
+    output logic [      TP_SCAN_W-1:0] o_scan_data,
+    output logic                       o_table_write,
+
     // Result array write
     output logic      o_res_valid,
     output tp_slot_t  o_res_slot,
@@ -156,6 +161,9 @@ module gr_tp
       .i_mreq_data (i_mreq_data),
       .o_mrsp_valid(o_mrsp_valid),
       .o_mrsp_data (o_mrsp_data),
+      .i_scan_index(i_scan_index),
+      .o_scan_data (o_scan_data),
+      .o_write     (o_table_write),
       .o_offset    (offset),
       .o_map       (map),
       .o_enable    (enable),

@@ -18,6 +18,11 @@ module gr_tp_cfg
     output logic     o_mrsp_valid,
     output ind_rsp_t o_mrsp_data,
 
+    // Settings scan and writes
+    input  logic [TP_SCAN_INDEX_W-1:0] i_scan_index,
+    output logic [      TP_SCAN_W-1:0] o_scan_data,
+    output logic                       o_write,
+
     // Settings in force
     output logic     [CHANNELS-1:0][TP_OFFSET_W-1:0] o_offset,
     output tp_cell_t [CHANNELS-1:0]                  o_map,
@@ -30,6 +35,8 @@ module gr_tp_cfg
   localparam logic [INDEX_W-1:0] CHANNEL_BASE = INDEX_W'(TP_IND_CHANNEL_BASE);
   localparam logic [INDEX_W-1:0] THR_BASE = INDEX_W'(TP_IND_THR_BASE);
 
+  typedef logic [TP_IND_COUNT-1:0][TP_SCAN_W-1:0] words_t;
+
   logic busy_r;
   ind_req_t req_r;
   logic [INDEX_W-1:0] channel_offset;
@@ -40,15 +47,26 @@ module gr_tp_cfg
   logic apply;
   logic answer;
   tp_channel_cfg_t write_channel;
-  tp_channel_cfg_t read_channel;
-  logic [DATA_W-1:0] read_data;
   logic rsp_valid_r;
   ind_rsp_t rsp_data_r;
+  logic [TP_SCAN_W-1:0] scan_data_r;
+  logic write_r;
 
   logic [TP_OFFSET_W-1:0] offset_r[CHANNELS];
   tp_cell_t map_r[CHANNELS];
   logic [CHANNELS-1:0] enable_r;
   tp_sum_t thr_r[TP_CELLS];
+  words_t settings_word;
+
+  // Pick a settings word by its window index, 0 outside the window
+  function automatic logic [TP_SCAN_W-1:0] pick_word(words_t words, logic [INDEX_W-1:0] index);
+    pick_word = '0;
+    for (int word = 0; word < TP_IND_COUNT; word++) begin
+      if (index == INDEX_W'(word)) begin
+        pick_word = words[word];
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Request decode
@@ -126,31 +144,42 @@ module gr_tp_cfg
   assign o_enable = enable_r;
 
   // ---------------------------------------------------------------------------
-  // Answer
+  // Settings words as target 3 reads them
 
   always_comb begin
-    read_channel = '0;
+    tp_channel_cfg_t channel_word;
+    settings_word = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      if (channel_offset == INDEX_W'(channel)) begin
-        read_channel.offset = offset_r[channel];
-        read_channel.cell_index = map_r[channel];
-        read_channel.enable = enable_r[channel];
-      end
+      channel_word = '0;
+      channel_word.offset = offset_r[channel];
+      channel_word.cell_index = map_r[channel];
+      channel_word.enable = enable_r[channel];
+      settings_word[TP_IND_CHANNEL_BASE+channel] = TP_SCAN_W'(channel_word);
+    end
+    for (int cell_index = 0; cell_index < TP_CELLS; cell_index++) begin
+      settings_word[TP_IND_THR_BASE+cell_index] = TP_SCAN_W'(thr_r[cell_index]);
     end
   end
 
-  always_comb begin
-    read_data = '0;
-    if (is_channel) begin
-      read_data = DATA_W'(read_channel);
+  // Answer the scan one cycle after its index
+  always_ff @(posedge i_clk) begin
+    scan_data_r <= pick_word(settings_word, INDEX_W'(i_scan_index));
+  end
+
+  // Report a write in the cycle the new value is in the flops
+  always_ff @(posedge i_clk) begin
+    if (!i_hard_rst_n) begin
+      write_r <= 1'b0;
     end else begin
-      for (int cell_index = 0; cell_index < TP_CELLS; cell_index++) begin
-        if (thr_offset == INDEX_W'(cell_index)) begin
-          read_data = DATA_W'(thr_r[cell_index]);
-        end
-      end
+      write_r <= apply;
     end
   end
+
+  assign o_scan_data = scan_data_r;
+  assign o_write = write_r;
+
+  // ---------------------------------------------------------------------------
+  // Answer
 
   always_ff @(posedge i_clk) begin
     if (answer) begin
@@ -160,7 +189,7 @@ module gr_tp_cfg
       end else if (req_r.write) begin
         rsp_data_r.data <= req_r.data;
       end else begin
-        rsp_data_r.data <= read_data;
+        rsp_data_r.data <= DATA_W'(pick_word(settings_word, req_r.index));
       end
     end
   end
@@ -186,6 +215,15 @@ module gr_tp_cfg
   a_answer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrsp_valid |=> !o_mrsp_valid)
   else $error("gr_tp_cfg: answer longer than one cycle");
+
+  // Write report in the cycle the settings change
+  a_change_reported :
+  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n) $changed(settings_word) |-> o_write)
+  else $error("gr_tp_cfg: settings changed without a write report");
+
+  a_report_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n) o_write |-> $past(apply))
+  else $error("gr_tp_cfg: write report without a write");
 
   a_answer_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrsp_valid |-> $past(busy_r))

@@ -295,6 +295,23 @@ module gr_core
   logic status_fine_lock;
   fault_count_t [FCNT_COUNT-1:0] fine_step;
 
+  // Table signature
+  logic tab_msg_valid;
+  logic tab_msg_ready;
+  tab_msg_t tab_msg;
+  logic tab_msg_bx_valid;
+  tab_msg_t tab_msg_bx;
+  logic tab_epoch_bx;
+  logic tab_epoch;
+  logic ped_scan_req;
+  logic [PED_INDEX_W-1:0] ped_scan_index;
+  logic ped_scan_valid;
+  logic [PED_ENTRY_W-1:0] ped_scan_data;
+  logic ped_table_write;
+  logic [TP_SCAN_INDEX_W-1:0] tp_scan_index;
+  logic [TP_SCAN_W-1:0] tp_scan_data;
+  logic tp_table_write;
+
   // Widen channel vectors
   assign disc_wide = chmask_t'(i_disc);
   assign gain_wide = chmask_t'(i_gain);
@@ -318,7 +335,8 @@ module gr_core
       .TP_ENTRY_W         (TP_ENTRY_W),
       .FINE_MSG           (BUILD == BUILD_CONT),
       .FINE_MSG_W         (FINE_MSG_W),
-      .FINE_MSG_DEPTH_LOG2(FINE_MSG_DEPTH_LOG2)
+      .FINE_MSG_DEPTH_LOG2(FINE_MSG_DEPTH_LOG2),
+      .TAB_MSG_W          ($bits(tab_msg_t))
   ) u_xdom (
       .i_clk_bx           (i_clk_bx),
       .i_clk_core         (i_clk_core),
@@ -391,7 +409,14 @@ module gr_core
       .i_fmsg_w_data      (fmsg_w_data),
       .o_fmsg_r_valid     (fmsg_r_valid),
       .i_fmsg_r_ready     (fmsg_r_ready),
-      .o_fmsg_r_data      (fmsg_r_data)
+      .o_fmsg_r_data      (fmsg_r_data),
+      .i_tab_msg_valid    (tab_msg_valid),
+      .o_tab_msg_ready    (tab_msg_ready),
+      .i_tab_msg          (tab_msg),
+      .o_tab_msg_valid    (tab_msg_bx_valid),
+      .o_tab_msg          (tab_msg_bx),
+      .i_tab_epoch        (tab_epoch_bx),
+      .o_tab_epoch        (tab_epoch)
   );
 
   // Core levels
@@ -463,7 +488,10 @@ module gr_core
       .o_req_data        (mb_req_data),
       .i_rsp_valid       (mb_rsp_valid),
       .i_rsp_data        (mb_rsp_data),
-      .i_rsp_not_ready   (mb_rsp_not_ready)
+      .i_rsp_not_ready   (mb_rsp_not_ready),
+      .i_tab_msg_valid   (tab_msg_bx_valid),
+      .i_tab_msg         (tab_msg_bx),
+      .o_tab_epoch       (tab_epoch_bx)
   );
 
   // Fast commands and run control
@@ -762,7 +790,34 @@ module gr_core
       .o_mrsp_data    (ped_mrsp_data),
       .i_evt_built    (evt_built),
       .i_evt_truncated(evt_truncated),
-      .o_cnt_stale    (fault_pulse[FAULT_STALE])
+      .o_cnt_stale    (fault_pulse[FAULT_STALE]),
+      .i_scan_req     (ped_scan_req),
+      .i_scan_index   (ped_scan_index),
+      .o_scan_valid   (ped_scan_valid),
+      .o_scan_data    (ped_scan_data),
+      .o_table_write  (ped_table_write)
+  );
+
+  // Table signature
+  gr_tabcrc #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
+  ) u_tabcrc (
+      .i_clk           (i_clk_core),
+      .i_rst_n         (core_srst_n),
+      .i_hard_rst_n    (core_rst_n),
+      .o_ped_scan_req  (ped_scan_req),
+      .o_ped_scan_index(ped_scan_index),
+      .i_ped_scan_valid(ped_scan_valid),
+      .i_ped_scan_data (ped_scan_data),
+      .o_tp_scan_index (tp_scan_index),
+      .i_tp_scan_data  (tp_scan_data),
+      .i_ped_write     (ped_table_write),
+      .i_tp_write      (tp_table_write),
+      .o_msg_valid     (tab_msg_valid),
+      .i_msg_ready     (tab_msg_ready),
+      .o_msg           (tab_msg),
+      .i_epoch         (tab_epoch)
   );
 
   // Event builder
@@ -820,20 +875,23 @@ module gr_core
     gr_tp #(
         .CHANNELS(CHANNELS)
     ) u_tp (
-        .i_clk       (i_clk_core),
-        .i_rst_n     (core_srst_n),
-        .i_hard_rst_n(core_rst_n),
-        .i_disc      (i_disc),
-        .i_ts        (tp_core_ts),
-        .i_mask      (levels_b2c_core[CHANNELS-1:0]),
-        .i_mreq_valid(tp_mreq_valid),
-        .i_mreq_data (mb_creq_data),
-        .o_mrsp_valid(tp_mrsp_valid),
-        .o_mrsp_data (tp_mrsp_data),
-        .o_res_valid (tp_w_valid),
-        .o_res_slot  (tp_w_slot),
-        .o_res_data  (tp_w_data),
-        .o_cnt_lost  (fault_pulse[COUNT_TP_LOST])
+        .i_clk        (i_clk_core),
+        .i_rst_n      (core_srst_n),
+        .i_hard_rst_n (core_rst_n),
+        .i_disc       (i_disc),
+        .i_ts         (tp_core_ts),
+        .i_mask       (levels_b2c_core[CHANNELS-1:0]),
+        .i_mreq_valid (tp_mreq_valid),
+        .i_mreq_data  (mb_creq_data),
+        .o_mrsp_valid (tp_mrsp_valid),
+        .o_mrsp_data  (tp_mrsp_data),
+        .i_scan_index (tp_scan_index),
+        .o_scan_data  (tp_scan_data),
+        .o_table_write(tp_table_write),
+        .o_res_valid  (tp_w_valid),
+        .o_res_slot   (tp_w_slot),
+        .o_res_data   (tp_w_data),
+        .o_cnt_lost   (fault_pulse[COUNT_TP_LOST])
     );
 
     gr_tplink u_tplink (
@@ -872,7 +930,9 @@ module gr_core
     assign tp_lost_step = '0;
     assign tp_missing = 1'b0;
     assign o_tp_data = TP_IDLE_WORD;
-    assign unused_tp = ^{levels_b2c_core, tp_core_ts, tp_r_data, tp_ctrl};
+    assign tp_scan_data = '0;
+    assign tp_table_write = 1'b0;
+    assign unused_tp = ^{levels_b2c_core, tp_core_ts, tp_r_data, tp_ctrl, tp_scan_index};
   end
 
   // Fine time stamps

@@ -19,7 +19,8 @@ module gr_xdom #(
     parameter int TP_ENTRY_W = 38,
     parameter bit FINE_MSG = 1'b0,
     parameter int FINE_MSG_W = 15,
-    parameter int FINE_MSG_DEPTH_LOG2 = 2
+    parameter int FINE_MSG_DEPTH_LOG2 = 2,
+    parameter int TAB_MSG_W = 34
 ) (
     // Clocks and external reset
     input logic i_clk_bx,
@@ -117,7 +118,18 @@ module gr_xdom #(
     input  logic [FINE_MSG_W-1:0] i_fmsg_w_data,
     output logic                  o_fmsg_r_valid,
     input  logic                  i_fmsg_r_ready,
-    output logic [FINE_MSG_W-1:0] o_fmsg_r_data
+    output logic [FINE_MSG_W-1:0] o_fmsg_r_data,
+
+    // Table-signature messages, core to bunch, one at a time
+    input  logic                 i_tab_msg_valid,
+    output logic                 o_tab_msg_ready,
+    input  logic [TAB_MSG_W-1:0] i_tab_msg,
+    output logic                 o_tab_msg_valid,
+    output logic [TAB_MSG_W-1:0] o_tab_msg,
+
+    // Table restart epoch, bunch to core
+    input  logic i_tab_epoch,
+    output logic o_tab_epoch
 );
 
   logic bx_rst_n;
@@ -420,6 +432,89 @@ module gr_xdom #(
     assign unused_fmsg    = ^{i_fmsg_w_valid, i_fmsg_w_data, i_fmsg_r_ready};
   end
 
+  // ---------------------------------------------------------------------------
+  // Table-signature messages. A toggle of the request carries each message,
+  // and the bunch side answers with a toggle of the acknowledge. The core
+  // holds the data until the acknowledge comes back, and the bunch side reads
+  // it only after the synchronized request. Only the domain resets of i_rst_n
+  // clear this crossing, so that a soft reset neither drops nor repeats a
+  // message.
+
+  logic tab_req_r;
+  logic tab_ack_r;
+  logic tab_req_bx;
+  logic tab_ack_core;
+  logic tab_busy;
+  logic tab_take;
+  logic tab_arrive;
+  logic [TAB_MSG_W-1:0] tab_data_r;
+  logic tab_valid_r;
+  logic [TAB_MSG_W-1:0] tab_msg_r;
+
+  // Send from the core
+  assign tab_busy = (tab_req_r != tab_ack_core);
+  assign o_tab_msg_ready = core_rst_n && !tab_busy;
+  assign tab_take = i_tab_msg_valid && o_tab_msg_ready;
+
+  always_ff @(posedge i_clk_core) begin
+    if (!core_rst_n) begin
+      tab_req_r <= 1'b0;
+    end else if (tab_take) begin
+      tab_req_r <= !tab_req_r;
+    end
+  end
+
+  always_ff @(posedge i_clk_core) begin
+    if (tab_take) begin
+      tab_data_r <= i_tab_msg;
+    end
+  end
+
+  gr_sync_bit u_tab_req_sync (
+      .i_clk  (i_clk_bx),
+      .i_rst_n(bx_rst_n),
+      .i_d    (tab_req_r),
+      .o_q    (tab_req_bx)
+  );
+
+  // Receive in the bunch domain
+  assign tab_arrive = (tab_req_bx != tab_ack_r);
+
+  always_ff @(posedge i_clk_bx) begin
+    if (!bx_rst_n) begin
+      tab_ack_r   <= 1'b0;
+      tab_valid_r <= 1'b0;
+    end else begin
+      tab_ack_r   <= tab_req_bx;
+      tab_valid_r <= tab_arrive;
+    end
+  end
+
+  always_ff @(posedge i_clk_bx) begin
+    if (!bx_rst_n) begin
+      tab_msg_r <= '0;
+    end else if (tab_arrive) begin
+      tab_msg_r <= tab_data_r;
+    end
+  end
+
+  gr_sync_bit u_tab_ack_sync (
+      .i_clk  (i_clk_core),
+      .i_rst_n(core_rst_n),
+      .i_d    (tab_ack_r),
+      .o_q    (tab_ack_core)
+  );
+
+  assign o_tab_msg_valid = tab_valid_r;
+  assign o_tab_msg = tab_msg_r;
+
+  gr_sync_bit u_tab_epoch_sync (
+      .i_clk  (i_clk_core),
+      .i_rst_n(core_rst_n),
+      .i_d    (i_tab_epoch),
+      .o_q    (o_tab_epoch)
+  );
+
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
@@ -476,6 +571,54 @@ module gr_xdom #(
           sample_now - sample_last
       );
   end
+
+  // Table messages: data held while a request is out, and one bunch pulse per message.
+  // The pulses are counted at the edge that starts each one, which is also the edge
+  // that returns the acknowledge, so the core can take the next message before the
+  // pulse ends.
+  int tab_taken;
+  int tab_pulses;
+
+  always_ff @(posedge i_clk_core) begin
+    if (!core_rst_n) begin
+      tab_taken <= 0;
+    end else if (tab_take) begin
+      tab_taken <= tab_taken + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk_bx) begin
+    if (!bx_rst_n) begin
+      tab_pulses <= 0;
+    end else if (tab_arrive) begin
+      tab_pulses <= tab_pulses + 1;
+    end
+  end
+
+  a_tab_data_held :
+  assert property (@(posedge i_clk_core) disable iff (!core_rst_n) tab_busy |=> $stable(tab_data_r))
+  else $error("gr_xdom: table message changed while its request was out");
+
+  a_tab_ready_idle :
+  assert property (@(posedge i_clk_core) disable iff (!core_rst_n) o_tab_msg_ready |-> !tab_busy)
+  else $error("gr_xdom: table message taken while the crossing was busy");
+
+  a_tab_one_pulse :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n || !core_rst_n)
+      o_tab_msg_valid |=> !o_tab_msg_valid)
+  else $error("gr_xdom: table message pulse longer than one bunch clock");
+
+  a_tab_pulse_per_message :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n || !core_rst_n)
+      (tab_pulses <= tab_taken) && (tab_taken - tab_pulses <= 1))
+  else $error("gr_xdom: %0d table messages sent and %0d received", tab_taken, tab_pulses);
+
+  a_tab_data_seen :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n || !core_rst_n)
+      tab_arrive |=> (o_tab_msg_valid && o_tab_msg == $past(
+      tab_data_r
+  )))
+  else $error("gr_xdom: table message received apart from the one sent");
 
   if (FINE_MSG) begin : g_fmsg_checks
     // Every message offered outside a handshake finds room

@@ -113,6 +113,7 @@ module tb_tp;
       .i_mreq_data (mreq_data),
       .o_mrsp_valid(mrsp_valid),
       .o_mrsp_data (mrsp_data),
+      .i_scan_index('0),
       .o_res_valid (res_valid),
       .o_res_slot  (res_slot),
       .o_res_data  (res_data),

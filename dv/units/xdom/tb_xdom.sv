@@ -257,7 +257,10 @@ module tb_xdom;
       .i_fmsg_w_data      (fmsg_w_data),
       .o_fmsg_r_valid     (fmsg_r_valid),
       .i_fmsg_r_ready     (fmsg_r_ready),
-      .o_fmsg_r_data      (fmsg_r_data)
+      .o_fmsg_r_data      (fmsg_r_data),
+      .i_tab_msg_valid    (1'b0),
+      .i_tab_msg          ('0),
+      .i_tab_epoch        (1'b0)
   );
 
   // Core clear, read by the scoreboards
