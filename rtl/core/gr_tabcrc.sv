@@ -91,8 +91,11 @@ module gr_tabcrc
   // ---------------------------------------------------------------------------
   // Pass control
 
+  // Restart a pass in progress on a covered write. A finished result still
+  // describes a complete image, so a write leaves it waiting, and only a new
+  // epoch or a core soft reset drops it.
   assign covered_write = i_ped_write || i_tp_write;
-  assign restart = covered_write || (i_epoch != pass_epoch_r);
+  assign restart = (covered_write && walk_state_r == WALK_PASS) || (i_epoch != pass_epoch_r);
   assign handover = load_result;
   assign start_pass = !i_rst_n || restart || handover;
 
@@ -222,7 +225,7 @@ module gr_tabcrc
   // until the crossing takes it, so the offer is kept through a core soft reset.
 
   assign load_write = !msg_valid_r && pending_write_r;
-  assign load_result = !msg_valid_r && !pending_write_r && i_rst_n && !restart
+  assign load_result = !msg_valid_r && !pending_write_r && !covered_write && i_rst_n && !restart
       && (walk_state_r == WALK_HOLD);
 
   always_ff @(posedge i_clk) begin
@@ -339,8 +342,12 @@ module gr_tabcrc
 
   a_write_restarts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      covered_write |=> (walk_state_r == WALK_PASS && position_r == '0 && pending_write_r))
-  else $error("gr_tabcrc: covered write without a restart and a report");
+      (covered_write && walk_state_r == WALK_PASS) |=> (walk_state_r == WALK_PASS && position_r == '0))
+  else $error("gr_tabcrc: covered write without a restart");
+
+  a_write_reported :
+  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n) covered_write |=> pending_write_r)
+  else $error("gr_tabcrc: covered write without a report");
 
   // Valid and ready
   a_msg_stable :
