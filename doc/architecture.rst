@@ -1087,6 +1087,200 @@ builds. ``gr_l1m`` passes the wider ``core_cfg_t`` unchanged.
 against 36,066 and 159,140 before the feature, and 14,972 registers and
 58,050 cells for ``gr_train_top`` against 14,095 and 53,700.
 
+Readback signatures
+-------------------
+
+The readback signatures add one core unit, ``gr_tabcrc``, a read-only scan
+port to ``gr_ped`` and to ``gr_tp``, and one crossing to ``gr_xdom``. The
+upset counters, the register signature, the shadow check and both compares
+are in ``gr_cfg``. The behaviour and the registers are specified in
+``doc/interface.rst`` (Readback signatures and upset counters).
+
+.. code-block:: text
+
+                         bunch domain              |              core domain
+                                                   |
+   gr_cfg: register walker, compares, counters     |
+      ^  i_tab_msg_valid, i_tab_msg                |
+      |                                            |
+      +---- gr_xdom: message crossing <------------+---- gr_tabcrc <--- scan --- gr_ped (pedestal table)
+      |                                            |        ^       <-- scan --- gr_tp (settings, continuous)
+      +---> gr_xdom: epoch synchronizer -----------+--------+
+         o_tab_epoch                               |   i_epoch
+
+Table walker
+~~~~~~~~~~~~
+
+``gr_tabcrc`` reads the table image of the build in its byte order and
+folds one byte per core cycle into a CRC-32 state with ``sig_byte()``. It
+fetches the pedestal entries in index order through the scan port of
+``gr_ped`` and keeps one entry ahead in a second 64-bit register, so the
+fetch of the next entry has four cycles of slack against the port before a
+byte is missed. The settings words of ``gr_tp`` follow without a gap. The
+scan port of ``gr_tp`` answers the index of the previous cycle, so the walker
+moves the index on after each low byte, and the high byte still sees its
+word. With the table port idle the first byte is folded four cycles after
+the pass starts, and a pass takes 1,164 core cycles in the continuous build
+and 580 in the train build, against the specification's 1,200 and 620.
+
+A finished pass waits as a result, with the epoch it started with, until the
+message register is free. A pending write report is loaded there first. The
+message register offers its message to ``gr_xdom`` and keeps it until the
+crossing takes it, and the walker starts the next pass in the cycle it hands
+its result to that register.
+
+A covered write, a change of ``i_epoch`` and ``i_rst_n`` restart a pass in
+progress. A finished result that waits for the message register describes a
+complete image, so a covered write leaves it waiting, and only a change of
+``i_epoch`` or ``i_rst_n`` drops it. An entry request in flight at a restart
+is kept until ``gr_ped`` answers it, because the scan port holds a request
+with its index until it is served, and its entry is then dropped. The
+pending write report and the message register take ``i_hard_rst_n`` only, so
+a core soft reset neither drops nor repeats a message. A result that is
+already offered when a write comes stays offered, so it reaches ``gr_cfg``
+ahead of that write's report.
+
+.. list-table:: Ports of ``gr_tabcrc``
+   :header-rows: 1
+   :widths: 24 22 6 48
+
+   * - Port
+     - Type
+     - Dir
+     - Meaning and timing
+   * - ``i_clk``
+     - logic
+     - in
+     - core clock
+   * - ``i_rst_n``
+     - logic
+     - in
+     - core-domain reset, soft reset included; abandons the pass
+   * - ``i_hard_rst_n``
+     - logic
+     - in
+     - core-domain reset of ``i_rst_n`` only; pending report and message
+   * - ``o_ped_scan_req``
+     - logic
+     - out
+     - entry request, held with its index until ``i_ped_scan_valid``
+   * - ``o_ped_scan_index``
+     - ``[PED_INDEX_W-1:0]``
+     - out
+     - entry index, 0 to ``2 * CHANNELS - 1``
+   * - ``i_ped_scan_valid``
+     - logic
+     - in
+     - one cycle per served request, with the entry
+   * - ``i_ped_scan_data``
+     - ``[PED_ENTRY_W-1:0]``
+     - in
+     - the 64-bit entry
+   * - ``o_tp_scan_index``
+     - ``[TP_SCAN_INDEX_W-1:0]``
+     - out
+     - settings word index, 0 to 63 channels, 64 to 67 cell thresholds
+   * - ``i_tp_scan_data``
+     - ``[TP_SCAN_W-1:0]``
+     - in
+     - the word of the index of the previous cycle; 0 in the train build
+   * - ``i_ped_write``, ``i_tp_write``
+     - logic
+     - in
+     - one cycle per covered write, in the cycle the new value can be read
+   * - ``o_msg_valid``, ``i_msg_ready``, ``o_msg``
+     - logic, logic, ``tab_msg_t``
+     - out, in, out
+     - message to ``gr_xdom``, taken in a cycle with both high, stable
+       until then
+   * - ``i_epoch``
+     - logic
+     - in
+     - synchronized restart epoch of ``gr_cfg``
+
+Scan ports
+~~~~~~~~~~
+
+The scan port of ``gr_ped`` uses the table RAM only in a cycle when no other
+user wants it: the default fill, a statistics finalization for its whole
+run, an indirect access from its start to its answer, and a stream read of
+a channel. It reads in such a cycle and answers in the next one from the RAM
+output register, which every other user reads one cycle after its own read,
+so no user ever waits for the scan. A request is not served in the cycle its
+previous answer is out, because the walker drops it only after the answer.
+Nothing is served while ``i_rst_n`` is low. ``o_table_write`` is registered
+from the RAM's write enable, so it follows every entry written by the fill,
+a finalization or the indirect window, in the cycle the new entry can be
+read.
+
+The scan port of ``gr_tp`` is a register loaded every cycle from a
+multiplexer over the 68 settings words, each formatted as target 3 reads it.
+The indirect read of target 3 uses the same words. ``o_table_write`` is the
+registered apply strobe of a target-3 write, so it is high in the cycle in
+which the flops hold the new value. A write is reported whatever value it
+writes. In the train build ``gr_core`` ties the walker's scan data and its
+``i_tp_write`` to 0.
+
+.. list-table:: New ports of ``gr_ped`` and ``gr_tp``
+   :header-rows: 1
+   :widths: 14 24 6 56
+
+   * - Unit
+     - Port
+     - Dir
+     - Meaning
+   * - ``gr_ped``
+     - ``i_scan_req``, ``i_scan_index``
+     - in
+     - entry request and index, held until served
+   * -
+     - ``o_scan_valid``, ``o_scan_data``
+     - out
+     - one cycle per served request, with the entry
+   * -
+     - ``o_table_write``
+     - out
+     - one cycle per entry written
+   * - ``gr_tp``
+     - ``i_scan_index``
+     - in
+     - settings word index
+   * -
+     - ``o_scan_data``
+     - out
+     - registered word of the index of the previous cycle
+   * -
+     - ``o_table_write``
+     - out
+     - one cycle per target-3 write, when it takes effect
+
+The message crossing and the epoch synchronizer are described in
+``doc/crossings.rst`` (Table signature).
+
+Storage
+~~~~~~~
+
+.. list-table:: Flops of the readback signatures in the core and the crossing
+   :header-rows: 1
+
+   * - Item
+     - Continuous
+     - Train
+   * - ``gr_tabcrc``: CRC state and result, current and next entry, message
+       register
+     - 226 flops
+     - 226 flops
+   * - ``gr_tabcrc``: pass position, entry and word indices, request and
+       control bits
+     - 44 flops
+     - 36 flops
+   * - Scan answer and write strobes of ``gr_ped`` and ``gr_tp``
+     - 19 flops
+     - 2 flops
+   * - Message crossing and epoch synchronizer of ``gr_xdom``
+     - 77 flops
+     - 77 flops
+
 Train build
 -----------
 

@@ -5,7 +5,8 @@ The bunch clock ``i_clk_bx`` and the core clock ``i_clk_core`` are
 asynchronous. Every signal that passes between them goes through
 ``gr_xdom``, which holds the reset synchronizer, three asynchronous FIFOs, a
 mailbox, two banks of level synchronizers, the count crossing and the
-soft-reset handshake, and in the continuous build the bunch count, the
+soft-reset handshake, the table-signature message crossing and its epoch
+synchronizer, and in the continuous build the bunch count, the
 trigger-primitive result array and the column-message FIFO. No
 other register of one domain is read in the other. The synchronizer flops,
 the pulse catch cells, the RAMs and the triplicated registers sit behind the
@@ -75,6 +76,18 @@ cell or a macro.
      - 4
      - ``gr_colmgr``
      - ``gr_fine``
+   * - table messages (``tab``)
+     - core to bunch
+     - ``TAB_MSG_W`` (34)
+     - 1
+     - ``gr_tabcrc``
+     - ``gr_cfg``
+   * - table epoch
+     - bunch to core
+     - 1
+     - ---
+     - ``gr_cfg``
+     - ``gr_tabcrc``
 
 Resets
 ------
@@ -384,7 +397,7 @@ gr_xdom ports
 ``UPF_DEPTH_LOG2`` (4), ``REQ_W``, ``RSP_W``, ``LEVELS_C2B``, ``LEVELS_B2C``,
 ``COUNTS_C2B``, ``COUNT_W`` (4, 7 in the train build), ``TP_ARRAY`` (0), ``TS_W`` (9),
 ``TP_SLOT_W`` (6), ``TP_ENTRY_W`` (38), ``FINE_MSG`` (0), ``FINE_MSG_W``
-(15) and ``FINE_MSG_DEPTH_LOG2`` (2). Ports with ``_w_`` belong to the writing domain and ports
+(15), ``FINE_MSG_DEPTH_LOG2`` (2) and ``TAB_MSG_W`` (34). Ports with ``_w_`` belong to the writing domain and ports
 with ``_r_`` to the reading domain of their FIFO.
 
 .. list-table::
@@ -457,6 +470,9 @@ with ``_r_`` to the reading domain of their FIFO.
      - both
    * - column messages
      - see `Fine time stamps`_
+     - both
+   * - table messages and epoch
+     - see `Table signature`_
      - both
 
 The bunch side of each FIFO is stopped by ``o_bx_quiesce`` inside
@@ -592,6 +608,56 @@ period (1.3 ns) with no logic. Both count registers drive the pins without
 logic behind them, so that every copy the interpolator latches changes one
 bit at a time.
 
+Table signature
+---------------
+
+The table messages of ``gr_tabcrc`` cross to ``gr_cfg`` one at a time on a
+two-phase handshake. ``o_tab_msg_ready`` is high while the crossing is idle,
+and a message offered then is taken in that cycle. Taking it loads the core
+data register (``tab_data_r``) and toggles the request level. The bunch side
+sees the toggle through a ``gr_sync_bit``, copies the data register, gives
+one pulse on ``o_tab_msg_valid`` with the copy on ``o_tab_msg``, and returns
+the request level as its acknowledge. The copy holds until the next message.
+The core side is idle again when the acknowledge, through its own
+synchronizer, equals the request. The data register changes only while the
+crossing is idle, so it is stable from the toggle until the acknowledge
+returns. A message reaches ``gr_cfg`` within three bunch clocks, and the
+crossing is free again two to three core cycles after that.
+
+The restart epoch of ``gr_cfg`` is a level and crosses to ``o_tab_epoch``
+through a ``gr_sync_bit`` of its own on the core clock.
+
+Only ``o_core_rst_n`` and ``o_bx_rst_n`` reset this crossing. It is not
+stopped or cleared by the soft-reset handshake, so a message in flight
+during a soft reset of either domain arrives once. ``gr_cfg`` takes the hard
+reset only and can take a message in any bunch clock. Both sides reset to
+level 0, and the core side leaves reset after the bunch side, so no message
+is seen after ``i_rst_n``.
+
+.. list-table:: Table-signature ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Function
+   * - ``i_tab_msg_valid``, ``o_tab_msg_ready``, ``i_tab_msg``
+     - in, out, in
+     - core
+     - message offered by ``gr_tabcrc``, taken in a cycle with both high
+   * - ``o_tab_msg_valid``, ``o_tab_msg``
+     - out
+     - bunch
+     - one pulse per message, data held until the next message
+   * - ``i_tab_epoch``
+     - in
+     - bunch
+     - restart epoch of ``gr_cfg``
+   * - ``o_tab_epoch``
+     - out
+     - core
+     - the epoch after two core flops
+
 Discriminator capture
 ---------------------
 
@@ -681,6 +747,11 @@ clock before that edge, so the maximum delay of one core period leaves a wide
 margin. The mask levels use the bank ``u_levels_to_core``, whose inputs come
 from one bunch register in ``gr_core``.
 
+The table messages add the data register (``tab_data_r``) into its bunch copy
+(``tab_msg_r``), and the request, acknowledge and epoch levels into their
+synchronizers (``u_tab_req_sync``, ``u_tab_ack_sync``, ``u_tab_epoch_sync``),
+in both builds.
+
 The column-message FIFO adds the same paths as the other FIFOs. The
 interpolator's taps and latched counts are core-clock inputs whose input
 delay is the select-to-data time of 1.8 ns after the edge that changes
@@ -717,6 +788,12 @@ than the bunch clock, the tag read must also be the bunch eight back.
 ``tb_xdom`` also drives the column-message FIFO with one message per bunch
 clock and a reader that is always ready, and checks that ``o_fmsg_w_ready``
 never falls outside a handshake.
+
+``tb_xdom`` ties the table-signature inputs to 0. The handshake carries
+assertions in ``gr_xdom``: the data register is stable while a request is
+out, the bunch side gives exactly one pulse per message taken, and the data
+it gives is the data sent. The messages themselves are exercised with
+``gr_tabcrc`` and ``gr_cfg`` in the top-level runs.
 
 ``tb_cells`` checks the RAM wrapper against a model, with and without the
 macro mapping, and the capture path with pulses of 1 ns and more at random
