@@ -235,6 +235,7 @@ module tb_train_top;
 
     // Requests of the upset and flip models below
     event upset_go;
+    event vote_changed;
     bit upset_busy = 1'b0;
     int upset_index;
     int upset_bit;
@@ -328,8 +329,8 @@ module tb_train_top;
             offset = BUNCH_PERIOD / 2 / 1ns;
             void'($sscanf(text, "%d %s %d %d %d %f", line_at, key, index, channel, bit_index, offset));
             fork
-              automatic int entry = channel;
-              automatic int entry_bit = bit_index;
+              automatic int  entry = channel;
+              automatic int  entry_bit = bit_index;
               automatic real entry_offset = offset;
               flip_pedestal(entry, entry_bit, entry_offset);
             join_none
@@ -338,7 +339,7 @@ module tb_train_top;
             offset = BUNCH_PERIOD / 2 / 1ns;
             void'($sscanf(text, "%d %s %d %d %f", line_at, key, index, bit_index, offset));
             fork
-              automatic int walker_bit = bit_index;
+              automatic int  walker_bit = bit_index;
               automatic real walker_offset = offset;
               flip_walker(walker_bit, walker_offset);
             join_none
@@ -376,7 +377,7 @@ module tb_train_top;
       else begin
         $display("%0t bunch %0d: chip %0d %s bit %0d upset in copies %b", $realtime, bunch, chip, name, bit_index,
                  upset_copies);
-        if ($countones(upset_copies) > 1) ->vote_changed;
+        if ($countones(upset_copies) > 1)->vote_changed;
         ->upset_go;
       end
       #2ps;
@@ -385,8 +386,6 @@ module tb_train_top;
 
     // A double upset changes the voted value on purpose, so the register file's own checks of the vote are held
     // off until the copies have been written back twice
-    event vote_changed;
-
     always @(vote_changed) begin
       $assertoff(0, u_dut.u_core.u_cfg.u_regs);
       repeat (3) @(posedge clk_bx);
@@ -396,7 +395,7 @@ module tb_train_top;
     task automatic flip_pedestal(int index, int bit_index, real offset);
       #(BUNCH_PERIOD / 2 + offset * 1ns);
       pedestal_index = index;
-      pedestal_bit = bit_index;
+      pedestal_bit   = bit_index;
       ->pedestal_go;
       $display("%0t bunch %0d: chip %0d pedestal entry %0d bit %0d flipped", $realtime, bunch, chip, index, bit_index);
     endtask
@@ -411,7 +410,7 @@ module tb_train_top;
     task automatic set_count(string name, int value);
       #(BUNCH_PERIOD / 2 + BUNCH_PERIOD / 2);
       deposit_counter = sig_counter(name);
-      deposit_value = 16'(value);
+      deposit_value   = 16'(value);
       if (deposit_counter < 0) error($sformatf("chip %0d: no counter %s to deposit into", chip, name));
       else begin
         $display("%0t bunch %0d: chip %0d %s set to %0d", $realtime, bunch, chip, name, value);
@@ -614,7 +613,9 @@ module tb_train_top;
     int count = 0;
     file = $fopen(path, "r");
     if (file == 0) return -1;
-    while ($fgets(line, file) != 0) begin
+    while ($fgets(
+        line, file
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%d %s %d %s", chip, name, entry.bunch, level) != 4) continue;
       entry.level = level == "x" ? LEVEL_UNKNOWN : level.atoi();
@@ -637,7 +638,9 @@ module tb_train_top;
     file = $fopen(path, "r");
     if (file == 0) return -1;
     count_ranges.delete();
-    while ($fgets(line, file) != 0) begin
+    while ($fgets(
+        line, file
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%d %d %h %d %d", entry.chip, entry.start, entry.address, entry.low, entry.span) == 5)
         count_ranges.push_back(entry);
@@ -652,19 +655,33 @@ module tb_train_top;
       count_range_t entry;
       int offset;
       logic [7:0] seen;
-      entry = count_ranges[item];
+      entry  = count_ranges[item];
       offset = int'(entry.address - u_i2c.last_read_address);
       if (entry.start != u_i2c.last_read_start || offset < 0 || offset >= u_i2c.last_read_count) continue;
       seen = u_i2c.last_read_value[8*offset+:8];
       count_checks++;
       count_range_seen[$sformatf("%0d %0d", entry.start, entry.address)] = 1'b1;
       if (8'(seen - entry.low) > entry.span)
-        error($sformatf("chip %0d: register %02x of the read at bunch %0d reads %0d, the model expects %0d to %0d",
-                        entry.chip, entry.address, entry.start, seen, entry.low % 256,
-                        (entry.low + entry.span) % 256));
+        error($sformatf(
+              "chip %0d: register %02x of the read at bunch %0d reads %0d, the model expects %0d to %0d",
+              entry.chip,
+              entry.address,
+              entry.start,
+              seen,
+              entry.low % 256,
+              (entry.low + entry.span) % 256
+              ));
       else
-        $display("%0t bunch %0d: chip %0d register %02x reads %0d, within %0d to %0d", $realtime, bunch, entry.chip,
-                 entry.address, seen, entry.low % 256, (entry.low + entry.span) % 256);
+        $display(
+            "%0t bunch %0d: chip %0d register %02x reads %0d, within %0d to %0d",
+            $realtime,
+            bunch,
+            entry.chip,
+            entry.address,
+            seen,
+            entry.low % 256,
+            (entry.low + entry.span) % 256
+        );
     end
   end
 
@@ -683,8 +700,14 @@ module tb_train_top;
     if (seen === 1'(entry.level)) return;
     pin_mismatches[index]++;
     if (pin_mismatches[index] <= 3)
-      error($sformatf("chip %0d: o_%s is %b, the model expects %0d from bunch %0d", chip, PIN_NAMES[pin], seen,
-                      entry.level, entry.bunch + PIN_SLACK));
+      error($sformatf(
+            "chip %0d: o_%s is %b, the model expects %0d from bunch %0d",
+            chip,
+            PIN_NAMES[pin],
+            seen,
+            entry.level,
+            entry.bunch + PIN_SLACK
+            ));
   endfunction
 
   // Stimulus reader
@@ -827,7 +850,7 @@ module tb_train_top;
     repeat (20) @(posedge clk_bx);
     $display("%0t: stimulus replayed from bunch 0", $realtime);
     open_stimulus();
-    bunch = -1;
+    bunch   = -1;
     pins_on = 1'b1;
   endtask
 
@@ -856,8 +879,11 @@ module tb_train_top;
     // Model outputs
     expected_records = u_daq.load({model_path, "/records.txt"});
     count = u_i2c.load({model_path, "/reads.txt"}, stimulus_path, 1'b1);
-    if (expected_records < 0 || count < 0 || load_ranges({model_path, "/ranges.txt"}) < 0 ||
-        load_pins({model_path, "/pins.txt"}) <= 0 || g_chip[0].u_cmp.load(
+    if (expected_records < 0 || count < 0 || load_ranges(
+            {model_path, "/ranges.txt"}
+        ) < 0 || load_pins(
+            {model_path, "/pins.txt"}
+        ) <= 0 || g_chip[0].u_cmp.load(
             {model_path, "/columns_0.txt"}, 1'b1
         ) < 0 || g_chip[1].u_cmp.load(
             {model_path, "/columns_1.txt"}, 1'b1
@@ -935,8 +961,7 @@ module tb_train_top;
     $display("tb_train_top: %0d records, %0d map words (%0d cut), %0d readouts, %0d I2C writes, %0d reads",
              u_daq.records, u_daq.map_words, u_daq.cut_records, u_daq.readouts, u_i2c.writes_done, u_i2c.reads_done);
     if (count_checks > 0) $display("tb_train_top: %0d pass counts checked against their ranges", count_checks);
-    $display("tb_train_top: %0d output levels checked against the model, %0d differ", pin_checks,
-             pin_mismatches.sum());
+    $display("tb_train_top: %0d output levels checked against the model, %0d differ", pin_checks, pin_mismatches.sum());
     if (u_daq.longest_conversion > 0)
       $display(
           "tb_train_top: longest conversion %0d core cycles from the fall of start-conversion%s",
