@@ -10,6 +10,7 @@ import sys
 import zlib
 
 from gr_fine_model import COUNTER_ADDRESS as FINE_COUNTERS, NO_STAMP, FineError, FineModel, write_fine
+from gr_sig_model import SIG_NAMES, SIG_REGISTERS, SigTimeline, table_image, tp_words_of
 from gr_tp_model import SETTINGS_COUNT as TP_SETTINGS, TARGET_TP, TpError, TpModel, parse_tot
 
 BUNCH_NS = 25.0
@@ -136,6 +137,7 @@ REGISTERS = [
     ("CNT_FINE_NO_BUNCH", 0x76, 2, 16, 0, "WC"),
     ("CNT_FINE_LOCK_LOSS", 0x78, 2, 16, 0, "WC"),
     ("CNT_GAIN_LOW", 0x7A, 2, 16, 0, "WC"),
+    *SIG_REGISTERS,
 ]
 REG = {name: (addr, nbytes, width, reset, access) for name, addr, nbytes, width, reset, access in REGISTERS}
 REG_AT = {}
@@ -169,6 +171,17 @@ SHADOWED = ["LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "RATE_WINDOW", "RATE_LIMI
             "TP_CTRL"]
 
 PED_RESET = (7 << 61) | (12 << 48)
+
+# Upsets: copy masks of one or two copies, flips with their index and bit limits, and the shadow bits whose
+# double upset the continuous build never uses (FE_SETTLE, ADC_SETTLE and HOLD_LIMIT of the bunch shadows)
+UPSET_COPIES = (1, 2, 4, 3, 5, 6)
+FLIP_LIMITS = {"pedflip": (2 * CHANNELS, 64), "tpflip": (TP_SETTINGS, 14), "walkflip": (1, 32), "msgflip": (1, 32)}
+SHADOW_TARGETS = ["BX_SHADOW", "CORE_SHADOW", "CTRL_APPLIED", "TP_SHADOW"]
+UNUSED_SHADOW_BITS = {"BX_SHADOW": range(48)}
+
+# Latest bunch after the model's time at which an indirect table write and a statistics finalization land
+INDIRECT_LATE_BUNCHES = 1000
+FINALIZE_LATE_BUNCHES = 3000
 
 # Indirect window
 TARGET_PED = 0
@@ -446,6 +459,9 @@ class Stimulus:
         self.fine_skews = []
         self.fine_taps = None
         self.fine = None
+        self.upsets = []
+        self.flips = []
+        self.deposits = []
 
     def add_pulse(self, bunch, offset, width, channel, line_number):
         start = bunch * BUNCH_NS + offset
@@ -572,6 +588,21 @@ class Stimulus:
             nbytes = int(args[1])
             span = int(args[2])
             self.reads.append((bunch, bunch + span, address, nbytes))
+        elif key == "upset":
+            copies = int(args[2])
+            if copies not in UPSET_COPIES:
+                raise ValueError("copies is a mask of one or two of the three copies")
+            self.upsets.append((bunch, args[0], int(args[1]), copies, float(args[3])))
+        elif key in FLIP_LIMITS:
+            fields = [int(arg) for arg in args[: 2 if key in ("pedflip", "tpflip") else 1]]
+            index, bit = fields if len(fields) == 2 else (0, fields[0])
+            if not (index < FLIP_LIMITS[key][0] and 0 <= bit < FLIP_LIMITS[key][1]):
+                raise ValueError(f"{key} index or bit out of range")
+            self.flips.append((bunch, key, index, bit))
+        elif key == "setcount":
+            if args[0] not in SIG_NAMES or REG[args[0]][4] != "WC":
+                raise ValueError(f"{args[0]} is not a counter of the signatures")
+            self.deposits.append((bunch, args[0], int(args[1])))
         elif key == "end":
             self.end = bunch
             self.drain = int(args[0])
@@ -828,6 +859,13 @@ class Model:
         self.valid_at = {}
         self.status = {name: 0 for name in TIMED_STATUS}
         self.status_since = {name: 0 for name in TIMED_STATUS}
+        self.write_stop = None
+        self.boundary_early = None
+        self.sig_initial_table = self.table_bytes()
+        self.sig_table = []
+        self.sig_boundaries = []
+        self.sig_core_resets = []
+        self.sig_upsets = []
 
     # Registers
 
@@ -899,6 +937,8 @@ class Model:
             return self.status[name]
         if name == "TRAIN_PHASE":
             return 0
+        if name in SIG_NAMES:
+            return None
         if name == "IND_DATA":
             return self.get_reg(name), self.ind_known
         if name == "IND_STATUS":
@@ -978,12 +1018,15 @@ class Model:
     def boundary(self, bunch):
         stops = [stop for start, stop, *_rest in self.stim.writes if start <= bunch < stop]
         if stops:
+            self.boundary_early = bunch if self.boundary_early is None else self.boundary_early
             self.deferred_until = max(stops + [self.deferred_until or 0])
             self.notes.append(f"bunch {bunch}: phase boundary inside an I2C write, applied at {self.deferred_until}")
             return
         self.apply_boundary(bunch)
 
     def apply_boundary(self, bunch):
+        self.sig_boundaries.append((bunch if self.boundary_early is None else self.boundary_early, bunch))
+        self.boundary_early = None
         old = (self.shadow["LATENCY"], self.shadow["WINDOW"])
         self.load_shadows()
         self.tp.boundary(bunch, self.shadow["TP_CTRL"])
@@ -1004,7 +1047,10 @@ class Model:
             self.timing.push("config", None)
 
     def end_statistics(self, bunch, aborted=False, resolution=False, mode=False):
+        writes = any(self.stats.enabled(channel) and self.stats.full(channel) for channel in range(CHANNELS))
         self.stats.finish(self.ped, aborted, resolution, mode)
+        if writes:
+            self.sig_table.append((bunch, bunch + FINALIZE_LATE_BUNCHES, self.table_bytes(), True))
         self.finalized.append((bunch, aborted, resolution, mode))
         changes = [name for name, changed in (("resolution", resolution), ("gain mode", mode)) if changed]
         reason = f"a {' and '.join(changes)} change" if changes else "an abort" if aborted else "its last sample"
@@ -1028,6 +1074,7 @@ class Model:
             self.free = all_columns
             self.soft_reset_flag = True
         if bits & 2:
+            self.sig_core_resets.append((bunch if stop is None else stop, bunch + HANDSHAKE_BUNCHES))
             if self.stats.busy:
                 self.end_statistics(bunch, aborted=True)
             if self.timing is not None:
@@ -1051,6 +1098,7 @@ class Model:
     # I2C
 
     def apply_write(self, bunch, address, nbytes, value, start=None):
+        self.write_stop = bunch if start is None else start + i2c_write_stop(nbytes)
         was_running = self.get_reg("CTRL") & 1
         actions = self.write_bytes(address, nbytes, value)
         running = self.get_reg("CTRL") & 1
@@ -1060,6 +1108,7 @@ class Model:
             self.select_from = bunch + 2
             self.rate_counts = [0] * CHANNELS
             self.rate_start = bunch
+            self.boundary_early = self.write_stop
             self.boundary(bunch)
         elif was_running and not running:
             self.running = False
@@ -1076,6 +1125,10 @@ class Model:
         data = self.get_reg("IND_DATA")
         write = command == 2
         self.ind_status = 0
+        if write and (target == TARGET_PED and index < 2 * CHANNELS or target == TARGET_TP and index < TP_SETTINGS):
+            covered = (self.write_stop, self.write_stop + INDIRECT_LATE_BUNCHES, None, True)
+        else:
+            covered = None
         if target == TARGET_PED and index < 2 * CHANNELS:
             if write:
                 self.ped[index] = data
@@ -1108,6 +1161,43 @@ class Model:
         else:
             self.ind_status = STATUS_ERROR
             self.notes.append(f"bunch {bunch}: indirect access to target {target} index {index} answers ERROR")
+        if covered is not None:
+            self.sig_table.append(covered[:2] + (self.table_bytes(), True))
+
+    def table_bytes(self):
+        return table_image(self.ped, tp_words_of(self.tp.settings))
+
+    def upsets_at(self, bunch):
+        """Upsets and flips of the stimulus in this bunch; a double upset of a register changes its value."""
+        for _bunch, target, bit, copies, _offset in self.stim.upsets_by_bunch.get(bunch, []):
+            double = bin(copies).count("1") == 2
+            effect = None
+            if target in SHADOW_TARGETS:
+                group = "shadow"
+                if double:
+                    if bit not in UNUSED_SHADOW_BITS.get(target, ()):
+                        raise StimulusError(f"bunch {bunch}: a double upset of {target} bit {bit} is not modelled")
+                    effect = ("shadow", (target, bit))
+            elif target in REG and REG[target][4] == "RW":
+                address, _nbytes, width, _reset, _access = REG[target]
+                if bit >= width:
+                    raise StimulusError(f"bunch {bunch}: {target} has no bit {bit}")
+                group = "reg"
+                if double:
+                    effect = ("register", address + bit // 8, 1 << bit % 8)
+                    self.regs[address + bit // 8] ^= 1 << bit % 8
+            else:
+                raise StimulusError(f"bunch {bunch}: {target} is not a triplicated register")
+            self.sig_upsets.append((bunch, group, effect))
+        for _bunch, key, index, bit in self.stim.flips_by_bunch.get(bunch, []):
+            if key == "pedflip":
+                self.ped[index] ^= 1 << bit
+            elif key == "tpflip":
+                if index < CHANNELS and bit > 10:
+                    raise StimulusError(f"bunch {bunch}: trigger-primitive channel setting has no bit {bit}")
+                self.tp.settings.write(index, self.tp.settings.read(index) ^ 1 << bit)
+            if key in ("pedflip", "tpflip"):
+                self.sig_table.append((bunch, bunch, self.table_bytes(), False))
 
     def load_ind_data(self, value, known=(1 << 64) - 1):
         self.set_reg("IND_DATA", value)
@@ -1162,6 +1252,7 @@ class Model:
 
     def process(self, bunch):
         stim = self.stim
+        self.upsets_at(bunch)
 
         # Finish the I2C transactions that stop here
         for start, stop, address, nbytes, value in self.writes_at.get(bunch, []):
@@ -1428,6 +1519,12 @@ class Model:
         self.reads_at = collections.defaultdict(list)
         for start, stop, address, nbytes in stim.reads:
             self.reads_at[stop].append((start, stop, address, nbytes))
+        stim.upsets_by_bunch = collections.defaultdict(list)
+        for upset in stim.upsets:
+            stim.upsets_by_bunch[upset[0]].append(upset)
+        stim.flips_by_bunch = collections.defaultdict(list)
+        for flip in stim.flips:
+            stim.flips_by_bunch[flip[0]].append(flip)
 
         last = stim.end + stim.drain
         bunch = 0
@@ -1726,6 +1823,61 @@ def finish_fine(ideal, estimate):
     ideal.fine_outputs = (alternatives, headers, counters, bounds)
 
 
+# Readback signatures and upset counters
+
+
+def finish_signatures(ideal):
+    """Values of the feature's registers at every read, from the timeline of the ideal run."""
+    stim = ideal.stim
+    timeline = SigTimeline("cont", REGISTERS)
+    for start, _stop, address, nbytes, value in stim.writes:
+        timeline.write(start, address, nbytes, value)
+    for start, _stop, address, nbytes in stim.reads:
+        timeline.read(start, address, nbytes)
+    for early, late in ideal.sig_boundaries:
+        timeline.boundary(early, late)
+    for change in ideal.sig_table:
+        timeline.table_change(*change)
+    for early, late in ideal.sig_core_resets:
+        timeline.core_reset(early, late)
+    for upset in ideal.sig_upsets:
+        timeline.upset(*upset)
+    for bunch, key, _index, bit in stim.flips:
+        if key == "walkflip":
+            timeline.walker_flip(bunch, bit)
+        elif key == "msgflip":
+            timeline.message_flip(bunch, bit)
+    for deposit in stim.deposits:
+        timeline.deposit(*deposit)
+    for event in ideal.events:
+        for _column in event.columns:
+            timeline.column(event.accept)
+    timeline.initial_table = ideal.sig_initial_table
+    timeline.end = ideal.last_bunch
+    reads, ranges, final = timeline.predict()
+
+    patched = []
+    for position, (start, address, nbytes, value, mask) in enumerate(ideal.read_results):
+        reads_by_start = {read[0]: index for index, read in enumerate(timeline.reads)}
+        sig_value, sig_mask = reads.get(reads_by_start[start], (0, 0))
+        patched.append((start, address, nbytes, value | sig_value, mask | sig_mask))
+    ideal.read_results = patched
+    ideal.sig_ranges = [(timeline.reads[read][0], timeline.reads[read][1] + index, low, span)
+                        for read, index, low, span in ranges]
+    ideal.notes.extend(f"signatures: {note}" for note in timeline.notes)
+    for name, value in final.items():
+        if name in ideal.counters:
+            ideal.counters[name] = value
+    ideal.sig_final = final
+
+
+def write_signatures(directory, ideal):
+    with open(os.path.join(directory, "sig.txt"), "w") as handle:
+        handle.write("# start address low span: a pass count read at start lies in low .. low + span, modulo 256\n")
+        for start, address, low, span in ideal.sig_ranges:
+            handle.write(f"passes {start} {address:02x} {low} {span}\n")
+
+
 def masked_words(words):
     """Frame words without the column numbers and the CRC, which depend on conversion timing."""
     masked = list(words[:2])
@@ -1839,6 +1991,8 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
         for name in COUNTERS:
             if name in ideal.unknown_counters:
                 handle.write(f"counter {name} unknown from bunch {ideal.unknown_counters[name]}\n")
+            elif ideal.counters[name] is None:
+                handle.write(f"counter {name} unknown\n")
             else:
                 handle.write(f"counter {name} {ideal.counters[name]}\n")
         handle.write(f"event_count {ideal.evcnt}\n")
@@ -1864,6 +2018,7 @@ def write_outputs(directory, stim_path, ideal, estimate, comparison, lossy, limi
         handle.write(f"fine alternative_fields {len(alternatives)}\n")
         handle.write(f"fine alternative_headers {len(headers)}\n")
     ideal.tp.write(directory)
+    write_signatures(directory, ideal)
     write_fine(directory, ideal.stim.fine_model().clocks, alternatives, headers, counters)
 
 
@@ -1880,6 +2035,7 @@ def run_model(stim_path, stream_depth=4):
     resolve_soft_resets(ideal, estimate)
     comparison = compare_runs(ideal, estimate)
     finish_fine(ideal, estimate)
+    finish_signatures(ideal)
     return ideal, estimate, comparison
 
 

@@ -4,6 +4,7 @@ import os
 import random
 
 from gr_model import (  # noqa: F401
+    BUNCH_NS,
     CHANNELS,
     I2C_BIT_BUNCHES,
     STOP_DETECT_BUNCHES,
@@ -156,6 +157,24 @@ class StimWriter:
         span = i2c_read_span(nbytes)
         self.add(bunch, f"rd {address:02x} {nbytes} {span}")
         return bunch + span
+
+    def upset(self, bunch, target, bit, copies=1, offset=BUNCH_NS / 2):
+        self.add(bunch, f"upset {target} {bit} {copies} {number(offset)}")
+
+    def pedflip(self, bunch, index, bit, offset=BUNCH_NS / 2):
+        self.add(bunch, f"pedflip {index} {bit} {number(offset)}")
+
+    def tpflip(self, bunch, index, bit):
+        self.add(bunch, f"tpflip {index} {bit}")
+
+    def walkflip(self, bunch, bit, offset=BUNCH_NS / 2):
+        self.add(bunch, f"walkflip {bit} {number(offset)}")
+
+    def msgflip(self, bunch, bit):
+        self.add(bunch, f"msgflip {bit}")
+
+    def setcount(self, bunch, register, value):
+        self.add(bunch, f"setcount {register} {value}")
 
     def end(self, bunch, drain):
         self.add(bunch, f"end {drain}")
