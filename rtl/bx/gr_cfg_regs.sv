@@ -518,10 +518,11 @@ module gr_cfg_regs
   a_pending_only_inside_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary_pending_r |-> $past(i_open));
 
+  // The shadows change only at a load, or by an upset that their vote reports
   a_shadow_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && !o_cfg_load |-> $stable(
+  ) && !o_cfg_load && !bx_disagree && !core_disagree |-> $stable(
       o_bx_cfg
   ) && $stable(
       o_core_cfg

@@ -43,9 +43,22 @@ module gr_cfg_tmr #(
 
 `ifndef SYNTHESIS
 
+  logic [WIDTH-1:0] written_r;
+  logic [WIDTH-1:0] upset[COPIES];
+  logic [WIDTH-1:0] double_upset;
+
+  // Find bits upset in two copies, which the vote cannot repair
+  always_ff @(posedge i_clk) written_r <= write_back;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_upset
+    assign upset[copy] = copy_q[copy] ^ written_r;
+  end
+
+  assign double_upset = (upset[0] & upset[1]) | (upset[0] & upset[2]) | (upset[1] & upset[2]);
+
   // A single upset in one copy never reaches the voted value
   a_vote_holds :
-  assert property (@(posedge i_clk) $past(i_rst_n) |-> o_q == $past(write_back));
+  assert property (@(posedge i_clk) $past(i_rst_n) && double_upset == '0 |-> o_q == written_r);
 
 `endif
 
