@@ -660,6 +660,12 @@ the generator's own copy of the registers (or from the table that the model
 predicts after a statistics run), and each case is failed by the generator
 when a value it intends is not the model's or is not known.
 
+The chip fetches the first byte of a read at the SCL fall that ends the
+eighth bit of the read address byte, 1,362 bunches after the START and one
+bit before the time that the read windows above take. A read that must see
+an upset or a flip therefore starts so that the chip fetches a stated delay
+after the event, and the event also lies before the model's window.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82

@@ -31,9 +31,11 @@ from gr_train_model import (  # noqa: E402
 
 CASES = {}
 
-# Bunches from the START of a read to the fetch of its first byte, and between the fetches of two bytes
+# Bunches from the START of a read to the fetch of its first byte. The model's read windows take the SCL fall
+# after the ACK of the read address byte, the chip fetches at the fall before it, one bit earlier, so an event
+# that a read must see is placed before both.
 FIRST_FETCH = 1412
-NEXT_FETCH = 9 * I2C_BIT_BUNCHES
+CHIP_FETCH = FIRST_FETCH - I2C_BIT_BUNCHES
 
 # Upsets land in the middle of their bunch, far from both edges
 MID_BUNCH_NS = 100
@@ -83,9 +85,9 @@ class SigScenario(TrainScenario):
         self.sig_reads.append((chip, start, expect or {}))
         return super().read(chip, register, nbytes, start)
 
-    def read_at_fetch(self, chip, register, fetch, nbytes=None, expect=None):
-        """A read whose first byte is fetched at this bunch."""
-        return self.read(chip, register, nbytes, fetch - FIRST_FETCH, expect)
+    def read_after(self, chip, register, event, delay, nbytes=None, expect=None):
+        """A read that starts before an event and whose first byte the chip fetches delay bunches after it."""
+        return self.read(chip, register, nbytes, event + delay - CHIP_FETCH, expect)
 
     def register_crc(self, chip):
         return signature(register_image(self.regs[chip], "train"))
@@ -226,16 +228,14 @@ def case_train_sig_double(scenario):
     scenario.enable_checks(0, checks=1)
 
     # UPLINK_GAP of chip 0: REG_CRC_ERR within three passes, and the new value read back
-    start = scenario.cursor
-    upset = start + FIRST_FETCH - REG_FAULT_FETCH
+    upset = scenario.cursor + CHIP_FETCH - REG_FAULT_FETCH
     scenario.upset(upset, 0, "UPLINK_GAP", 3, 3)
-    scenario.read(0, "CRC_STATUS", 1, at=start, expect={"CRC_STATUS": 1})
+    scenario.read_after(0, "CRC_STATUS", upset, REG_FAULT_FETCH, expect={"CRC_STATUS": 1})
 
     # LATENCY of chip 1's bunch shadows: SHADOW_ERR within three bunch clocks
-    start = scenario.cursor
-    upset = start + FIRST_FETCH - 40
+    upset = scenario.cursor + CHIP_FETCH - 40
     scenario.upset(upset, 1, "BX_SHADOW", BX_LATENCY_LSB + 2, 6)
-    scenario.read(1, "CRC_STATUS", 1, at=start, expect={"CRC_STATUS": 4})
+    scenario.read_after(1, "CRC_STATUS", upset, 40, expect={"CRC_STATUS": 4})
     scenario.read(0, "UPLINK_GAP", 1, expect={})
     scenario.read(0, "CNT_SEU_REG", 8, expect={"CNT_SEU_REG": 1, "CNT_SEU_SHADOW": 0, "CNT_SHADOW_ERR": 0,
                                                "CNT_REG_CRC_ERR": 1})
@@ -281,10 +281,10 @@ def case_train_sig_table(scenario):
     scenario.prologue()
     scenario.cursor = 40
     scenario.enable_checks(1, checks=2)
-    start = scenario.cursor
     index, bit = scenario.rng.randrange(2 * CHANNELS), scenario.rng.randrange(64)
-    scenario.pedflip(start + FIRST_FETCH - 64, 1, index, bit)
-    scenario.read(1, "CRC_STATUS", 1, at=start, expect={"CRC_STATUS": 2})
+    flip = scenario.cursor + CHIP_FETCH - 64
+    scenario.pedflip(flip, 1, index, bit)
+    scenario.read_after(1, "CRC_STATUS", flip, 64, expect={"CRC_STATUS": 2})
     scenario.read(1, "TAB_CRC", 4, expect={"TAB_CRC": scenario.table_crc(1)})
 
     # Flipped back, the compare matches again and the fault counts once
