@@ -235,7 +235,6 @@ module tb_train_top;
 
     // Requests of the upset and flip models below
     event upset_go;
-    event vote_changed;
     bit upset_busy = 1'b0;
     int upset_index;
     int upset_bit;
@@ -377,20 +376,11 @@ module tb_train_top;
       else begin
         $display("%0t bunch %0d: chip %0d %s bit %0d upset in copies %b", $realtime, bunch, chip, name, bit_index,
                  upset_copies);
-        if ($countones(upset_copies) > 1)->vote_changed;
         ->upset_go;
       end
       #2ps;
       upset_busy = 1'b0;
     endtask
-
-    // A double upset changes the voted value on purpose, so the register file's own checks of the vote are held
-    // off until the copies have been written back twice
-    always @(vote_changed) begin
-      $assertoff(0, u_dut.u_core.u_cfg.u_regs);
-      repeat (3) @(posedge clk_bx);
-      $asserton(0, u_dut.u_core.u_cfg.u_regs);
-    end
 
     task automatic flip_pedestal(int index, int bit_index, real offset);
       #(BUNCH_PERIOD / 2 + offset * 1ns);
