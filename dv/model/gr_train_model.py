@@ -144,6 +144,9 @@ DOUBLE_UPSET_SHADOW_BITS = {"BX_SHADOW": range(BX_LATENCY_LSB, BX_LATENCY_LSB + 
 I2C_TIMING = I2cTiming(bit=I2C_BIT_BUNCHES, start=I2C_START_BUNCHES, stop=I2C_STOP_BUNCHES,
                        detect=STOP_DETECT_BUNCHES)
 
+# An upset or a flip must land this far from both bunch edges, where a copy's disagreement may not be seen
+EDGE_GUARD_NS = 20.0
+
 # Bunch clocks an indirect table write may wait for the column in conversion
 INDIRECT_WAIT_BUNCHES = 120
 
@@ -333,6 +336,8 @@ class TrainStimulus:
             line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3], 16), int(args[4]))
         elif key == "rd":
             line = (key, self.chip(args[0]), int(args[1], 16), int(args[2]), int(args[3]))
+        elif key in ("upset", "pedflip", "walkflip") and not EDGE_GUARD_NS <= float(args[-1]) <= BUNCH_NS - EDGE_GUARD_NS:
+            raise ValueError(f"{key} less than {EDGE_GUARD_NS:g} ns from a bunch edge")
         elif key == "upset":
             chip, target, bit, copies = self.chip(args[0]), args[1], int(args[2]), int(args[3]) & 7
             if target not in REGISTER_TARGETS + SHADOW_TARGETS:
