@@ -294,6 +294,8 @@ module tb_tabcrc #(
               $sformatf("result offered %0d cycles after a restart, the image is %0d bytes", offer_since - last_restart,
                         IMAGE_BYTES));
         check(finalize_left == 0 || finalize_from < 0, "result inside a statistics finalization");
+        check(last_handover == 0 || offer_since - last_handover >= IMAGE_BYTES,
+              $sformatf("result offered %0d cycles after the previous one was taken", offer_since - last_handover));
         if (measure) begin
           int interval;
           interval = int'(offer_since - (last_handover > last_restart ? last_handover : last_restart));
