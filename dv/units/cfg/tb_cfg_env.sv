@@ -61,7 +61,8 @@ module tb_cfg_env
 
   // Fields checked against their history: the counters and these
   string latched_names[$] = '{
-      "AUTOMASK", "BCID", "EVENT_COUNT", "ORBIT", "FREE_COLUMNS", "AQ_LEVEL", "TRAIN_PHASE"
+      "AUTOMASK", "BCID", "EVENT_COUNT", "ORBIT", "FREE_COLUMNS", "AQ_LEVEL", "TRAIN_PHASE",
+      "CRC_STATUS", "REG_CRC", "REG_CRC_PASSES", "TAB_CRC_PASSES", "TAB_CRC"
   };
   int latched_slot[int];
   int latched_entries[$];
@@ -112,6 +113,8 @@ module tb_cfg_env
   bit rsp_valid = 1'b0;
   ind_rsp_t rsp_data = '0;
   bit rsp_not_ready = 1'b0;
+  bit tab_msg_valid = 1'b0;
+  tab_msg_t tab_msg = '0;
 
   logic sda_oe;
   bx_cfg_t bx_cfg;
@@ -123,6 +126,7 @@ module tb_cfg_env
   logic sreq_core;
   logic req_valid;
   ind_req_t req_data;
+  logic tab_epoch;
 
   // Bus: open drain with pull-ups, spikes added on the DUT side only
   logic master_scl;
@@ -192,7 +196,10 @@ module tb_cfg_env
       .o_req_data        (req_data),
       .i_rsp_valid       (rsp_valid),
       .i_rsp_data        (rsp_data),
-      .i_rsp_not_ready   (rsp_not_ready)
+      .i_rsp_not_ready   (rsp_not_ready),
+      .i_tab_msg_valid   (tab_msg_valid),
+      .i_tab_msg         (tab_msg),
+      .o_tab_epoch       (tab_epoch)
   );
 
   tb_cfg_i2c_master #(
@@ -370,6 +377,19 @@ module tb_cfg_env
     if (!TRAIN) add(8'h76, "CNT_FINE_NO_BUNCH", 16, 0, ACC_WC);
     if (!TRAIN) add(8'h78, "CNT_FINE_LOCK_LOSS", 16, 0, ACC_WC);
     add(8'h7A, "CNT_GAIN_LOW", 16, 0, ACC_WC);
+    add(8'h7C, "CNT_SEU_REG", 16, 0, ACC_WC);
+    add(8'h7E, "CNT_SEU_SHADOW", 16, 0, ACC_WC);
+    add(8'h80, "CNT_SHADOW_ERR", 16, 0, ACC_WC);
+    add(8'h82, "CNT_REG_CRC_ERR", 16, 0, ACC_WC);
+    add(8'h84, "CNT_TAB_CRC_ERR", 16, 0, ACC_WC);
+    add(8'h86, "CRC_CTRL", 2, 0, ACC_RW);
+    add(8'h87, "CRC_STATUS", 3, 0, ACC_W1C);
+    add(8'h88, "REG_CRC", 32, 0, ACC_RO);
+    add(8'h8C, "REG_CRC_REF", 32, 0, ACC_RW);
+    add(8'h90, "REG_CRC_PASSES", 8, 0, ACC_RO);
+    add(8'h91, "TAB_CRC_PASSES", 8, 0, ACC_RO);
+    add(8'h94, "TAB_CRC", 32, 0, ACC_RO);
+    add(8'h98, "TAB_CRC_REF", 32, 0, ACC_RW);
 
     foreach (entry_of[addr]) begin
       entry_of[addr]  = -1;
@@ -670,6 +690,7 @@ module tb_cfg_env
       step.push_back(64'(cnt_fine[FCNT_LOCK_LOSS]));
     end
     step.push_back(64'(cnt_gain_low));
+    sig_push_steps();
     foreach (counter_entries[index]) begin
       int slot;
       slot = latched_slot[counter_entries[index]];
@@ -685,6 +706,7 @@ module tb_cfg_env
     history[slot_aq][cycle%RING] = 64'(aq_level);
     history[slot_phase][cycle%RING] = TRAIN ? 64'(train_phase) : 64'd0;
     lock_history[cycle%RING] = fine_lock;
+    sig_record_history();
     if (cycle > watchdog_cycles) $fatal(1, "FAIL: watchdog after %0d bunch clocks", cycle);
   end
 
@@ -1255,6 +1277,8 @@ module tb_cfg_env
     endcase
   endfunction
 
+  `include "dv/units/cfg/tb_cfg_sig.sv"
+
   // ---------------------------------------------------------------------------
   // Tests
 
@@ -1587,7 +1611,9 @@ module tb_cfg_env
               $sformatf("%s copy %0d bit %0d: not corrected at the next edge", TARGET_NAME[target], upset_copy,
                         upset_bit));
       end
+      sig_check_upset_counts(TARGET_NAME[target]);
     end
+    sig_upset_more();
     $display("[%0t] upset: %0d upsets, each corrected at the next edge", $realtime, upsets);
     begin
       logic [7:0] data[$];
@@ -1980,6 +2006,7 @@ module tb_cfg_env
     if (tests == "all" || tests == "settle") test_settle();
     if (tests == "all" || tests == "fine") test_fine();
     if (tests == "all" || tests == "gain") test_gain();
+    sig_tests(tests);
 
     wait_cycles(20);
     check(!boundary_owed, "boundary still owed at the end");
@@ -1991,6 +2018,7 @@ module tb_cfg_env
     $display("  cover fine_train_zero: %0d", fine_train_zero_reads);
     $display("  cover gain_ctrl_boundary: %0d", gain_ctrl_boundaries);
     $display("  cover gain_counter_saturated: %0d", gain_saturated_reads);
+    sig_report();
     $display("tb_cfg: %0d checks, %0d loads, %0d soft-reset requests, %0d indirect requests", checks, loads,
              sreq_pulses, requests);
     $display("tb_cfg: %0d SDA changes by the target, latest %0.1f ns after SCL fell (limit %0.1f ns)",
