@@ -1530,5 +1530,6 @@
     $display("  cover sig_faults_declared: %0d", sig_declared);
     $display("  cover sig_epoch_toggles: %0d", sig_epoch_toggles);
     $display("  cover sig_old_epoch_results: %0d", sig_old_epoch_results);
-    $display("  cover sig_upsets: %0d register file, %0d shadows", sig_seu_upsets[0], sig_seu_upsets[1]);
+    $display("  cover sig_upsets_register_file: %0d", sig_seu_upsets[0]);
+    $display("  cover sig_upsets_shadows: %0d", sig_seu_upsets[1]);
   endfunction
