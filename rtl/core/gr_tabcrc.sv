@@ -44,9 +44,10 @@ module gr_tabcrc
   localparam int LEFT_W = $clog2(ENTRY_BYTES + 1);
   localparam int FETCH_W = PED_INDEX_W + 1;
 
-  typedef enum logic {
-    WALK_PASS = 1'b0,
-    WALK_HOLD = 1'b1
+  typedef enum logic [1:0] {
+    WALK_PASS  = 2'd0,
+    WALK_HOLD  = 2'd1,
+    WALK_OFFER = 2'd2
   } walk_state_e;
 
   // Pass
@@ -85,6 +86,7 @@ module gr_tabcrc
   logic pending_write_r;
   logic msg_valid_r;
   tab_msg_t msg_r;
+  logic offer_valid;
   logic load_write;
   logic load_result;
 
@@ -93,10 +95,10 @@ module gr_tabcrc
 
   // Restart a pass in progress on a covered write. A finished result still
   // describes a complete image, so a write leaves it waiting, and only a new
-  // epoch or a core soft reset drops it.
+  // epoch or a core soft reset drops it. A result already offered stays offered.
   assign covered_write = i_ped_write || i_tp_write;
   assign restart = (covered_write && walk_state_r == WALK_PASS) || (i_epoch != pass_epoch_r);
-  assign handover = load_result;
+  assign handover = (walk_state_r == WALK_OFFER) && offer_valid && i_msg_ready;
   assign start_pass = !i_rst_n || restart || handover;
 
   assign in_ped = (int'(position_r) < PED_BYTES);
@@ -122,6 +124,8 @@ module gr_tabcrc
       pass_epoch_r <= i_epoch;
       crc_r <= SIG_INIT;
       position_r <= '0;
+    end else if (load_result) begin
+      walk_state_r <= WALK_OFFER;
     end else if (fold) begin
       crc_r <= crc_next;
       position_r <= position_r + POSITION_W'(1);
@@ -222,8 +226,11 @@ module gr_tabcrc
 
   // ---------------------------------------------------------------------------
   // Messages. A pending write report goes first. A message once offered stays
-  // until the crossing takes it, so the offer is kept through a core soft reset.
+  // until the crossing takes it. A core soft reset withdraws an offered result
+  // with the walker's other state, and keeps a write report, which takes the
+  // hard reset only.
 
+  assign offer_valid = msg_valid_r && (msg_r.write || i_rst_n);
   assign load_write = !msg_valid_r && pending_write_r;
   assign load_result = !msg_valid_r && !pending_write_r && !covered_write && i_rst_n && !restart
       && (walk_state_r == WALK_HOLD);
@@ -238,10 +245,10 @@ module gr_tabcrc
       end else if (load_write) begin
         pending_write_r <= 1'b0;
       end
-      if (msg_valid_r && i_msg_ready) begin
+      if (offer_valid && i_msg_ready) begin
         msg_valid_r <= 1'b0;
-      end else if (load_write || load_result) begin
-        msg_valid_r <= 1'b1;
+      end else if (!offer_valid) begin
+        msg_valid_r <= load_write || load_result;
       end
     end
   end
@@ -258,7 +265,7 @@ module gr_tabcrc
     end
   end
 
-  assign o_msg_valid = msg_valid_r;
+  assign o_msg_valid = offer_valid;
   assign o_msg = msg_r;
 
 `ifndef SYNTHESIS
@@ -332,8 +339,18 @@ module gr_tabcrc
   // One result per pass, after every byte of the image
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_result |-> (folds == IMAGE_BYTES) ##1 (walk_state_r == WALK_PASS && position_r == '0))
+      load_result |-> (folds == IMAGE_BYTES) ##1 (walk_state_r == WALK_OFFER))
   else $error("gr_tabcrc: result after %0d bytes", folds);
+
+  a_next_pass_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (handover && !restart) |=> (walk_state_r == WALK_PASS && position_r == '0))
+  else $error("gr_tabcrc: no new pass after the result was taken");
+
+  a_offer_is_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (walk_state_r == WALK_OFFER) |-> (o_msg_valid && !o_msg.write))
+  else $error("gr_tabcrc: walker waits for a result that is not offered");
 
   a_report_first :
   assert property (@(posedge i_clk) disable iff (!i_hard_rst_n)
@@ -351,11 +368,22 @@ module gr_tabcrc
 
   // Valid and ready
   a_msg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_msg_valid && !i_msg_ready) |=> (o_msg_valid && $stable(
       o_msg
   )))
   else $error("gr_tabcrc: message changed or withdrawn before it was taken");
+
+  a_report_kept :
+  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n)
+      (o_msg_valid && o_msg.write && !i_msg_ready) |=> (o_msg_valid && $stable(
+      o_msg
+  )))
+  else $error("gr_tabcrc: write report changed or withdrawn before it was taken");
+
+  a_no_result_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_hard_rst_n) !i_rst_n |-> !(o_msg_valid && !o_msg.write))
+  else $error("gr_tabcrc: result offered during a core soft reset");
 
   a_scan_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
