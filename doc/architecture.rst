@@ -1126,19 +1126,19 @@ and 580 in the train build, against the specification's 1,200 and 620.
 A finished pass waits as a result, with the epoch it started with, until the
 message register is free. A pending write report is loaded there first. The
 message register offers its message to ``gr_xdom`` and keeps it until the
-crossing takes it, and the walker starts the next pass in the cycle it hands
-its result to that register.
+crossing takes it. The walker starts the next pass in the cycle after the
+crossing takes its result.
 
 A covered write, a change of ``i_epoch`` and ``i_rst_n`` restart a pass in
-progress. A finished result that waits for the message register describes a
-complete image, so a covered write leaves it waiting, and only a change of
-``i_epoch`` or ``i_rst_n`` drops it. An entry request in flight at a restart
-is kept until ``gr_ped`` answers it, because the scan port holds a request
-with its index until it is served, and its entry is then dropped. The
-pending write report and the message register take ``i_hard_rst_n`` only, so
-a core soft reset neither drops nor repeats a message. A result that is
-already offered when a write comes stays offered, so it reaches ``gr_cfg``
-ahead of that write's report.
+progress. A finished result describes a complete image, so a covered write
+leaves it waiting or offered, and its report follows it. A change of
+``i_epoch`` drops a result that waits and starts a new pass, and a result
+already offered then stays offered with its old epoch. ``i_rst_n`` drops the
+result in both cases and withdraws the offer. An entry request in flight at
+a restart is kept until ``gr_ped`` answers it, because the scan port holds a
+request with its index until it is served, and its entry is then dropped.
+The pending write report and an offered report take ``i_hard_rst_n`` only,
+so a core soft reset neither drops nor repeats a report.
 
 .. list-table:: Ports of ``gr_tabcrc``
    :header-rows: 1
@@ -1192,7 +1192,7 @@ ahead of that write's report.
      - logic, logic, ``tab_msg_t``
      - out, in, out
      - message to ``gr_xdom``, taken in a cycle with both high, stable
-       until then
+       until then; a result is withdrawn while ``i_rst_n`` is low
    * - ``i_epoch``
      - logic
      - in
@@ -1272,8 +1272,8 @@ Storage
      - 226 flops
    * - ``gr_tabcrc``: pass position, entry and word indices, request and
        control bits
-     - 44 flops
-     - 36 flops
+     - 45 flops
+     - 37 flops
    * - Scan answer and write strobes of ``gr_ped`` and ``gr_tp``
      - 19 flops
      - 2 flops
