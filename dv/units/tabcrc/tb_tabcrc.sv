@@ -267,17 +267,34 @@ module tb_tabcrc #(
   bit scan_req_before = 1'b0;
   bit scan_valid_before = 1'b0;
   logic [PED_INDEX_W-1:0] scan_index_before;
-  bit restart_before = 1'b0;
+  bit drop_before = 1'b0;
+  logic [31:0] offer_crc;
+  longint offer_restart = 0;
+  bit offer_report_owed = 1'b0;
+  bit offer_epoch = 1'b0;
+  longint pass_floor = 0;
+  longint restart_while_offered = -1;
+  int old_epoch_taken = 0;
   bit rst_before = 1'b0;
   int restarts = 0;
   int dropped = 0;
 
   always @(posedge clk) begin
     bit restart;
+    bit drop;
     if (!hard_rst_n) report_owed = 1'b0;
+    drop = epoch_delay[EPOCH_LATENCY-1] != epoch_effective || !rst_n;
 
-    // Messages: reports ahead of results, results of the image and epoch of now
-    if (rst_n && msg_valid && (!msg_valid_before || msg != msg_before)) offer_since = cycle;
+    // Messages: no result offered while a report is pending, each result of
+    // the image it was offered with, in the epoch of now. An offered result
+    // stays until taken through later writes, and their report follows it.
+    if (rst_n && msg_valid && (!msg_valid_before || msg != msg_before)) begin
+      offer_since = cycle;
+      offer_crc = model_crc;
+      offer_restart = last_restart;
+      offer_report_owed = report_owed;
+      offer_epoch = epoch_effective;
+    end
     // The crossing stays out of a core soft reset, so a report may pass during one
     if (hard_rst_n && msg_valid && msg_ready) begin
       if (msg.write) begin
@@ -286,32 +303,36 @@ module tb_tabcrc #(
       end else begin
         results++;
         check(rst_n, "result sent during a core soft reset");
-        check(!report_owed, "result sent while a write report was pending");
-        check(msg.signature == model_crc,
-              $sformatf("result 0x%08h, zlib CRC-32 of the image 0x%08h", msg.signature, model_crc));
-        check(msg.epoch == epoch_effective, $sformatf("result with epoch %0d, level %0d", msg.epoch, epoch_effective));
-        check(offer_since - last_restart >= IMAGE_BYTES,
-              $sformatf("result offered %0d cycles after a restart, the image is %0d bytes", offer_since - last_restart,
+        check(!offer_report_owed, "result offered while a write report was pending");
+        check(msg.signature == offer_crc,
+              $sformatf("result 0x%08h, zlib CRC-32 of the image 0x%08h", msg.signature, offer_crc));
+        // A result offered before an epoch change may still be taken, with the epoch of its pass
+        check(msg.epoch == offer_epoch, $sformatf("result with epoch %0d, offered at level %0d", msg.epoch, offer_epoch));
+        if (msg.epoch != epoch_effective) old_epoch_taken++;
+        check(offer_since - offer_restart >= IMAGE_BYTES,
+              $sformatf("result offered %0d cycles after a restart, the image is %0d bytes", offer_since - offer_restart,
                         IMAGE_BYTES));
         check(finalize_left == 0 || finalize_from < 0, "result inside a statistics finalization");
-        check(last_handover == 0 || offer_since - last_handover >= IMAGE_BYTES,
+        check(last_handover == 0 || offer_since - pass_floor >= IMAGE_BYTES,
               $sformatf("result offered %0d cycles after the previous one was taken", offer_since - last_handover));
         if (measure) begin
           int interval;
-          interval = int'(offer_since - (last_handover > last_restart ? last_handover : last_restart));
+          interval = int'(offer_since - (last_handover > offer_restart ? last_handover : offer_restart));
           if (interval > interval_max) interval_max = interval;
           if (interval < interval_min) interval_min = interval;
           check(interval <= PASS_LIMIT, $sformatf("idle pass of %0d core cycles, limit %0d", interval, PASS_LIMIT));
         end
         last_handover = cycle;
+        pass_floor = restart_while_offered >= 0 ? restart_while_offered : cycle;
+        restart_while_offered = -1;
       end
     end
 
-    // A held message stays until taken, unless a restart drops it
-    if (rst_n && msg_valid_before && !msg_ready_before && !restart_before) begin
+    // A held message stays until taken, unless an epoch change or a core soft reset drops it
+    if (rst_n && msg_valid_before && !msg_ready_before && !drop && !drop_before) begin
       check(msg_valid && msg == msg_before, "message changed or withdrawn before it was taken");
     end
-    if (rst_n && msg_valid_before && !msg_ready_before && restart_before && !(msg_valid && msg == msg_before)) dropped++;
+    if (msg_valid_before && !msg_ready_before && (drop || drop_before) && !(msg_valid && msg == msg_before)) dropped++;
 
     // Scan request held with its index until served, inside the table
     if (rst_n && scan_req_before && !scan_valid_before) begin
@@ -338,8 +359,10 @@ module tb_tabcrc #(
         end
       end
     end
-    if (epoch_delay[EPOCH_LATENCY-1] != epoch_effective) restart = 1'b1;
-    if (!rst_n) restart = 1'b1;
+    if (drop) restart = 1'b1;
+
+    // A restart while a result is offered may start the next pass before the hand-over
+    if (drop && msg_valid && !msg.write && restart_while_offered < 0) restart_while_offered = cycle;
     if (restart) begin
       last_restart = cycle;
       restarts++;
@@ -355,7 +378,7 @@ module tb_tabcrc #(
     scan_req_before = scan_req;
     scan_valid_before = scan_valid;
     scan_index_before = scan_index;
-    restart_before = restart;
+    drop_before = drop;
     rst_before = rst_n;
   end
 
@@ -564,7 +587,7 @@ module tb_tabcrc #(
     end
     wait_results(2);
 
-    $display("[%0d] writes: three writes while the crossing holds off, sent as one report", cycle);
+    $display("[%0d] writes: three writes while the crossing holds off an offered result", cycle);
     begin
       int reports_before;
       int results_before;
@@ -578,8 +601,8 @@ module tb_tabcrc #(
       reports_before = reports;
       results_before = results;
       ready_blocked = 1'b0;
-      while (results == results_before) @(posedge clk);
-      check(reports - reports_before == 1, $sformatf("%0d write reports for writes that waited together",
+      while (results < results_before + 2) @(posedge clk);
+      check(reports - reports_before == 1, $sformatf("%0d write reports between the offered result and the next",
                                                      reports - reports_before));
     end
     ready_always = 1'b1;
@@ -621,7 +644,33 @@ module tb_tabcrc #(
       $display("[%0d] soft_reset: core soft reset%s", cycle, report_owed ? " with a write report pending" : "");
       soft_reset($urandom_range(1, 12));
     end
+    $display("[%0d] soft_reset: an offered result withdrawn by a core soft reset", cycle);
+    begin
+      int dropped_before;
+      dropped_before = dropped;
+      hold_offered_result();
+      soft_reset($urandom_range(1, 12));
+      wait_cycles(2);
+      check(dropped == dropped_before + 1, "offered result not withdrawn by a core soft reset");
+      ready_blocked = 1'b0;
+    end
+
+    // The old epoch result may be withdrawn or taken; the checks above accept either
+    $display("[%0d] soft_reset: an epoch change while a result is offered", cycle);
+    hold_offered_result();
+    @(posedge clk);
+    epoch <= !epoch;
+    wait_cycles(EPOCH_LATENCY + 4);
+    ready_blocked = 1'b0;
     wait_results(3);
+  endtask
+
+  // Hold off the crossing until a result is offered
+  task automatic hold_offered_result();
+    ready_blocked = 1'b1;
+    wait_cycles(2);
+    while (!(msg_valid && !msg.write)) @(posedge clk);
+    wait_cycles(3);
   endtask
 
   // Stream, indirect accesses and a statistics run while the scan runs
@@ -723,6 +772,7 @@ module tb_tabcrc #(
     $display("  cover tabcrc_reports: %0d", reports);
     $display("  cover tabcrc_restarts: %0d", restarts);
     $display("  cover tabcrc_dropped: %0d", dropped);
+    $display("  cover tabcrc_old_epoch_taken: %0d", old_epoch_taken);
     $display("tb_tabcrc: settings scan index past the settings in %0d cycles", tp_index_outside);
     $display("tb_tabcrc: %0d checks, %0d results, %0d write reports", checks, results, reports);
     if (errors == 0) begin
