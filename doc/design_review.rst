@@ -637,3 +637,75 @@ fixed in the plan.
        in AUTO
    * - ``wilk/gain_*``, ``ped/gain_*``
      - the conversion unit and the pedestal unit alone
+
+
+Readback signatures
+-------------------
+
+The plan for the readback signatures and upset counters was reviewed before
+its RTL by working upsets, writes, polls and resets through the walkers,
+the table crossing, the compares and the counters of both builds. Each
+finding was fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-53
+     - high
+     - An upset of the register walker's CRC state, or of a table result
+       while the crossing holds it, gives one wrong pass. Compared against
+       the reference, that pass alone declares a fault that the chip does not
+       have.
+     - A fault is declared only when two compared passes in a row give the
+       same value and it differs from the reference. A single wrong pass
+       between right ones never declares one.
+     - ``cont_top/sig_walker``, ``train_top/sig_flips``
+   * - DR-54
+     - high
+     - Two copies of one shadow bit upset in the same bunch clock change the
+       voted shadow. The register signature reads the register file, not the
+       shadows, so the setting in use is wrong and nothing shows it.
+     - Every bunch clock the voted shadows, the CONFIG snapshot and the
+       applied ``CTRL`` are compared with what the next boundary would load.
+       A difference outside a write's window sets ``SHADOW_ERR`` and counts
+       in ``CNT_SHADOW_ERR``. A double upset of a register bit is found by the
+       register signature within three passes.
+     - ``cont_top/sig_double_shadow``, ``cont_top/sig_double_reg``,
+       ``train_top/sig_double``
+   * - DR-55
+     - medium
+     - The reference is written before a settings change, or right after it
+       while a pass of the old image is still on its way. Two passes of the
+       new image then differ from the reference and a fault is declared for a
+       change that was wanted.
+     - A data byte written into an image suspends its compare. The compare
+       resumes only at the end of a transaction that writes its reference or
+       sets its enable, forgets the previous pass and compares only passes
+       that start after that end. The table compare carries the restart as an
+       epoch in every result.
+     - ``cont_top/sig_settings``, ``cont_top/sig_stats``,
+       ``train_top/sig_writes``, ``train_top/sig_stats``
+   * - DR-56
+     - high
+     - In the train build a reader polls ``REG_CRC_PASSES`` over the slow
+       bus. If every transaction discarded the pass in progress, a poll would
+       discard every pass and the count would never advance.
+     - Only the ACK of a data byte written to an address of the register
+       image discards the pass. Reads, register address bytes and data bytes
+       to other addresses discard nothing.
+     - ``train_top/sig_poll``, ``cont_top/sig_settings``
+   * - DR-57
+     - medium
+     - An upset just before a bunch edge makes the copies disagree for less
+       than the settling time of the compare. Counting the disagreement
+       straight into the counter could leave it half updated.
+     - The disagreement of each group is ORed into one flop, passed through a
+       second flop and then counted, so an upset adds one or nothing and never
+       a partial value.
+     - ``cont_top/sig_two_upsets``, ``cfg/cont_upset``, ``cfg/train_upset``

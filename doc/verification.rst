@@ -3005,3 +3005,205 @@ the read-zero bits of ``GAIN_CTRL``, the picks, mode field and
 ``CNT_GAIN_LOW`` of an AUTO frame with a masked and a suppressed channel,
 HIGH and LOW adding no count, the mode of an event accepted before a change,
 the statistics samples of each mode, and the aborts by a mode change.
+
+Readback signatures at the top
+------------------------------
+
+The signature runs drive ``gr_cont_top`` with upsets of the triplicated
+registers, flips of the tables and of the signature state, and the accesses
+of "Readback signatures and upset counters" in ``doc/interface.rst``. Every
+frame is compared with the model as in every other run, so a single upset
+must leave every output unchanged. Each run ends by reading the 32 bytes
+from ``CNT_SEU_REG`` to ``TAB_CRC_REF`` in one read. Generate the cases and
+run them with:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_sig_cases.py --out dv/tests/cases --model-out build/model
+   make test-unit UNIT=cont_top RUNS=sig_upsets,sig_double_reg
+
+Signature model
+~~~~~~~~~~~~~~~
+
+``dv/model/gr_sig_model.py`` holds the register rows, the register and table
+images, the compare, the shadow check and a timeline of the feature that is
+stepped per bunch clock. The continuous model and the train model both use
+it. ``gr_model.py`` feeds the timeline with the I2C transactions of the
+stimulus, the phase boundaries, every table write with the table image after
+it (indirect writes of targets 0 and 3, statistics finalizations, flips), the
+core soft resets, the upsets, and the flips and deposits of the stimulus.
+
+The timeline runs twice. The first run takes every time that the
+specification or the testbench leaves open at its earliest, starts the
+register walker in bunch 1 and makes each table pass 1,160 core cycles with
+a crossing of 2 bunch clocks. The second takes every time at its latest,
+starts the walker in bunch 3 and makes each pass 1,200 core cycles, plus
+144 cycles for each converted column, with a crossing of 4 bunch clocks. A
+read byte of the feature is compared only where both runs give the same
+value at its fetch, and ``summary.txt`` lists every byte left open.
+
+.. list-table:: Times the timeline takes from the stimulus (bunch clocks)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event
+     - Earliest
+     - Latest
+   * - ACK of data byte ``i`` of a write starting at ``s``
+     - ``s + 24 + 900 (i + 2) + 800``
+     - 60 later
+   * - STOP of an ``n``-byte write
+     - ``s + 24 + 900 (n + 2) + 76``
+     - 8 later
+   * - fetch of byte 0 of a read
+     - ``s + 2,724``
+     - 8 later
+   * - fetch of byte ``k`` of a read
+     - ``s + 2,776 + 900 k``
+     - 8 later
+   * - indirect table write
+     - its STOP
+     - 1,000 later
+   * - statistics finalization
+     - the accept that fills the last bucket
+     - 3,000 later
+   * - boundary deferred to a STOP
+     - the request
+     - the model's apply time
+
+A field of several bytes is taken at the fetch of its lowest byte when the
+read starts there, as the chip latches it. The pass counts are checked as
+ranges that ``sig.txt`` gives (``range <start> <address> <bytes> <low>
+<span>``), modulo the size of the field. ``REG_CRC_PASSES`` lies within the
+counts of both runs widened by 2 passes, plus 2 for each write that held the
+walker before the read, because the ACK of its first image byte is known
+only to 60 bunch clocks. ``TAB_CRC_PASSES`` lies within the counts of both
+runs widened by 2. A range of 255 or more is not checked and is noted. An
+upset less than 0.5 ns from a bunch edge may settle too late to count, so
+the early run counts it and the late run does not, and its counter is
+checked as a range of the two.
+
+The model follows the voted value after a double upset of any register,
+which it flips in its own register file. It follows a double upset of a
+shadow only for bits 47:0 of ``BX_SHADOW`` (``FE_SETTLE``, ``ADC_SETTLE``
+and ``HOLD_LIMIT``), which the continuous build never uses, and fails a case
+with any other. A double upset near a bunch edge is refused as well.
+
+The references are suspended from the ACK of their first byte to the STOP
+of their transaction, which resumes them, and ``SHADOW_ERR`` is set again in
+every bunch clock in which a difference outside its window lasts. The
+specification leaves both open, and the model follows the configuration
+unit.
+
+Stimulus lines
+~~~~~~~~~~~~~~
+
+Offsets count from the rising edge that starts the bunch, as for ``disc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Keyword
+     - Fields (``$sscanf``)
+     - Meaning
+   * - ``upset``
+     - ``%s %d %d %f``
+     - target, bit, copies (a mask of one or two of the three copies) and
+       offset. The target is a field of the register file (``CTRL`` to
+       ``IND_DATA``, ``CRC_CTRL``, ``REG_CRC_REF``, ``TAB_CRC_REF``),
+       ``TP_CTRL``, ``FINE_CTRL``, ``GAIN_CTRL``, or a shadow
+       (``BX_SHADOW``, ``CORE_SHADOW``, ``CTRL_APPLIED``, ``TP_SHADOW``). The
+       bit numbers the copy's flop.
+   * - ``pedflip``
+     - ``%d %d %f``
+     - table index, bit and offset: the bit of the entry is inverted in the
+       table RAM
+   * - ``tpflip``
+     - ``%d %d``
+     - index and bit of a trigger-primitive setting, numbered as indirect
+       target 3 reads it: the setting flop is inverted at the first falling
+       core edge after the middle of the bunch
+   * - ``walkflip``
+     - ``%d %f``
+     - bit and offset: the bit of the register walker's CRC state is
+       inverted
+   * - ``msgflip``
+     - ``%d``
+     - bit: the signature bit of the next message that the table crossing
+       takes from the middle of the bunch on is inverted while the crossing
+       holds it
+   * - ``setcount``
+     - ``%s %d``
+     - counter of this feature and value, deposited at the middle of the
+       bunch
+
+The testbench forces each flipped value for 1 ps and releases it, so a
+register copy holds it until the next bunch edge writes the voted value
+back, and the walker state, the crossing's data register and the counter
+until their next load. A message flip waits for the toggle of the
+crossing's request, which loads the data register, and flips 1 ps later,
+two bunch edges before the bunch side can copy it. The table RAM and the
+settings of ``gr_tp`` are written directly. Each flip and upset is started
+from the stimulus line, so nothing is done in bunches without one.
+
+Runs
+~~~~
+
+Each run has its own seed in ``dv/units/cont_top/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - What it covers
+   * - ``sig_upsets``
+     - both checks enabled with their references, 40 single upsets drawn at
+       random over the register fields and the shadows in traffic, each one
+       count in its group, no status and every frame as the model's
+   * - ``sig_two_upsets``
+     - two register copies in one bunch (one count), a register and a shadow
+       in one bunch (one count each), the same register in consecutive
+       bunches (two counts), and an upset 0.4 ns and one 0.2 ns before an
+       edge, each adding at most one
+   * - ``sig_double_reg``
+     - two copies of ``BC0_OFFSET`` bit 10 with the register check on:
+       ``REG_CRC_ERR`` read at 128 bunch clocks after the upset, one
+       ``CNT_REG_CRC_ERR``, the new ``REG_CRC`` and the flipped register
+   * - ``sig_double_shadow``
+     - two copies of ``HOLD_LIMIT`` bit 5 in the bunch shadows:
+       ``SHADOW_ERR`` read 6 bunch clocks after the upset, one
+       ``CNT_SHADOW_ERR``, no register fault
+   * - ``sig_walker``
+     - both checks on, six flips of the register walker's state and four of
+       results waiting in the table crossing, no fault and the right
+       signatures at the end
+   * - ``sig_ped_flip``, ``sig_tp_flip``
+     - a pedestal entry and a trigger-primitive setting flipped with the table
+       check on: ``TAB_CRC_ERR`` read 460 bunch clocks after the flip, one
+       count, the flipped value read back through the indirect window
+   * - ``sig_settings``
+     - the register check on while an 8-byte ``CH_MASK`` write holds the
+       walker, ``RATE_WINDOW`` and a RESYNC, then the reference written
+       afterwards (no fault), then a reference in two transactions whose
+       first half declares one fault, and a clear of ``CRC_STATUS``
+   * - ``sig_stats``
+     - both checks on through a statistics run of 16 channels, then the new
+       table reference taken from the model's table (no fault)
+   * - ``sig_load``
+     - both checks on under a column every 160 bunch clocks at 8 bits with 40
+       channels, pass counts read in the load and after it
+   * - ``sig_sreset``
+     - each soft reset in traffic with both checks on, the feature read as
+       soon as the bus is free after each, no fault and the signatures
+       unchanged
+   * - ``sig_reset``
+     - ``sig_sreset`` with ``i_rst_n`` pulled in traffic after the checks
+       are enabled; after ``CHIP_ID``, the first read after the reset finds
+       the counters, ``CRC_CTRL``, ``CRC_STATUS`` and the references at 0
+       (``+probe_sig``)
+   * - ``sig_saturation``
+     - every counter deposited near 65,535 and driven past it by upsets,
+       double upsets and flips that undo each other, then a write to the
+       upper byte of ``CNT_SEU_REG``, which clears it

@@ -123,6 +123,11 @@ def read_feature(scenario, bunch=None):
     return start
 
 
+def read_register_signature(scenario):
+    """REG_CRC, REG_CRC_REF and both pass counts in one read."""
+    scenario.cursor = scenario.writer.read(scenario.cursor, "REG_CRC", 10) + 100
+
+
 def read_passes(scenario, bunch=None):
     """REG_CRC_PASSES and TAB_CRC_PASSES in one read."""
     start = max(scenario.cursor, bunch or 0)
@@ -146,14 +151,15 @@ def finish(scenario):
     scenario.writer.end(scenario.cursor, 20000)
 
 
-def traffic(scenario, start, count, latency=4, spacing=600):
-    bunch = spaced_events(scenario, start, count, latency, spacing)
+def traffic(scenario, start, count, spacing=600):
+    bunch = spaced_events(scenario, start, count, scenario.latency, spacing)
     scenario.accept(bunch, columns=0)
     return bunch + 100
 
 
 def start_run(scenario, latency=4, settings=()):
     scenario.resolution = 10
+    scenario.latency = latency
     return scenario.prologue([("LATENCY", latency), ("RESOLUTION", 10), *settings])
 
 
@@ -211,8 +217,14 @@ def case_sig_two_upsets(scenario):
     writer.upset(first + 201, "TRIG_CTRL", 1, 0b010)
     traffic(scenario, first - 100, 4)
     scenario.cursor = max(scenario.cursor, first + 3000)
+    read_feature(scenario)
+
+    # An upset just before an edge may settle too late to be seen, so it adds at most one
+    writer.upset(scenario.cursor + 100, "DEPTH", 2, 0b001, offset=24.6)
+    writer.upset(scenario.cursor + 200, "BX_SHADOW", 90, 0b010, offset=24.8)
+    scenario.cursor += 300
     finish(scenario)
-    return {"frames": 5, "final": {"CNT_SEU_REG": 4, "CNT_SEU_SHADOW": 1, "CRC_STATUS": 0}}
+    return {"frames": 5, "final": {"CRC_STATUS": 0}, "counter_ranges": 2}
 
 
 @case(seed=102)
@@ -322,9 +334,9 @@ def case_sig_settings(scenario):
     traffic(scenario, scenario.cursor, 3)
 
     # Reference written once the settings are done, as the procedure asks
-    read_feature(scenario)
+    read_register_signature(scenario)
     write_reference(scenario, "REG_CRC_REF", register_signature(writer))
-    read_feature(scenario)
+    read_register_signature(scenario)
 
     # A reference in two transactions: the first half stays wrong for many passes and declares a fault,
     # which the second half ends; the status is then cleared
@@ -344,8 +356,7 @@ def case_sig_stats(scenario):
     k = 4
     scenario.resolution = resolution
     scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
-    enable_checks(scenario, table_signature(), table_signature(), checks=TAB_CHECK)
-    enable_checks(scenario, register_signature(scenario.writer), checks=REG_CHECK | TAB_CHECK)
+    enable_checks(scenario, register_signature(scenario.writer), table_signature())
     means = numpy.array([200.0 + 9 * channel for channel in range(CHANNELS)])
     sigmas = numpy.array([1.0 + (channel % 5) for channel in range(CHANNELS)])
 
@@ -355,7 +366,6 @@ def case_sig_stats(scenario):
     wait_quiet(scenario, bunch, resolution, (1 << k) + 1)
     scenario.cursor += 3000
     scenario.indirect_read(TARGET_STATS, 0)
-    read_feature(scenario)
 
     # The new reference is the table that the model holds once the run has ended
     scenario.writer.end(scenario.cursor, 20000)
@@ -410,7 +420,7 @@ def case_sig_sreset(scenario):
         bunch = traffic(scenario, scenario.cursor, 3)
     scenario.cursor = max(scenario.cursor, bunch + 3 * column_bunches(10) + 500)
     finish(scenario)
-    return {"frames": 12, "final": {"CRC_STATUS": 0, "CNT_TAB_CRC_ERR": 0, "CNT_REG_CRC_ERR": 0},
+    return {"frames": 12, "columns": 9, "final": {"CRC_STATUS": 0, "CNT_TAB_CRC_ERR": 0, "CNT_REG_CRC_ERR": 0},
             "reg_crc": register_signature(writer), "tab_crc": table_signature()}
 
 
@@ -472,7 +482,7 @@ def sig_check(name, expect, ideal, estimate, comparison):
             value, mask = feature_field(ideal, last, register)
             if mask != 0xFFFFFFFF or value != expect[key]:
                 errors.append(f"{register} at the last read {value:08x} (mask {mask:08x}), expected {expect[key]:08x}")
-        for register in ("CNT_SEU_REG", "CRC_STATUS", "REG_CRC", "TAB_CRC"):
+        for register in ("CRC_STATUS", "REG_CRC", "TAB_CRC"):
             if feature_field(ideal, last, register)[1] == 0:
                 errors.append(f"{register} is not known at the last read")
     status = [feature_field(ideal, start, "CRC_STATUS") for start, address, count, *_rest in ideal.read_results
@@ -481,6 +491,9 @@ def sig_check(name, expect, ideal, estimate, comparison):
         errors.append(f"CRC_STATUS reads {status}, expected {expect['status_reads']}")
     if not ideal.sig_ranges:
         errors.append("no pass count is checked")
+    counter_ranges = sum(1 for *_rest, nbytes, _low, _span in ideal.sig_ranges if nbytes == 2)
+    if counter_ranges != expect.get("counter_ranges", 0):
+        errors.append(f"{counter_ranges} counters read as ranges, expected {expect.get('counter_ranges', 0)}")
     return errors
 
 

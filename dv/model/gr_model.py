@@ -175,6 +175,7 @@ PED_RESET = (7 << 61) | (12 << 48)
 # Upsets: copy masks of one or two copies, flips with their index and bit limits, and the shadow bits whose
 # double upset the continuous build never uses (FE_SETTLE, ADC_SETTLE and HOLD_LIMIT of the bunch shadows)
 UPSET_COPIES = (1, 2, 4, 3, 5, 6)
+UPSET_SETTLE_NS = 0.5
 FLIP_LIMITS = {"pedflip": (2 * CHANNELS, 64), "tpflip": (TP_SETTINGS, 14), "walkflip": (1, 32), "msgflip": (1, 32)}
 SHADOW_TARGETS = ["BX_SHADOW", "CORE_SHADOW", "CTRL_APPLIED", "TP_SHADOW"]
 UNUSED_SHADOW_BITS = {"BX_SHADOW": range(48)}
@@ -1169,7 +1170,7 @@ class Model:
 
     def upsets_at(self, bunch):
         """Upsets and flips of the stimulus in this bunch; a double upset of a register changes its value."""
-        for _bunch, target, bit, copies, _offset in self.stim.upsets_by_bunch.get(bunch, []):
+        for _bunch, target, bit, copies, offset in self.stim.upsets_by_bunch.get(bunch, []):
             double = bin(copies).count("1") == 2
             effect = None
             if target in SHADOW_TARGETS:
@@ -1188,13 +1189,18 @@ class Model:
                     self.regs[address + bit // 8] ^= 1 << bit % 8
             else:
                 raise StimulusError(f"bunch {bunch}: {target} is not a triplicated register")
-            self.sig_upsets.append((bunch, group, effect))
+            maybe = not UPSET_SETTLE_NS <= offset <= BUNCH_NS - UPSET_SETTLE_NS
+            if maybe and effect is not None:
+                raise StimulusError(f"bunch {bunch}: a double upset near a bunch edge is not modelled")
+            self.sig_upsets.append((bunch, group, effect, maybe))
         for _bunch, key, index, bit in self.stim.flips_by_bunch.get(bunch, []):
             if key == "pedflip":
                 self.ped[index] ^= 1 << bit
             elif key == "tpflip":
                 if index < CHANNELS and bit > 10:
                     raise StimulusError(f"bunch {bunch}: trigger-primitive channel setting has no bit {bit}")
+                if self.shadow["TP_CTRL"] & 1:
+                    raise StimulusError(f"bunch {bunch}: a flipped setting with the link enabled is not modelled")
                 self.tp.settings.write(index, self.tp.settings.read(index) ^ 1 << bit)
             if key in ("pedflip", "tpflip"):
                 self.sig_table.append((bunch, bunch, self.table_bytes(), False))
@@ -1862,8 +1868,9 @@ def finish_signatures(ideal):
         sig_value, sig_mask = reads.get(reads_by_start[start], (0, 0))
         patched.append((start, address, nbytes, value | sig_value, mask | sig_mask))
     ideal.read_results = patched
-    ideal.sig_ranges = [(timeline.reads[read][0], timeline.reads[read][1] + index, low, span)
-                        for read, index, low, span in ranges]
+    ideal.sig_ranges = [(timeline.reads[read][0], timeline.reads[read][1] + index, nbytes, low, span)
+                        for nbytes, listed in ((1, ranges), (2, timeline.counter_ranges))
+                        for read, index, low, span in listed]
     ideal.notes.extend(f"signatures: {note}" for note in timeline.notes)
     for name, value in final.items():
         if name in ideal.counters:
@@ -1873,9 +1880,10 @@ def finish_signatures(ideal):
 
 def write_signatures(directory, ideal):
     with open(os.path.join(directory, "sig.txt"), "w") as handle:
-        handle.write("# start address low span: a pass count read at start lies in low .. low + span, modulo 256\n")
-        for start, address, low, span in ideal.sig_ranges:
-            handle.write(f"passes {start} {address:02x} {low} {span}\n")
+        handle.write("# start address bytes low span: the field that a read at start returns from address lies in\n")
+        handle.write("# low .. low + span, modulo its size\n")
+        for start, address, nbytes, low, span in ideal.sig_ranges:
+            handle.write(f"range {start} {address:02x} {nbytes} {low} {span}\n")
 
 
 def masked_words(words):

@@ -244,10 +244,12 @@ class I2cTiming:
         return stop, stop + self.detect
 
     def fetch(self, begin, index):
-        first = begin + self.start + 9 * self.bit * 3 + self.bit
+        """Byte 0 at the fall of SCL after the read address byte, byte k at the rise of the ACK of byte k - 1."""
+        address = begin + self.start + 9 * self.bit * 2 + self.bit
+        fetch = address + 8 * self.bit
         if index:
-            first += 9 * self.bit * (index - 1) + 8 * self.bit + int(0.52 * self.bit)
-        return first, first + self.detect
+            fetch = address + 9 * self.bit * index + 8 * self.bit + int(0.52 * self.bit)
+        return fetch, fetch + self.detect
 
 
 def field_fetches(address, nbytes):
@@ -292,6 +294,7 @@ class SigTimeline:
         self.fill = (1, 20)
         self.end = 0
         self.notes = []
+        self.counter_ranges = []
 
     # Inputs
 
@@ -310,9 +313,13 @@ class SigTimeline:
     def core_reset(self, early, late):
         self.core_resets.append((early, late))
 
-    def upset(self, bunch, group, effect=None):
-        """An upset counted in group "reg" or "shadow"; effect is ("register", address, mask) or ("shadow", key)."""
-        self.upsets.append((bunch, group, effect))
+    def upset(self, bunch, group, effect=None, maybe=False):
+        """An upset counted in group "reg" or "shadow"; effect is ("register", address, mask) or ("shadow", key).
+
+        An upset too close to an edge for the compare to settle may give no count (maybe), so only the early run
+        counts it.
+        """
+        self.upsets.append((bunch, group, effect, maybe))
 
     def walker_flip(self, bunch, bit):
         self.walker_flips.append((bunch, bit))
@@ -343,8 +350,9 @@ class SigTimeline:
             add(self.timing.stop(start, nbytes)[pick], 5, "stop", start)
         for bunch, name, value in self.deposits:
             add(bunch, 1, "deposit", name, value)
-        for bunch, group, effect in self.upsets:
-            add(bunch, 2, "upset", group, effect)
+        for bunch, group, effect, maybe in self.upsets:
+            if not (late and maybe):
+                add(bunch, 2, "upset", group, effect)
         for early_late in self.boundaries:
             add(early_late[pick], 3, "boundary")
         for early, late, image, report in self.table_changes:
@@ -634,8 +642,9 @@ class SigTimeline:
         """Bytes of every read in the feature's range, their known mask, and a range for each pass count.
 
         Returns (reads, ranges, final): reads maps a read's position to (value, mask) over its bytes, ranges
-        lists (read position, byte index, low, span) with low taken modulo 256, final holds the counters and
-        status after the run.
+        lists (read position, byte index, low, span) of the pass counts, each checked within low .. low + span
+        modulo 256, and final holds the counters and status after the run. A counter that an upset near an edge
+        leaves open goes into counter_ranges in the same form, modulo 65,536.
         """
         if not any(sig_address((address + index) & 0xFF) for _start, address, nbytes in self.reads
                    for index in range(nbytes)):
@@ -660,6 +669,10 @@ class SigTimeline:
                         self.notes.append(f"bunch {start}: {name} range {low} to {high} too wide to check")
                     continue
                 a, b = first[name], second[name]
+                if name in SIG_COUNTERS and a is not None and b is not None and a != b:
+                    if offset == 0 and index + 1 < nbytes:
+                        self.counter_ranges.append((position, index, min(a, b), abs(a - b)))
+                    continue
                 if a is None or b is None or a != b:
                     self.notes.append(f"bunch {start}: {name} not settled at its read ({a} or {b}), not compared")
                     continue
