@@ -10,8 +10,11 @@
   localparam logic [31:0] SIG_CRC_POLY = 32'hEDB8_8320;
   localparam logic [31:0] SIG_CRC_INIT = 32'hFFFF_FFFF;
 
-  // Bunch clocks from a bus edge at the master to the target acting on it
+  // Bunch clocks from an SCL fall at the master to the target's fetch, and
+  // from a STOP to the edge that ends the transaction (where o_tab_epoch
+  // toggles after a reference write)
   localparam int SIG_EDGE_DELAY = TRAIN ? 4 : 5;
+  localparam int SIG_STOP_DELAY = TRAIN ? 6 : 8;
 
   // zlib.crc32 of the reset image of each build
   localparam logic [31:0] SIG_RESET_CRC = TRAIN ? 32'hAAF2_DD98 : 32'h6930_BF8E;
@@ -21,14 +24,6 @@
       8'h0D, 8'h0E, 8'h0F, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h15, 8'h16,
       8'h17, 8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h25, 8'h26, 8'h27, 8'h28,
       8'h29, 8'h2A, 8'h2B, 8'h2C, 8'h2D, 8'h2E, 8'h2F, 8'h3C, 8'h3E, 8'h3F
-  };
-
-  // Bits of each image byte as the image table gives them
-  localparam logic [7:0] SIG_IMAGE_MASK[SIG_IMAGE_BYTES] = '{
-      8'h07, 8'hFF, 8'h03, 8'h3F, 8'h07, 8'hFF, 8'h0F, 8'hFF, 8'hFF, 8'hFF,
-      8'hFF, 8'h1F, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF,
-      8'hFF, 8'h0F, 8'hFF, 8'hFF, 8'h0F, 8'hFF, 8'h01, 8'hFF, 8'h01, 8'hFF,
-      8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'h01, 8'h3F, 8'h01, 8'hF3, 8'hFF
   };
 
   localparam int SIG_COUNTER_SEU_REG = 0;
@@ -64,16 +59,9 @@
         (addr >= 8'h20 && addr <= 8'h2F) || addr == 8'h3C || addr == 8'h3E || addr == 8'h3F;
   endfunction
 
-  // Image byte as the register model holds it, with the train build's
-  // absent registers and channels read as 0
+  // Image byte: what a read of its address returns
   function automatic logic [7:0] sig_image_byte(int index);
-    logic [7:0] addr;
-    logic [7:0] value;
-    addr  = SIG_IMAGE_ADDR[index];
-    value = rw_model[addr] & SIG_IMAGE_MASK[index];
-    if (TRAIN && (addr == GR_REG_FINE_CTRL || addr == 8'h2E || addr == 8'h2F)) value = 8'h00;
-    if (TRAIN && addr >= 8'h14 && addr <= 8'h17) value &= (addr == 8'h14) ? 8'h0F : 8'h00;
-    return value;
+    return plain_byte(SIG_IMAGE_ADDR[index]);
   endfunction
 
   function automatic logic [31:0] sig_image_crc();
@@ -132,7 +120,7 @@
   always @(posedge sda_bus) begin
     if (master_scl === 1'b1 && sig_bus != SIG_BUS_IDLE) begin
       sig_bus = SIG_BUS_IDLE;
-      sig_events.push_back('{due: cycle_at($realtime) + SIG_EDGE_DELAY, kind: SIG_EV_STOP, addr: '0, data: '0});
+      sig_events.push_back('{due: cycle_at($realtime) + SIG_STOP_DELAY, kind: SIG_EV_STOP, addr: '0, data: '0});
     end
   end
 
@@ -320,8 +308,8 @@
         string image;
         image = "";
         for (int index = 0; index < SIG_IMAGE_BYTES; index++) image = {image, $sformatf("%02h", sig_image_byte(index))};
-        $display("[%0d] model: STOP, walker %sheld, image %s crc %08h automask %016h", cycle,
-                 sig_walk_held ? "" : "not ", image, sig_image_crc(), automask);
+        $display("[%0d] model: STOP, walker %sheld, %0d passes, image %s crc %08h", cycle, sig_walk_held ? "" : "not ",
+                 sig_reg_passes, image, sig_image_crc());
       end
       sig_stop_cycle = cycle;
       sig_walk_held = 1'b0;
@@ -569,10 +557,6 @@
     end
   endtask
 
-  task automatic sig_write(logic [7:0] register, logic [7:0] data[$]);
-    reg_write(register, data);
-  endtask
-
   task automatic sig_write32(logic [7:0] register, logic [31:0] value);
     reg_write(register, '{value[7:0], value[15:8], value[23:16], value[31:24]});
   endtask
@@ -769,12 +753,6 @@
                                                      sig_image_crc(), SIG_RESET_CRC));
   endtask
 
-  // Random byte for an image address. Bits 7:1 of TP_CTRL are left clear,
-  // because the all-ones round alone checks that they stay out of the image.
-  function automatic logic [7:0] sig_random_value(logic [7:0] addr);
-    return addr == 8'h2E ? 8'($urandom_range(0, 1)) : random_byte();
-  endfunction
-
   // Every image register written at random, with every bit set and cleared
   task automatic sig_write_image(int fill);
     logic [7:0] data[$];
@@ -782,7 +760,7 @@
     foreach (ranges[part]) begin
       data = {};
       for (int addr = ranges[part][0]; addr <= ranges[part][1]; addr++) begin
-        data.push_back(fill == 0 ? 8'h00 : fill == 1 ? 8'hFF : sig_random_value(8'(addr)));
+        data.push_back(fill == 0 ? 8'h00 : fill == 1 ? 8'hFF : random_byte());
       end
       reg_write(ranges[part][0], data);
     end
@@ -802,7 +780,7 @@
     for (int round = 0; round < 6; round++) begin
       int index;
       index = $urandom_range(1, SIG_IMAGE_BYTES - 1);
-      reg_write(SIG_IMAGE_ADDR[index], '{sig_random_value(SIG_IMAGE_ADDR[index])});
+      reg_write(SIG_IMAGE_ADDR[index], '{random_byte()});
       sig_expect_reg_crc($sformatf("byte %0d", index));
     end
   endtask
@@ -888,7 +866,7 @@
       logic [7:0] value;
       logic [7:0] addr;
       addr = SIG_IMAGE_ADDR[$urandom_range(1, SIG_IMAGE_BYTES - 1)];
-      value = sig_random_value(addr);
+      value = random_byte();
       $display("[%0t] sig_discard: write 0x%02h to 0x%02h, then reads after repeated STARTs before the STOP",
                $realtime, value, addr);
       old_crc = sig_image_crc();
@@ -1363,7 +1341,7 @@
     end
   endtask
 
-  // W1C, latched reads, clears and saturation
+  // W1C, latched reads and clears
   task automatic sig_test_status();
     logic [2:0] status;
     logic [15:0] counts[SIG_COUNTERS];
