@@ -347,9 +347,11 @@ module gr_tabcrc
       (handover && !restart) |=> (walk_state_r == WALK_PASS && position_r == '0))
   else $error("gr_tabcrc: no new pass after the result was taken");
 
+  // Qualify with the sampled reset as well, because disable iff sees the reset
+  // already released at the edge that ends a reset of one cycle
   a_offer_is_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (walk_state_r == WALK_OFFER) |-> (o_msg_valid && !o_msg.write))
+      (walk_state_r == WALK_OFFER && i_rst_n) |-> (o_msg_valid && !o_msg.write))
   else $error("gr_tabcrc: walker waits for a result that is not offered");
 
   a_report_first :
