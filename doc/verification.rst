@@ -3181,7 +3181,7 @@ Each run has its own seed in ``dv/units/cont_top/tests.txt``.
        signatures at the end
    * - ``sig_ped_flip``, ``sig_tp_flip``
      - a pedestal entry and a trigger-primitive setting flipped with the table
-       check on: ``TAB_CRC_ERR`` read 460 bunch clocks after the flip, one
+       check on: ``TAB_CRC_ERR`` read 400 bunch clocks after the flip, one
        count, the flipped value read back through the indirect window
    * - ``sig_settings``
      - the register check on while an 8-byte ``CH_MASK`` write holds the

@@ -38,7 +38,7 @@ TIMING = I2cTiming()
 
 # Bunch clocks from an upset or a table change to its declared fault, with the fetch of a read's first byte
 REG_FAULT_BUNCHES = 128
-TABLE_FAULT_BUNCHES = 460
+TABLE_FAULT_BUNCHES = 400
 SHADOW_FAULT_BUNCHES = 6
 FIRST_FETCH = TIMING.fetch(0, 0)[0]
 

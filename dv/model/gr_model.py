@@ -10,7 +10,7 @@ import sys
 import zlib
 
 from gr_fine_model import COUNTER_ADDRESS as FINE_COUNTERS, NO_STAMP, FineError, FineModel, write_fine
-from gr_sig_model import SIG_NAMES, SIG_REGISTERS, SigTimeline, table_image, tp_words_of
+from gr_sig_model import REG_PASS, SIG_NAMES, SIG_REGISTERS, TABLE_PASS_BUNCHES, SigTimeline, table_image, tp_words_of
 from gr_tp_model import SETTINGS_COUNT as TP_SETTINGS, TARGET_TP, TpError, TpModel, parse_tot
 
 BUNCH_NS = 25.0
@@ -1882,6 +1882,9 @@ def write_signatures(directory, ideal):
     with open(os.path.join(directory, "sig.txt"), "w") as handle:
         handle.write("# start address bytes low span: the field that a read at start returns from address lies in\n")
         handle.write("# low .. low + span, modulo its size\n")
+        handle.write("# passes: bunch clocks of a register pass and of a table pass with the port idle, shortest and\n")
+        handle.write("# longest, for the passes of a span the stimulus does not describe\n")
+        handle.write(f"passes {REG_PASS} {TABLE_PASS_BUNCHES[0]} {TABLE_PASS_BUNCHES[1]}\n")
         for start, address, nbytes, low, span in ideal.sig_ranges:
             handle.write(f"range {start} {address:02x} {nbytes} {low} {span}\n")
 

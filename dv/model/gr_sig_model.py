@@ -100,6 +100,10 @@ CORE_PER_BUNCH = {"cont": 9.6, "train": 76.8}
 DRAIN_CYCLES = 2
 CROSSING_BUNCHES = (2, 4)
 
+# Bunch clocks of a continuous table pass with the port idle, handover included, shortest and longest
+TABLE_PASS_BUNCHES = (int(TABLE_PASS_CYCLES["cont"][0] / CORE_PER_BUNCH["cont"]) + CROSSING_BUNCHES[0],
+                      int(TABLE_PASS_CYCLES["cont"][1] / CORE_PER_BUNCH["cont"]) + 1 + CROSSING_BUNCHES[1])
+
 
 def sig_address(address):
     return SIG_FIRST <= address <= SIG_LAST

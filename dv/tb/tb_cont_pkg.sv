@@ -275,6 +275,99 @@ package tb_cont_pkg;
     foreach (fine_counter_checked[index]) fine_counter_checked[index] = 1'b0;
   endfunction
 
+  // Ranges of sig.txt: the field of sig_bytes bytes that a read starting at sig_start returns from sig_address
+  int sig_start[$];
+  int sig_address[$];
+  int sig_bytes[$];
+  int sig_low[$];
+  int sig_span[$];
+  bit sig_checked[$];
+
+  // Bunch clocks of a register pass and of a table pass, shortest and longest
+  int sig_register_pass = 0;
+  int sig_table_short = 0;
+  int sig_table_long = 0;
+
+  // Read sig.txt of one case; every line must parse
+  function automatic int sig_load(string directory);
+    int file = $fopen({directory, "/sig.txt"}, "r");
+    string line;
+    string key;
+    int start;
+    int address;
+    int count;
+    int low;
+    int span;
+    int number = 0;
+    if (file == 0) return -1;
+    while ($fgets(line, file) != 0) begin
+      number++;
+      if ($sscanf(line, "%s", key) != 1 || key[0] == "#") continue;
+      if (key == "passes") begin
+        if ($sscanf(line, "%s %d %d %d", key, sig_register_pass, sig_table_short, sig_table_long) != 4
+            || sig_register_pass < 1 || sig_table_short < 1 || sig_table_long < sig_table_short)
+          return -number - 1;
+        continue;
+      end
+      if (key != "range" || $sscanf(line, "%s %d %h %d %d %d", key, start, address, count, low, span) != 6
+          || count < 1 || count > 2)
+        return -number - 1;
+      sig_start.push_back(start);
+      sig_address.push_back(address);
+      sig_bytes.push_back(count);
+      sig_low.push_back(low);
+      sig_span.push_back(span);
+      sig_checked.push_back(1'b0);
+    end
+    $fclose(file);
+    return sig_start.size();
+  endfunction
+
+  // Forget the checked ranges after the stimulus is replayed, and widen the pass counts by the passes made in
+  // the bunches from the release of i_rst_n to the replayed bunch 0, which the stimulus does not describe
+  function automatic int sig_restart(int bunches);
+    int failures = 0;
+    foreach (sig_checked[index]) begin
+      sig_checked[index] = 1'b0;
+      if (sig_bytes[index] != 1 || sig_register_pass == 0) continue;
+      if (sig_address[index] == 8'h90) begin
+        sig_low[index] = (sig_low[index] + bunches / sig_register_pass - 1) % 256;
+        sig_span[index] += 2;
+      end else begin
+        sig_low[index] = (sig_low[index] + bunches / sig_table_long - 1) % 256;
+        sig_span[index] += bunches / sig_table_short - bunches / sig_table_long + 2;
+      end
+      if (sig_span[index] > 254) begin
+        failures++;
+        $display("ERROR: pass count at %02x read at bunch %0d widened past 255 by %0d bunches", sig_address[index],
+                 sig_start[index], bunches);
+      end
+    end
+    return failures;
+  endfunction
+
+  // Check the fields of sig.txt that a completed read covers; returns the number of errors
+  function automatic int sig_check_read(int start, logic [7:0] address, int count, logic [511:0] value);
+    int failures = 0;
+    foreach (sig_start[index]) begin
+      int offset = sig_address[index] - int'(address);
+      int modulus = 1 << (8 * sig_bytes[index]);
+      int seen;
+      if (sig_start[index] != start || offset < 0 || offset + sig_bytes[index] > count) continue;
+      seen = sig_bytes[index] == 1 ? int'(value[8*offset+:8]) : int'(value[8*offset+:16]);
+      sig_checked[index] = 1'b1;
+      if ((seen - sig_low[index] + modulus) % modulus > sig_span[index]) begin
+        failures++;
+        $display("ERROR %0t: register at %02x reads %0d, the model allows %0d to %0d modulo %0d", $realtime,
+                 sig_address[index], seen, sig_low[index], sig_low[index] + sig_span[index], modulus);
+      end else begin
+        $display("%0t: register at %02x reads %0d, within %0d to %0d modulo %0d", $realtime, sig_address[index],
+                 seen, sig_low[index], sig_low[index] + sig_span[index], modulus);
+      end
+    end
+    return failures;
+  endfunction
+
   // Trim a line read with $fgets
   function automatic string chomp(string text);
     int last = text.len() - 1;

@@ -106,10 +106,12 @@ module tb_cont_top;
   int reset_at = -1;
   int throttle_percent = 0;
   bit probe_sreset = 1'b0;
+  bit probe_sig = 1'b0;
   bit expect_overflow = 1'b0;
   real loss_target = -1.0;
   int watchdog_bunches = 0;
   longint bunches_run = 0;
+  longint released_at = 0;
 
   // Stimulus file
   int stimulus_file = 0;
@@ -459,6 +461,8 @@ module tb_cont_top;
       fine_reads_seen = u_i2c.reads_done;
       errors += fine_check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
                                 u_i2c.last_read_value[511:0]);
+      errors += sig_check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
+                               u_i2c.last_read_value[511:0]);
     end
   end
 
@@ -467,10 +471,293 @@ module tb_cont_top;
       if (!fine_counter_checked[index])
         error($sformatf("the counter read at bunch %0d, address %02x, never completed", fine_counter_start[index],
                         fine_counter_address[index]));
+    foreach (sig_checked[index])
+      if (!sig_checked[index])
+        error($sformatf("the ranged read at bunch %0d, address %02x, never completed", sig_start[index],
+                        sig_address[index]));
 `ifdef GR_FINE
     u_fine.finish();
 `endif
   endfunction
+
+  // Upsets and flips
+
+  localparam int COPIES = 3;
+  localparam int REGISTER_FIELDS = 25;
+  localparam int TP_FIELD = REGISTER_FIELDS;
+  localparam int FINE_FIELD = REGISTER_FIELDS + 1;
+  localparam int GAIN_FIELD = REGISTER_FIELDS + 2;
+  localparam int BX_SHADOW = REGISTER_FIELDS + 3;
+  localparam int CORE_SHADOW = REGISTER_FIELDS + 4;
+  localparam int CTRL_APPLIED = REGISTER_FIELDS + 5;
+  localparam int TP_SHADOW = REGISTER_FIELDS + 6;
+  localparam int UPSET_TARGETS = REGISTER_FIELDS + 7;
+
+  // Triplicated registers in the order of the register file's fields, then those outside it
+  localparam string UPSET_NAME[UPSET_TARGETS] = '{
+      "CTRL",
+      "LATENCY",
+      "WINDOW",
+      "DEPTH",
+      "TRIG_CTRL",
+      "BC0_OFFSET",
+      "RATE_WINDOW",
+      "RATE_LIMIT",
+      "AQ_HIGH_WATER",
+      "UPLINK_GAP",
+      "CH_MASK",
+      "RESOLUTION",
+      "RAMP_RESET",
+      "RAMP_SETTLE",
+      "PED_CTRL",
+      "TRUNC_LIMIT",
+      "DERAND_HW",
+      "FE_SETTLE",
+      "ADC_SETTLE",
+      "HOLD_LIMIT",
+      "IND_ADDR",
+      "IND_DATA",
+      "CRC_CTRL",
+      "REG_CRC_REF",
+      "TAB_CRC_REF",
+      "TP_CTRL",
+      "FINE_CTRL",
+      "GAIN_CTRL",
+      "BX_SHADOW",
+      "CORE_SHADOW",
+      "CTRL_APPLIED",
+      "TP_SHADOW"
+  };
+
+  int copy_width[UPSET_TARGETS];
+  int upset_bit[UPSET_TARGETS];
+  logic [COPIES-1:0] upset_copies[UPSET_TARGETS];
+  int upset_requests[UPSET_TARGETS];
+  int upsets_applied = 0;
+  int flips_applied = 0;
+
+  // Flip the asked bit of one copy for 1 ps when its target is asked, so that the write-back at the next edge
+  // repairs it
+`define TB_UPSET_COPY(TARGET, COPY_R) \
+  always @(upset_requests[TARGET]) begin \
+    if (upset_copies[TARGET][copy]) begin \
+      logic [255:0] value; \
+      value = 256'(COPY_R); \
+      value[upset_bit[TARGET]] = !value[upset_bit[TARGET]]; \
+      force COPY_R = value; \
+      #1ps; \
+      release COPY_R; \
+    end \
+  end
+
+  for (genvar target = 0; target < REGISTER_FIELDS; target++) begin : g_upset_field
+    for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+      `TB_UPSET_COPY(target, u_dut.u_core.u_cfg.u_regs.g_field[target].u_field.g_copy[copy].u_copy.copy_r)
+    end
+    initial copy_width[target] = $bits(u_dut.u_core.u_cfg.u_regs.g_field[target].u_field.g_copy[0].u_copy.copy_r);
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_upset_other
+    `TB_UPSET_COPY(TP_FIELD, u_dut.u_core.u_cfg.u_regs.u_tp_ctrl.g_tp_ctrl.u_tp_field.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(FINE_FIELD, u_dut.u_core.u_cfg.u_regs.g_fine_ctrl.u_fine_field.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(GAIN_FIELD, u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(BX_SHADOW, u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(CORE_SHADOW, u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(CTRL_APPLIED, u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r)
+    `TB_UPSET_COPY(TP_SHADOW, u_dut.u_core.u_cfg.u_regs.u_tp_ctrl.g_tp_ctrl.u_tp_shadow.g_copy[copy].u_copy.copy_r)
+  end
+
+`undef TB_UPSET_COPY
+
+  initial begin
+    copy_width[TP_FIELD] = $bits(u_dut.u_core.u_cfg.u_regs.u_tp_ctrl.g_tp_ctrl.u_tp_field.g_copy[0].u_copy.copy_r);
+    copy_width[FINE_FIELD] = $bits(u_dut.u_core.u_cfg.u_regs.g_fine_ctrl.u_fine_field.g_copy[0].u_copy.copy_r);
+    copy_width[GAIN_FIELD] = $bits(u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[0].u_copy.copy_r);
+    copy_width[BX_SHADOW] = $bits(u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[0].u_copy.copy_r);
+    copy_width[CORE_SHADOW] = $bits(u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[0].u_copy.copy_r);
+    copy_width[CTRL_APPLIED] = $bits(u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[0].u_copy.copy_r);
+    copy_width[TP_SHADOW] = $bits(u_dut.u_core.u_cfg.u_regs.u_tp_ctrl.g_tp_ctrl.u_tp_shadow.g_copy[0].u_copy.copy_r);
+  end
+
+  function automatic int upset_index(string name);
+    foreach (UPSET_NAME[index]) if (UPSET_NAME[index] == name) return index;
+    return -1;
+  endfunction
+
+  // Flip one or two copies of a bit at a time into the bunch, from an upset line
+  task automatic upset_line();
+    string name;
+    int bit_index;
+    int copies;
+    real offset;
+    int target;
+    void'($sscanf(line, "%d %s %s %d %d %f", line_bunch, line_key, name, bit_index, copies, offset));
+    target = upset_index(name);
+    if (target < 0 || bit_index < 0 || bit_index >= copy_width[target] || copies < 1 || copies > 6
+        || copies == 7 || $countones(copies) > 2) begin
+      error($sformatf("%s:%0d: no upset of %s bit %0d copies %0d", stimulus_path, line_number, name, bit_index,
+                      copies));
+      return;
+    end
+    fork
+      begin
+        #(BUNCH_PERIOD / 2 + offset * 1ns);
+        upset_bit[target] = bit_index;
+        upset_copies[target] = COPIES'(copies);
+        upset_requests[target]++;
+        upsets_applied++;
+      end
+    join_none
+  endtask
+
+  // Flip a bit of a pedestal table word in the RAM model
+  function automatic void pedestal_flip(int index, int bit_index);
+    logic [63:0] word;
+    word = u_dut.u_core.u_ped.u_table_ram.g_flops.mem[index];
+    word[bit_index] = !word[bit_index];
+    u_dut.u_core.u_ped.u_table_ram.g_flops.mem[index] = word;
+    flips_applied++;
+  endfunction
+
+  // Flip a bit of a trigger-primitive setting, numbered as indirect target 3 reads it
+  function automatic void setting_flip(int index, int bit_index);
+    if (index >= CHANNELS) begin
+      u_dut.u_core.g_tp.u_tp.u_cfg.thr_r[index-CHANNELS][bit_index] =
+          !u_dut.u_core.g_tp.u_tp.u_cfg.thr_r[index-CHANNELS][bit_index];
+    end else if (bit_index < 8) begin
+      u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index] = !u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index];
+    end else if (bit_index < 10) begin
+      u_dut.u_core.g_tp.u_tp.u_cfg.map_r[index][bit_index-8] = !u_dut.u_core.g_tp.u_tp.u_cfg.map_r[index][bit_index-8];
+    end else begin
+      u_dut.u_core.g_tp.u_tp.u_cfg.enable_r[index] = !u_dut.u_core.g_tp.u_tp.u_cfg.enable_r[index];
+    end
+    flips_applied++;
+  endfunction
+
+  task automatic flip_line();
+    string kind = line_key;
+    int index;
+    int bit_index;
+    real offset;
+    offset = 12.5;
+    case (kind)
+      "pedflip": begin
+        void'($sscanf(line, "%d %s %d %d %f", line_bunch, line_key, index, bit_index, offset));
+        if (index < 0 || index >= 2 * CHANNELS || bit_index < 0 || bit_index >= 64) index = -1;
+      end
+      "tpflip": begin
+        void'($sscanf(line, "%d %s %d %d", line_bunch, line_key, index, bit_index));
+        if (index < 0 || index >= CHANNELS + 4 || bit_index < 0 || bit_index >= (index < CHANNELS ? 11 : 14))
+          index = -1;
+      end
+      default: index = -1;
+    endcase
+    if (index < 0) begin
+      error($sformatf("%s:%0d: cannot apply '%s'", stimulus_path, line_number, chomp(line)));
+      return;
+    end
+    fork
+      begin
+        #(BUNCH_PERIOD / 2 + offset * 1ns);
+        if (kind == "pedflip") pedestal_flip(index, bit_index);
+        else begin
+          // The settings unit asserts that its flops change only with a write report, which an upset bypasses
+          @(negedge clk_core);
+          $assertoff(0, u_dut.u_core.g_tp.u_tp.u_cfg.a_change_reported);
+          setting_flip(index, bit_index);
+          repeat (4) @(posedge clk_core);
+          $asserton(0, u_dut.u_core.g_tp.u_tp.u_cfg.a_change_reported);
+        end
+      end
+    join_none
+  endtask
+
+  // Counters of the feature, in the order of the register map, as the counter bank numbers them
+  localparam int SIG_COUNTERS = 5;
+  localparam int SIG_COUNTER_BASE = 21;
+  localparam string SIG_COUNTER_NAME[SIG_COUNTERS] = '{
+      "CNT_SEU_REG",
+      "CNT_SEU_SHADOW",
+      "CNT_SHADOW_ERR",
+      "CNT_REG_CRC_ERR",
+      "CNT_TAB_CRC_ERR"
+  };
+
+  logic [15:0] deposit_value[SIG_COUNTERS];
+  int deposit_requests[SIG_COUNTERS];
+
+  for (genvar counter = 0; counter < SIG_COUNTERS; counter++) begin : g_deposit
+    always @(deposit_requests[counter]) begin
+      force u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+counter].value_r = deposit_value[counter];
+      #1ps;
+      release u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+counter].value_r;
+    end
+  end
+
+  // Flip a bit of the register walker's running CRC for 1 ps, which the next fold carries into the pass
+  logic [31:0] walker_forced;
+  logic [33:0] message_forced;
+
+  task automatic walker_flip(int bit_index);
+    walker_forced = u_dut.u_core.u_cfg.u_sig.state_r;
+    walker_forced[bit_index] = !walker_forced[bit_index];
+    force u_dut.u_core.u_cfg.u_sig.state_r = walker_forced;
+    #1ps;
+    release u_dut.u_core.u_cfg.u_sig.state_r;
+    flips_applied++;
+    $display("%0t bunch %0d: register walker state %08x after flipping bit %0d, byte %0d of the pass", $realtime,
+             bunch, u_dut.u_core.u_cfg.u_sig.state_r, bit_index, u_dut.u_core.u_cfg.u_sig.walk_r);
+  endtask
+
+  // Flip a signature bit of the next table message once the crossing has loaded it, before the bunch side
+  // copies it two bunch edges later at the earliest
+  task automatic message_flip(int bit_index);
+    @(u_dut.u_core.u_xdom.tab_req_r);
+    #1ps;
+    message_forced = 34'(u_dut.u_core.u_xdom.tab_data_r);
+    message_forced[bit_index] = !message_forced[bit_index];
+    force u_dut.u_core.u_xdom.tab_data_r = message_forced;
+    #1ps;
+    release u_dut.u_core.u_xdom.tab_data_r;
+    flips_applied++;
+    $display("%0t bunch %0d: table message %09x held with signature bit %0d flipped", $realtime, bunch,
+             u_dut.u_core.u_xdom.tab_data_r, bit_index);
+  endtask
+
+  // Walker and message flips, and counter deposits
+  task automatic signature_line();
+    string kind = line_key;
+    string name;
+    int bit_index = -1;
+    int value;
+    int counter = -1;
+    real offset = 12.5;
+    case (kind)
+      "walkflip": void'($sscanf(line, "%d %s %d %f", line_bunch, line_key, bit_index, offset));
+      "msgflip": void'($sscanf(line, "%d %s %d", line_bunch, line_key, bit_index));
+      default: begin
+        void'($sscanf(line, "%d %s %s %d", line_bunch, line_key, name, value));
+        foreach (SIG_COUNTER_NAME[index]) if (SIG_COUNTER_NAME[index] == name) counter = index;
+      end
+    endcase
+    if (kind == "setcount" ? counter < 0 || value < 0 || value > 65535 : bit_index < 0 || bit_index > 31) begin
+      error($sformatf("%s:%0d: cannot apply '%s'", stimulus_path, line_number, chomp(line)));
+      return;
+    end
+    fork
+      begin
+        #(BUNCH_PERIOD / 2 + offset * 1ns);
+        case (kind)
+          "walkflip": walker_flip(bit_index);
+          "msgflip": message_flip(bit_index);
+          default: begin
+            deposit_value[counter] = 16'(value);
+            deposit_requests[counter]++;
+          end
+        endcase
+      end
+    join_none
+  endtask
 
   function automatic int total_errors();
     return errors + amem_errors + cmp_errors + i2c_errors + rx_errors + tp_errors + fine_errors;
@@ -663,6 +950,9 @@ module tb_cont_top;
           if (flips != '0) edge_flips(channel, BUNCH_PERIOD / 2 + offset * 1ns, flips);
         end
         "clocks", "lock", "refflip", "skew", "taps": interpolator_line(line_key);
+        "upset": upset_line();
+        "pedflip", "tpflip": flip_line();
+        "walkflip", "msgflip", "setcount": signature_line();
         "ext": begin
           void'($sscanf(line, "%d %s %f %f", line_bunch, line_key, offset, width));
           u_disc.pulse(-1, BUNCH_PERIOD / 2 + offset * 1ns, width * 1ns);
@@ -754,8 +1044,18 @@ module tb_cont_top;
     depth_limit = COLUMNS;
     #($urandom_range(1000, 10000) * 1ps);
     rst_n = 1'b1;
+    released_at = bunches_run;
 
     // Read CHIP_ID and BUILD_INFO as the first access after the reset
+    // Then the counters, CRC_CTRL, CRC_STATUS and both references, which i_rst_n clears. A probe goes to the
+    // front of the queue, so this one is queued first.
+    if (probe_sig) begin
+      logic [511:0] mask = '0;
+      mask[95:0] = '1;
+      mask[159:128] = '1;
+      mask[255:224] = '1;
+      u_i2c.probe("counters, CRC_CTRL, CRC_STATUS and references after i_rst_n", 8'h7C, 32, '0, mask);
+    end
     expected[15:0] = {8'h01, chip_id};
     u_i2c.probe("CHIP_ID and BUILD_INFO after i_rst_n", 8'h00, 2, expected, 512'hFFFF);
     do begin
@@ -767,7 +1067,9 @@ module tb_cont_top;
       bunch++;
     end
     align_replay_clock();
-    $display("%0t: stimulus replayed from bunch 0", $realtime);
+    $display("%0t: stimulus replayed from bunch 0, %0d bunches after the release of i_rst_n", $realtime,
+             bunches_run - released_at);
+    errors += sig_restart(int'(bunches_run - released_at));
     open_stimulus();
     bunch = -1;
   endtask
@@ -816,6 +1118,7 @@ module tb_cont_top;
     void'($value$plusargs("watchdog=%d", watchdog_bunches));
     void'($value$plusargs("loss_target=%f", loss_target));
     probe_sreset = $test$plusargs("probe_sreset");
+    probe_sig = $test$plusargs("probe_sig");
     expect_overflow = $test$plusargs("expect_overflow");
 
     // Model outputs
@@ -835,11 +1138,19 @@ module tb_cont_top;
       $display("FAIL: cont_top %s: cannot read line %0d of fine.txt in %s", case_name, -count - 1, model_path);
       $fatal(1, "no model outputs");
     end
+    count = sig_load(model_path);
+    if (count < 0) begin
+      $display("FAIL: cont_top %s: cannot read line %0d of sig.txt in %s", case_name, -count - 1, model_path);
+      $fatal(1, "no model outputs");
+    end
     u_i2c.target = {3'b101, chip_id[3:0]};
     u_rx.random_throttle_percent(throttle_percent);
     if (watchdog_bunches == 0) begin
       watchdog_bunches = u_rx.end_bunch + u_rx.drain + 5000;
       if (reset_at >= 0) watchdog_bunches += reset_at + 10000;
+
+      // The read of the feature after i_rst_n takes 32,100 bunches
+      if (reset_at >= 0 && probe_sig) watchdog_bunches += 33000;
     end
     $display("tb_cont_top: case %s, stimulus %s, model %s", case_name, stimulus_path, model_path);
     $display("tb_cont_top: %0d frames expected%s, end at bunch %0d, drain %0d, core period %.4f ns",
@@ -1009,6 +1320,8 @@ module tb_cont_top;
              accepts, corrected, dropped, u_cmp.runs);
     $display("tb_cont_top: %0d I2C writes, %0d reads, %0d bunches", u_i2c.writes_done, u_i2c.reads_done,
              bunches_run);
+    if (upsets_applied + flips_applied > 0)
+      $display("tb_cont_top: %0d upsets and %0d flips applied", upsets_applied, flips_applied);
     u_tp_rx.finish();
     finish_interpolator();
     loss_report();
