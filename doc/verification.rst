@@ -3083,6 +3083,13 @@ upset less than 0.5 ns from a bunch edge may settle too late to count, so
 the early run counts it and the late run does not, and its counter is
 checked as a range of the two.
 
+After ``i_rst_n`` in traffic (``+reset_at``) the testbench replays the
+stimulus some bunches after the release, and the walkers go on in the
+meantime. A ``passes`` line of ``sig.txt`` gives the length of a register
+pass and the shortest and longest table pass with the port idle (40, 122
+and 130 bunch clocks), and the testbench widens each pass-count range of the
+replay by the passes that fit into that span.
+
 The model follows the voted value after a double upset of any register,
 which it flips in its own register file. It follows a double upset of a
 shadow only for bits 47:0 of ``BX_SHADOW`` (``FE_SETTLE``, ``ADC_SETTLE``
@@ -3145,7 +3152,10 @@ until their next load. A message flip waits for the toggle of the
 crossing's request, which loads the data register, and flips 1 ps later,
 two bunch edges before the bunch side can copy it. The table RAM and the
 settings of ``gr_tp`` are written directly. Each flip and upset is started
-from the stimulus line, so nothing is done in bunches without one.
+from the stimulus line, so nothing is done in bunches without one. While it
+flips a setting of ``gr_tp``, the testbench holds off that unit's assertion
+``a_change_reported`` for four core cycles, because an upset changes the
+settings without the write report that the assertion expects.
 
 Runs
 ~~~~
