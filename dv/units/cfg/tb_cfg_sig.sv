@@ -1252,7 +1252,9 @@
 
   logic [15:0] sig_deposit_value;
 
-  // Load a counter of this feature with a value, as an upset of the count would
+  // Load a counter of this feature with a value, as an upset of the count
+  // would. The value is forced over one bunch edge, so that the counter's own
+  // register takes it before the release in either simulator.
   task automatic sig_deposit_counter(int counter, logic [15:0] value);
     @(negedge clk);
     sig_deposit_value = value;
@@ -1263,7 +1265,8 @@
       3: force u_dut.u_counters.g_counter[24].value_r = sig_deposit_value;
       default: force u_dut.u_counters.g_counter[25].value_r = sig_deposit_value;
     endcase
-    #1;
+    sig_deposit[counter] += longint'(value);
+    @(negedge clk);
     case (counter)
       0: release u_dut.u_counters.g_counter[21].value_r;
       1: release u_dut.u_counters.g_counter[22].value_r;
@@ -1271,7 +1274,6 @@
       3: release u_dut.u_counters.g_counter[24].value_r;
       default: release u_dut.u_counters.g_counter[25].value_r;
     endcase
-    sig_deposit[counter] += longint'(value);
   endtask
 
   // Every counter loaded near its maximum, then driven past it
