@@ -1273,13 +1273,23 @@ Storage
    * - ``gr_tabcrc``: pass position, entry and word indices, request and
        control bits
      - 45 flops
-     - 37 flops
-   * - Scan answer and write strobes of ``gr_ped`` and ``gr_tp``
-     - 19 flops
+     - 36 flops
+   * - Scan answer and write strobes of ``gr_ped`` and ``gr_tp`` (bits 15:14
+       of the scan answer are always 0 and are removed)
+     - 17 flops
      - 2 flops
    * - Message crossing and epoch synchronizer of ``gr_xdom``
      - 77 flops
      - 77 flops
+
+``make synth`` gives 38,563 registers and 174,737 cells for ``gr_cont_top``
+against 37,709 and 165,677 before the feature, and 15,800 registers and
+64,730 cells for ``gr_train_top`` against 14,972 and 58,050. The feature
+adds 854 flops to the continuous build and 828 to the train build. The
+table above holds 365 and 341 of them, and the rest are in ``gr_cfg``.
+``make tmr-check`` counts 706 and 683 triplicated bits against 640 and 617,
+which are the three references and enables of ``CRC_CTRL``,
+``REG_CRC_REF`` and ``TAB_CRC_REF``.
 
 Train build
 -----------
