@@ -1287,8 +1287,8 @@ against 37,709 and 165,677 before the feature, and 15,800 registers and
 64,730 cells for ``gr_train_top`` against 14,972 and 58,050. The feature
 adds 854 flops to the continuous build and 828 to the train build. The
 table above holds 365 and 341 of them, and the rest are in ``gr_cfg``.
-``make tmr-check`` counts 706 and 683 triplicated bits against 640 and 617,
-which are the three references and enables of ``CRC_CTRL``,
+``make tmr-check`` counts 706 and 683 triplicated bits against 640 and 617.
+The 66 added bits are ``CRC_CTRL`` (2 bits) and the two 32-bit references
 ``REG_CRC_REF`` and ``TAB_CRC_REF``.
 
 Train build
