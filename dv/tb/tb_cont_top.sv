@@ -625,7 +625,8 @@ module tb_cont_top;
       u_dut.u_core.g_tp.u_tp.u_cfg.thr_r[index-CHANNELS][bit_index] =
           !u_dut.u_core.g_tp.u_tp.u_cfg.thr_r[index-CHANNELS][bit_index];
     end else if (bit_index < 8) begin
-      u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index] = !u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index];
+      u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index] =
+          !u_dut.u_core.g_tp.u_tp.u_cfg.offset_r[index][bit_index];
     end else if (bit_index < 10) begin
       u_dut.u_core.g_tp.u_tp.u_cfg.map_r[index][bit_index-8] = !u_dut.u_core.g_tp.u_tp.u_cfg.map_r[index][bit_index-8];
     end else begin
