@@ -361,7 +361,9 @@ module tb_train_top;
       end
     end
 
-    // Upsets, flips and deposits into this chip's state, each at its offset into the bunch
+    // Upsets, flips and deposits into this chip's state, each at its offset into the bunch. The flipped value is
+    // written straight into the flop, which keeps it until its next edge, because a force on these flops slowed
+    // the Verilator build of this testbench about tenfold.
 
     task automatic upset(string name, int bit_index, int copies, real offset);
       #(BUNCH_PERIOD / 2 + offset * 1ns);
@@ -415,9 +417,7 @@ module tb_train_top;
             logic [255:0] value;
             value = 256'(u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r);
             value[upset_bit] = !value[upset_bit];
-            force u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r = value;
-            #1ps;
-            release u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r;
+            u_dut.u_core.u_cfg.u_regs.g_field[field].u_field.g_copy[copy].u_copy.copy_r = value;
           end
         end
       end
@@ -435,17 +435,10 @@ module tb_train_top;
           endcase
           value[upset_bit] = !value[upset_bit];
           case (upset_index)
-            GAIN_TARGET: force u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r = value;
-            BX_SHADOW: force u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r = value;
-            CORE_SHADOW: force u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r = value;
-            default: force u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r = value;
-          endcase
-          #1ps;
-          case (upset_index)
-            GAIN_TARGET: release u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r;
-            BX_SHADOW: release u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r;
-            CORE_SHADOW: release u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r;
-            default: release u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r;
+            GAIN_TARGET: u_dut.u_core.u_cfg.u_regs.u_gain_field.g_copy[copy].u_copy.copy_r = value;
+            BX_SHADOW: u_dut.u_core.u_cfg.u_regs.u_bx_shadow.g_copy[copy].u_copy.copy_r = value;
+            CORE_SHADOW: u_dut.u_core.u_cfg.u_regs.u_core_shadow.g_copy[copy].u_copy.copy_r = value;
+            default: u_dut.u_core.u_cfg.u_regs.u_ctrl_applied.g_copy[copy].u_copy.copy_r = value;
           endcase
         end
       end
@@ -454,9 +447,7 @@ module tb_train_top;
     for (genvar counter = 0; counter < SIG_COUNTERS; counter++) begin : g_deposit
       always @(deposit_go) begin
         if (deposit_counter == counter) begin
-          force u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_FIRST+counter].value_r = deposit_value;
-          #1ps;
-          release u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_FIRST+counter].value_r;
+          u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_FIRST+counter].value_r = deposit_value;
         end
       end
     end
@@ -472,9 +463,7 @@ module tb_train_top;
       logic [31:0] value;
       value = u_dut.u_core.u_cfg.u_sig.state_r;
       value[walk_bit] = !value[walk_bit];
-      force u_dut.u_core.u_cfg.u_sig.state_r = value;
-      #1ps;
-      release u_dut.u_core.u_cfg.u_sig.state_r;
+      u_dut.u_core.u_cfg.u_sig.state_r = value;
     end
 
     // Flip a signature bit of the next message that the table crossing takes, once it holds it
@@ -484,9 +473,7 @@ module tb_train_top;
       #10ps;
       value = u_dut.u_core.u_xdom.tab_data_r;
       value[message_bit] = !value[message_bit];
-      force u_dut.u_core.u_xdom.tab_data_r = value;
-      #1ps;
-      release u_dut.u_core.u_xdom.tab_data_r;
+      u_dut.u_core.u_xdom.tab_data_r = value;
       $display("%0t bunch %0d: chip %0d table message bit %0d flipped in the crossing", $realtime, bunch, chip,
                message_bit);
     end
