@@ -615,9 +615,9 @@ The testbench writes the flipped value into the flop itself (``copy_r`` of
 each ``gr_cell_tmr``, the walker's ``state_r``, the crossing's
 ``tab_data_r``, a counter's ``value_r`` or the word of the table RAM), which
 holds it until the next edge of its clock writes it again. Two upsets at one
-time are applied one after the other, 2 ps apart. Forcing these flops
-instead made Verilator evaluate every forced flop in every core cycle, and
-the ``smoke`` run took 1,515 processor seconds in place of 140. A double upset changes the voted
+time are applied one after the other, 2 ps apart. The flops are not forced,
+because a force on them slowed every run of the Verilator build about
+tenfold. A double upset changes the voted
 value, and the model follows it only for bits that the train build does not
 use: ``UPLINK_GAP``, ``BC0_OFFSET`` and ``LATENCY`` in the register file and
 ``LATENCY`` in the bunch shadows (bits 167:160 of ``bx_cfg_t``). The
