@@ -84,8 +84,9 @@ MODEL_CFLAGS := -O2 -mcx16
 # split, because the compiler takes minutes over the single function that
 # holds the clocked logic of a top. The runtime library is compiled once for
 # every build of a call of scripts/units.py (scripts/runtime_cache.sh).
-# The model's code is compiled with -O1, which built the testbenches in about
-# half the processor time of the default -Os and ran them as fast.
+# The model's code is compiled with -O1, which built the testbenches in 20 to
+# 40 % less processor time than the default -Os. The top-level runs took up to
+# 8 % longer with it, and the unit runs less time.
 VERILATOR_SPLIT ?= 2000
 VERILATOR_OPT ?= -O1
 VERILATOR_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --output-split-cfuncs $(VERILATOR_SPLIT) \

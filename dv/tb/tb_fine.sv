@@ -356,7 +356,7 @@ module tb_fine
   endfunction
 
   task automatic drop_ready(int register, int id);
-    #($urandom_range(CLEAR_TO_READY_MAX - 1, 0) * 1ps);
+    #($urandom_range(CLEAR_TO_READY_MAX, 1) * 1ps);
     if (id != ready_id[register]) return;
     o_fine_ready[register] = 1'b0;
   endtask
@@ -385,7 +385,7 @@ module tb_fine
   // Unknown data from the hold time to a random select-to-data delay, then the selected register
   task automatic select_data(int register, int id);
     int delay = $urandom_range(SELECT_TO_DATA_MAX, DATA_HOLD);
-    #((DATA_HOLD - 1) * 1ps);
+    #(DATA_HOLD * 1ps);
     if (id != data_id) return;
     o_fine_taps = 'x;
     o_fine_coarse_rise = 'x;
@@ -451,26 +451,39 @@ module tb_fine
     if (!i_checks_on && !$isunknown(i_fine_count_rise) && i_fine_count_rise != '0) random_start = 1'b1;
   end
 
+  // Pins as the block drives them from each core edge on, taken in the same time step after the edge's
+  // register updates rather than a picosecond later, which would add a time step to every core cycle
+  clocking core_rise @(posedge i_clk_core);
+    default input #0;
+    input i_fine_sel, i_fine_clear, i_fine_clear_sel, i_fine_count_rise, i_rd_col_en, i_read_bunch;
+  endclocking
+
+  clocking core_fall @(negedge i_clk_core);
+    default input #0;
+    input i_fine_count_rise, i_fine_count_fall;
+  endclocking
+
   // Core cycle: the pins that the block drives during the cycle that starts at this edge
-  always @(posedge i_clk_core) begin
+  always @(core_rise) begin
     longint edge_ps;
     logic [6:0] sel;
     logic clear_now;
     logic [6:0] clear_sel;
+    logic [8:0] count_rise;
     int count;
     edge_ps = now_ps();
     last_rise_ps = edge_ps;
     if (first_rise_ps < 0) first_rise_ps = edge_ps;
-    #1ps;
     cycle++;
-    sel = i_fine_sel;
-    clear_now = i_fine_clear;
-    clear_sel = i_fine_clear_sel;
+    sel = core_rise.i_fine_sel;
+    clear_now = core_rise.i_fine_clear;
+    clear_sel = core_rise.i_fine_clear_sel;
+    count_rise = core_rise.i_fine_count_rise;
     rst_cycles = i_rst_n ? rst_cycles + 1 : 0;
-    if (i_rd_col_en === 1'b1) converting_bunch = i_read_bunch;
+    if (core_rise.i_rd_col_en === 1'b1) converting_bunch = core_rise.i_read_bunch;
 
     // Detect the core reset from the count, which stays 0 while the core is in reset
-    count = $isunknown(i_fine_count_rise) ? -1 : int'(gray_to_binary(i_fine_count_rise));
+    count = $isunknown(count_rise) ? -1 : int'(gray_to_binary(count_rise));
     zero_counts = count == 0 ? zero_counts + 1 : 0;
     if (zero_counts >= 2 && !core_reset) begin
       core_reset = 1'b1;
@@ -497,7 +510,7 @@ module tb_fine
 
     // Pin protocol
     if (i_checks_on && rst_cycles > KNOWN_AFTER) begin
-      if ($isunknown({sel, clear_now, clear_sel, i_fine_count_rise}))
+      if ($isunknown({sel, clear_now, clear_sel, count_rise}))
         error("unknown interpolator select, clear or count");
       else begin
         if (sel > FINE_REF) error($sformatf("o_fine_sel selects register %0d", sel));
@@ -555,14 +568,13 @@ module tb_fine
 
   // The fall count is the rise count taken at the falling edge. Entering the core reset, the fall count may
   // clear half a cycle before the rise count, so a fall count of 0 is checked at the next rising edge.
-  always @(negedge i_clk_core) begin
-    #1ps;
+  always @(core_fall) begin
     fall_cleared = 1'b0;
-    if (i_checks_on && rst_cycles > KNOWN_AFTER && i_fine_count_fall !== i_fine_count_rise) begin
-      if (i_fine_count_fall === '0) fall_cleared = 1'b1;
+    if (i_checks_on && rst_cycles > KNOWN_AFTER && core_fall.i_fine_count_fall !== core_fall.i_fine_count_rise) begin
+      if (core_fall.i_fine_count_fall === '0) fall_cleared = 1'b1;
       else
-        error($sformatf("o_fine_count_fall %03x differs from o_fine_count_rise %03x", i_fine_count_fall,
-                        i_fine_count_rise));
+        error($sformatf("o_fine_count_fall %03x differs from o_fine_count_rise %03x", core_fall.i_fine_count_fall,
+                        core_fall.i_fine_count_rise));
     end
   end
 
