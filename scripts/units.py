@@ -9,6 +9,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from functools import partial
 from pathlib import Path
@@ -128,11 +129,11 @@ def run_hook(unit, work, name):
     # The second caller then finds every case up to date.
     with open(work / f".{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        with open(log, "w") as out:
-            result = subprocess.run([str(hook), str(work)], stdout=out, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
+        code, seconds, processor = run_command([str(hook), str(work)], log, None)
+    if code != 0:
         print(f"  BUILD-ERROR  {hook} failed, see {log}", flush=True)
         return False
+    print(f"  {name:<8} {hook} ended in {seconds:.1f} s ({processor:.1f} processor seconds)", flush=True)
     return True
 
 
@@ -149,23 +150,33 @@ def judge(returncode, log):
 
 
 def run_command(command, log, timeout):
+    """Exit code (None on timeout), wall seconds and processor seconds of a command."""
     start = time.monotonic()
     with open(log, "w") as out:
         out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
-        code = run_group(command, out, timeout)
-    return code, time.monotonic() - start
+        code, processor = run_group(command, out, timeout)
+    return code, time.monotonic() - start, processor
 
 
 def run_group(command, out, timeout):
     """Run a command in its own process group; on timeout stop the group and return None."""
     process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
         os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
+
+    # Reap the child here, so that its processor time and that of its own children can be read
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (None if expired.is_set() else process.returncode), usage.ru_utime + usage.ru_stime
 
 
 def classify(unit, name, status, known):
@@ -254,7 +265,7 @@ def command_run(args):
     results = {unit: {} for unit in args.units}
     broken = set()
 
-    def show(unit, name, outcome, seconds):
+    def show(unit, name, outcome, seconds, processor):
         status, detail = outcome
         shown, is_known = classify(unit, name, status, known)
         note = ""
@@ -264,7 +275,7 @@ def command_run(args):
             note = f"  ({known[f'{unit}/{name}']})"
         elif detail:
             note = f"  ({detail})"
-        print(f"  {shown:<11} {unit + '/' + name:<32} {seconds:6.1f} s{note}", flush=True)
+        print(f"  {shown:<11} {unit + '/' + name:<32} {seconds:6.1f} s {processor:6.1f} cpu{note}", flush=True)
 
     def prepare_step(unit, work):
         if not run_hook(unit, work, "prepare"):
@@ -281,12 +292,14 @@ def command_run(args):
         top_work.mkdir(parents=True, exist_ok=True)
         log = work / f"compile-{top}.log"
         print(f"  compile  {top}", flush=True)
-        code, _ = run_command(compile_cmd + [str(files), top, str(top_work)], log, args.timeout)
+        code, seconds, processor = run_command(compile_cmd + [str(files), top, str(top_work)], log, args.timeout)
+        print(f"  compiled {top} in {seconds:.1f} s ({processor:.1f} processor seconds)", flush=True)
         if code != 0:
             print(f"  BUILD-ERROR  {top}, see {log}", flush=True)
             broken.add((unit, top))
 
     def run_step(unit, files, test, work):
+        processor = 0.0
         if unit in broken:
             outcome, seconds = ("BUILD-ERROR", "prepare failed"), 0.0
         elif (unit, "models") in broken:
@@ -297,14 +310,14 @@ def command_run(args):
             log = work / f"{test['name']}.log"
             command = (run_cmd + [str(files), test["top"], str(work / test["top"]), test["seed"]]
                        + test["plusargs"] + [f"+unit_work={model_work(unit)}"])
-            code, seconds = run_command(command, log, args.timeout)
+            code, seconds, processor = run_command(command, log, args.timeout)
             if code is None:
                 outcome = ("TIMEOUT", f"no end after {args.timeout:.0f} s")
             else:
                 outcome = judge(code, log)
             timing.add(test["top"], seconds)
         results[unit][test["name"]] = outcome
-        show(unit, test["name"], outcome, seconds)
+        show(unit, test["name"], outcome, seconds, processor)
 
     # Compile each top once, run its first line alone to fill the shared
     # image, then the other lines, the tops with the longest runs first
@@ -378,14 +391,15 @@ def command_verilate(args):
     results = {unit: {} for unit in args.units}
     broken = {}
 
-    def show(unit, name, status, detail):
+    def show(unit, name, status, detail, seconds=0.0, processor=0.0):
         key = f"{unit}/verilator" if not args.all_runs else f"{unit}/verilator/{name}"
         shown = status
         note = f"  ({detail})" if detail else ""
         if key in known:
             shown = "PASS" if status == "PASS" else "KNOWN-FAIL"
             note = "  (known issue passes now)" if status == "PASS" else f"  ({known[key]})"
-        print(f"  {shown:<11} {unit}/verilator {name}{note}", flush=True)
+        shown_name = f"{unit}/verilator {name}"
+        print(f"  {shown:<11} {shown_name:<42} {seconds:6.1f} s {processor:6.1f} cpu{note}", flush=True)
         results[unit][name] = (status, shown, detail)
 
     def obj_of(unit, top):
@@ -410,7 +424,9 @@ def command_verilate(args):
         print(f"unit {unit}: Verilator build of {top}", flush=True)
         command = shlex.split(args.verilator) + ["-f", str(files), "--top-module", top,
                                                  "-Mdir", str(obj_of(unit, top)), "-o", "sim"]
-        code, _ = run_command(command, build_log, args.build_timeout)
+        code, seconds, processor = run_command(command, build_log, args.build_timeout)
+        print(f"unit {unit}: Verilator build of {top} ended in {seconds:.1f} s ({processor:.1f} processor seconds)",
+              flush=True)
         if code is None:
             broken[(unit, top)] = f"build took over {args.build_timeout:.0f} s"
         elif code != 0:
@@ -429,12 +445,12 @@ def command_verilate(args):
         if args.coverage:
             forget(work / f"{test['name']}.dat")
             runner.append(f"+verilator+coverage+file+{work / (test['name'] + '.dat')}")
-        code, seconds = run_command(runner, log, args.timeout)
+        code, seconds, processor = run_command(runner, log, args.timeout)
         timing.add(test["top"], seconds)
         if code is None:
-            show(unit, test["name"], "TIMEOUT", f"no end after {args.timeout:.0f} s")
+            show(unit, test["name"], "TIMEOUT", f"no end after {args.timeout:.0f} s", seconds, processor)
         else:
-            show(unit, test["name"], *judge(code, log))
+            show(unit, test["name"], *judge(code, log), seconds, processor)
 
     # Build every top, the largest first, and run each line once its top is
     # built and its unit's models are written
