@@ -1740,16 +1740,15 @@ Cover points
    * - ``fine_stamp_after_random_start``
      - a received stamp matches in a run that starts from a random register
        state, seen at ``o_fine_count_rise`` before the first release of
-       ``i_rst_n`` or asked for by ``+random_state``
+       ``i_rst_n``
      - ``fine_random_state``
    * - ``fine_with_tp_link``
      - a received stamp matches in a run whose trigger-primitive link sends
        data words
      - ``fine_tp``
 
-The Verilator build starts every run from zeros, so there
-``fine_stamp_after_random_start`` counts on ``+random_state`` alone, and
-only the simulator run starts ``fine_random_state`` from a random state.
+Both simulators start ``fine_random_state`` from a random state. The
+Verilator build draws every register and memory from the run's seed.
 
 Model self-tests
 ~~~~~~~~~~~~~~~~

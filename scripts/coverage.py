@@ -8,7 +8,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from units import list_files, read_simulator_only
+from units import list_files, read_simulator_only, read_tests
 
 EXCLUSIONS = Path("dv/coverage_exclusions.txt")
 COVER_PLAN = Path("dv/cover_points.txt")
@@ -238,24 +238,35 @@ def main():
     print(f"coverage: merging the runs of {len(args.units)} units", flush=True)
     missing = []
     unit_rows = []
+    from_reset = []
     for unit in args.units:
         work = build / unit / "verilator"
-        tests = UNITS_DIR / unit / "tests.txt"
-        if not tests.is_file():
-            missing.append(str(tests))
+        if not (UNITS_DIR / unit / "tests.txt").is_file():
+            missing.append(str(UNITS_DIR / unit / "tests.txt"))
             continue
-        names = [line.split("#", 1)[0].split()[0] for line in tests.read_text().splitlines()
-                 if line.split("#", 1)[0].strip()]
-        names = [name for name in names if f"{unit}/{name}" not in left_out]
-        dats = [work / f"{name}.dat" for name in names]
+        tests = [test for test in read_tests(unit) if f"{unit}/{test['name']}" not in left_out]
+        dats = [work / f"{test['name']}.dat" for test in tests]
         missing += [str(dat) for dat in dats if not dat.is_file()]
         present = [str(dat) for dat in dats if dat.is_file()]
-        if present:
-            run([tool, "--write", str(work / "merged.dat")] + present)
-            unit_rows.append(row(unit, totals(figures(*read_points(work / "merged.dat"), excluded))))
+        if not present:
+            continue
+        run([tool, "--write", str(work / "merged.dat")] + present)
+        unit_rows.append(row(unit, totals(figures(*read_points(work / "merged.dat"), excluded))))
+
+        # Merge the runs that start from reset apart, for the exclusion check
+        reset_dats = [str(work / f"{test['name']}.dat") for test in tests
+                      if not any(word.startswith("+random_state=") for word in test["plusargs"])]
+        reset_dats = [dat for dat in reset_dats if dat in present]
+        if len(reset_dats) == len(present):
+            from_reset.append(str(work / "merged.dat"))
+        elif reset_dats:
+            run([tool, "--write", str(work / "merged_reset.dat")] + reset_dats)
+            from_reset.append(str(work / "merged_reset.dat"))
     merged = build / "merged.dat"
     run([tool, "--write", str(merged)] + [str(build / unit / "verilator" / "merged.dat") for unit in args.units
                                           if (build / unit / "verilator" / "merged.dat").is_file()])
+    merged_reset = build / "merged_reset.dat"
+    run([tool, "--write", str(merged_reset)] + from_reset)
 
     # Annotate the RTL alone
     rtl_dat = build / "rtl.dat"
@@ -309,7 +320,9 @@ def main():
 
     for item in missing:
         print(f"  MISSING  {item}")
-    stale = check_exclusions(points, lines, listed)
+    # Judge the exclusions on the runs that start from reset alone, because a
+    # random start state passes through arms that reset never leads to
+    stale = check_exclusions(*read_points(merged_reset), listed)
     for item in stale:
         print(f"  EXCLUSION  {item}")
     line_hit, line_all, branch_hit, branch_all = total

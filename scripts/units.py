@@ -442,6 +442,10 @@ def command_verilate(args):
         runner = ([str(obj_of(unit, test["top"]) / "sim"), f"+verilator+seed+{test['seed']}"] + test["plusargs"]
                   + [f"+unit_work={model_work(unit)}"])
 
+        # Start every register and memory from values drawn from the seed,
+        # as the simulator does for the module that +random_state names
+        if any(word.startswith("+random_state=") for word in test["plusargs"]):
+            runner.append("+verilator+rand+reset+2")
         if args.coverage:
             forget(work / f"{test['name']}.dat")
             runner.append(f"+verilator+coverage+file+{work / (test['name'] + '.dat')}")

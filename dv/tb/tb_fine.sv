@@ -691,8 +691,7 @@ module tb_fine
     show("fine_rst_n_in_traffic", cover_rst_n_in_traffic);
     show("fine_stamp_checked", fine_stamps_exact + fine_stamps_near);
     show("fine_counters_read", fine_counters_read());
-    show("fine_stamp_after_random_start", random_start || $test$plusargs("random_state") ?
-                                          fine_stamps_exact + fine_stamps_near : 0);
+    show("fine_stamp_after_random_start", random_start ? fine_stamps_exact + fine_stamps_near : 0);
   end
 
   // Print a cover point only once it is reached, because every printed point must be reached over the runs

@@ -303,9 +303,14 @@ module tb_wilk #(
     end
   end
 
+  // Judge the counter pulses and the ramp outputs from the second clock edge on. The unit resets
+  // on the first, and a random start state holds its drawn values until then.
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // Count the column fault pulses, never during an abort or a reset
   always @(posedge clk) begin
-    if (cnt_timeout || cnt_stuck) begin
+    if ((cnt_timeout || cnt_stuck) && clocked) begin
       if (!rst_n || abort) begin
         $error("fault count during %s", abort ? "an abort" : "a reset");
         errors++;
@@ -324,7 +329,7 @@ module tb_wilk #(
   always @(posedge clk) begin
     core_channel_t channel_word;
     channel_word = core_channel_t'(c_data.payload[$bits(core_channel_t)-1:0]);
-    if (cnt_gain_low) begin
+    if (cnt_gain_low && clocked) begin
       if (quiet_q) begin
         $error("low-gain count made during an abort or a reset");
         errors++;
@@ -615,11 +620,11 @@ module tb_wilk #(
   int   ramp_range_changes;
 
   task automatic check_ramp_range();
-    if (hard_reset_q && ramp_range != res_t'(RES_MAX - RES_MIN)) begin
+    if (clocked && hard_reset_q && ramp_range != res_t'(RES_MAX - RES_MIN)) begin
       $error("ramp range %0d in reset, expected %0d", ramp_range, RES_MAX - RES_MIN);
       errors++;
     end
-    if (!hard_reset_q && ramp_range != ramp_range_q) begin
+    if (clocked && !hard_reset_q && ramp_range != ramp_range_q) begin
       ramp_range_changes++;
       if (!ramp_reset) begin
         $error("ramp range changed from %0d to %0d with o_ramp_reset low", ramp_range_q,
@@ -638,11 +643,11 @@ module tb_wilk #(
   logic ramp_reset_seen_q;
 
   task automatic check_dual();
-    if (dual_hard_reset_q && rd_dual !== 1'b0) begin
+    if (clocked && dual_hard_reset_q && rd_dual !== 1'b0) begin
       $error("o_rd_dual %0d in reset, expected 0", rd_dual);
       errors++;
     end
-    if (!dual_hard_reset_q && rd_dual !== rd_dual_q && !(ramp_reset && !ramp_reset_seen_q)) begin
+    if (clocked && !dual_hard_reset_q && rd_dual !== rd_dual_q && !(ramp_reset && !ramp_reset_seen_q)) begin
       $error("o_rd_dual changed from %0d to %0d off the rising edge of o_ramp_reset%s", rd_dual_q,
              rd_dual, abort ? " during an abort" : "");
       errors++;
@@ -754,7 +759,7 @@ module tb_wilk #(
 
   // Count the no-stamp pulses, never during an abort or a reset
   always @(posedge clk) begin
-    if (cnt_no_stamp) begin
+    if (cnt_no_stamp && clocked) begin
       if (!rst_n || abort) begin
         $error("no-stamp count during %s", abort ? "an abort" : "a reset");
         errors++;

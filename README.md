@@ -159,7 +159,14 @@ unit's `tests.txt` except the top-level runs listed in
 because they reach no line, branch or cover point that the other runs miss.
 With any run left out, the step fails unless every line and branch outside
 the exclusions is reached and every cover point is counted. Give
-`SIMULATOR_ONLY=` to run every line in Verilator. The runs left to the
+`SIMULATOR_ONLY=` to run every line in Verilator. A run whose line gives
+`+random_state=MODULE` starts from random values in both simulators. The
+simulator draws every register of `MODULE` from the run's seed, and the
+Verilator build draws every register and memory of the testbench and the
+design from it (`+verilator+rand+reset+2` with `+verilator+seed+`). These
+runs pass through default arms of state machines before the first reset
+edge, so the coverage step judges whether an exclusion still holds on the
+runs that start from reset alone. The runs left to the
 simulator are, of `cont_top`: smoke, tp_reset_traffic, stats_abort,
 ped_stats, stats_table_write, suppression, throttle, overflow, fcmd_errors,
 sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3,
@@ -395,9 +402,7 @@ at present.
   quarter, while the feature added 16 top-level runs. A run of
   `make ci JOBS=2` was started and stopped before it ended, so no
   two-core figure is given.
-- The Verilator builds start from zeros and ignore `+random_state`, so the
-  `fine_random_state` run reaches its random start only in the simulator,
-  and its cover point counts the option in the Verilator build.
+
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection is built and tested but not yet closed: it has
