@@ -3,8 +3,10 @@
 
 import argparse
 import fcntl
+import math
 import os
 import re
+import resource
 import shlex
 import signal
 import subprocess
@@ -160,8 +162,19 @@ def run_command(command, log, timeout):
 
 
 def run_group(command, out, timeout):
-    """Run a command in its own process group; on timeout stop the group and return None."""
+    """Run a command in its own process group; on timeout stop the group and return None.
+
+    The limit counts the processor seconds of each process, so that a loaded
+    machine does not stop a run that a free one would finish. Four times the
+    limit in wall time stops a process that waits for ever.
+    """
     process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+    if timeout:
+        seconds = max(1, math.ceil(timeout))
+        try:
+            resource.prlimit(process.pid, resource.RLIMIT_CPU, (seconds, seconds + 10))
+        except ProcessLookupError:
+            pass
     expired = threading.Event()
 
     def stop():
@@ -169,14 +182,17 @@ def run_group(command, out, timeout):
         os.killpg(process.pid, signal.SIGKILL)
 
     # Reap the child here, so that its processor time and that of its own children can be read
-    timer = threading.Timer(timeout, stop) if timeout else None
+    timer = threading.Timer(4 * timeout, stop) if timeout else None
     if timer:
         timer.start()
     _, status, usage = os.wait4(process.pid, 0)
     if timer:
         timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
-    return (None if expired.is_set() else process.returncode), usage.ru_utime + usage.ru_stime
+    processor = usage.ru_utime + usage.ru_stime
+    over = process.returncode == -signal.SIGXCPU or (process.returncode == -signal.SIGKILL and timeout
+                                                     and processor >= timeout)
+    return (None if expired.is_set() or over else process.returncode), processor
 
 
 def classify(unit, name, status, known):
@@ -312,7 +328,7 @@ def command_run(args):
                        + test["plusargs"] + [f"+unit_work={model_work(unit)}"])
             code, seconds, processor = run_command(command, log, args.timeout)
             if code is None:
-                outcome = ("TIMEOUT", f"no end after {args.timeout:.0f} s")
+                outcome = ("TIMEOUT", f"no end within {args.timeout:.0f} processor seconds")
             else:
                 outcome = judge(code, log)
             timing.add(test["top"], seconds)
@@ -428,7 +444,7 @@ def command_verilate(args):
         print(f"unit {unit}: Verilator build of {top} ended in {seconds:.1f} s ({processor:.1f} processor seconds)",
               flush=True)
         if code is None:
-            broken[(unit, top)] = f"build took over {args.build_timeout:.0f} s"
+            broken[(unit, top)] = f"build took over {args.build_timeout:.0f} processor seconds"
         elif code != 0:
             broken[(unit, top)] = f"see {build_log}"
 
@@ -452,7 +468,8 @@ def command_verilate(args):
         code, seconds, processor = run_command(runner, log, args.timeout)
         timing.add(test["top"], seconds)
         if code is None:
-            show(unit, test["name"], "TIMEOUT", f"no end after {args.timeout:.0f} s", seconds, processor)
+            show(unit, test["name"], "TIMEOUT", f"no end within {args.timeout:.0f} processor seconds", seconds,
+                 processor)
         else:
             show(unit, test["name"], *judge(code, log), seconds, processor)
 
@@ -540,15 +557,15 @@ def main():
     run.add_argument("--run", required=True, help="run command prefix (FILES TOP WORKDIR SEED PLUSARGS follow)")
     run.add_argument("--runs", default="", help="comma-separated run names (default: all)")
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    run.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit of each step in seconds")
+    run.add_argument("--timeout", type=float, default=600.0, help="processor-time limit of each step in seconds")
     run.set_defaults(handler=command_run)
 
     verilate = sub.add_parser("verilate", help="build the testbenches of units in Verilator and run their first lines")
     verilate.add_argument("units", nargs="+")
     verilate.add_argument("--verilator", required=True, help="Verilator build command prefix")
-    verilate.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit of each run in seconds")
+    verilate.add_argument("--timeout", type=float, default=600.0, help="processor-time limit of each run in seconds")
     verilate.add_argument("--build-timeout", type=float, default=1800.0,
-                          help="wall-clock limit of each build in seconds")
+                          help="processor-time limit of each process of a build in seconds")
     verilate.add_argument("--all-runs", action="store_true", help="build every top and run every line")
     verilate.add_argument("--coverage", action="store_true", help="write a coverage file per run")
     verilate.add_argument("--simulator-only", help="list of runs that --all-runs leaves out")

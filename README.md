@@ -402,7 +402,6 @@ at present.
   quarter, while the feature added 16 top-level runs. A run of
   `make ci JOBS=2` was started and stopped before it ended, so no
   two-core figure is given.
-
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection is built and tested but not yet closed: it has
