@@ -150,11 +150,11 @@ This lints both tops, runs every unit test and both top-level testbenches in
 the simulator and in Verilator, checks the design for latches, loops and
 undriven or multiply driven nets, runs the formal proofs and the planted
 faults of their simulator twins, measures line and branch coverage, and runs
-the mutants of the units listed in `MUTANT_UNITS` with the equivalence proofs
-of their survivors. The Verilator runs of `make ci` are those of the coverage
-step, which builds every testbench in Verilator, so `make test` is called
-there with `TEST_VERILATOR=0`. The coverage step runs every line of every
-unit's `tests.txt` except the top-level runs listed in
+the mutants of the units listed in `MUTANT_UNITS` with the equivalence
+proofs of their survivors. The Verilator runs of `make ci` are those of the
+coverage step, which builds every testbench in Verilator, so `make test` is
+called there with `TEST_VERILATOR=0`. The coverage step runs every line of
+every unit's `tests.txt` except the top-level runs listed in
 `dv/simulator_only.txt`, which run in the simulator alone (in `make test`)
 because they reach no line, branch or cover point that the other runs miss.
 With any run left out, the step fails unless every line and branch outside
@@ -166,34 +166,40 @@ Verilator build draws every register and memory of the testbench and the
 design from it (`+verilator+rand+reset+2` with `+verilator+seed+`). These
 runs pass through default arms of state machines before the first reset
 edge, so the coverage step judges whether an exclusion still holds on the
-runs that start from reset alone. The runs left to the
-simulator are, of `cont_top`: smoke, tp_reset_traffic, stats_abort,
-ped_stats, stats_table_write, suppression, throttle, overflow, fcmd_errors,
-sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3,
-loss_short, latency_1, latency_128, latency_255, overlap, blind, trigger,
-first_bunch, first_sreset_bunch, first_sreset_core, sreset_bunch_accepts,
+runs that start from reset alone. The runs left to the simulator are, of
+`cont_top`: smoke, tp_reset_traffic, stats_abort, ped_stats,
+stats_table_write, suppression, throttle, overflow, fcmd_errors,
+sreset_bunch, sreset_core, reset_traffic, bcid_wrap, window_3, loss_short,
+latency_1, latency_128, latency_255, overlap, blind, trigger, first_bunch,
+first_sreset_bunch, first_sreset_core, sreset_bunch_accepts,
 sreset_core_accepts, ecr_sreset, tp_random, tp_drift, tp_mask,
 tp_sreset_bunch, tp_burst, fine_random, fine_burst, fine_clear_edge,
-fine_full_reg, fine_sreset_core and fine_reset; of `train_top`: smoke,
+fine_full_reg, fine_sreset_core, fine_reset, gain_suppression, resolution,
+gain_random, gain_sreset_core, fine_contention, gain_modes, gain_interp,
+gain_overflow, cmp_errors and gain_sreset_bunch; of `train_top`: smoke,
 full, stats_mask, cmp_faults, status, sreset_core, saturation, suppression,
 wrong_phase, no_map, sreset_bunch, sreset_acq, sreset_conv, reset_traffic,
-long, sreset_flag_bunch and sreset_flag_core. The model outputs of the
-top-level runs are written once into `build/models` and shared by both
-simulators, the Verilator testbenches are compiled at `-O1`, and Verilator's
-runtime library is compiled once per call of the runner
-(`scripts/runtime_cache.sh`). The steps run side by
-side in one make jobserver of `JOBS` slots (one per core unless you give
-`JOBS`). The unit runner, the model hooks, the compiler runs of the Verilator
-builds, the proofs and the mutant runs take a slot for each job they start,
-so `JOBS` bounds the whole run. Each step writes its output to
-`build/ci/<step>.log` and prints a line when it starts and when it ends, with
-its result, wall time and processor seconds. A failed step does not stop the
-others, and at the end `make ci` prints the log of every failed step and
-fails. On this project's machine (eight cores, 23 GiB) `make ci` took
-1,925 s (about 32 minutes) and 14,780 processor seconds, over the half-hour
-aim and over the processor-time limit (see Known issues).
-`make help` lists the other targets, and `tools/README.rst` names the tool
-behind each step.
+long, sreset_flag_bunch, sreset_flag_core, gain_sreset, aq_level, hold_limit
+and first_access. The model outputs of the top-level runs are written once
+into `build/models` and shared by both simulators, the Verilator testbenches
+are compiled at `-O1`, and Verilator's runtime library is compiled once per
+call of the runner (`scripts/runtime_cache.sh`). The steps run side by side
+in one make jobserver of `JOBS` slots (one per core unless you give `JOBS`).
+The unit runner, the model hooks, the compiler runs of the Verilator builds,
+the proofs and the mutant runs take a slot for each job they start, so
+`JOBS` bounds the whole run. Each step writes its output to
+`build/ci/<step>.log` and prints a line when it starts and when it ends,
+with its result, wall time and processor seconds. A failed step does not
+stop the others, and at the end `make ci` prints the log of every failed
+step and fails. On this project's machine (eight cores, 23 GiB, shared with
+other work) `make ci` took 1,925 s and 14,780 processor seconds on eight
+slots, on the tree before Verilator started the random-state runs from
+random values. `make ci JOBS=2` was run once on a fresh clone of commit
+4fe6858, with an empty `HOME`, while other work loaded the machine about
+four times over. It had not ended by the time given in Known issues, so no
+two-slot total is given. Both trees are over the processor-time limit (see
+Known issues). `make help` lists the other targets, and `tools/README.rst`
+names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
 checks above:
@@ -217,7 +223,11 @@ make test-unit UNIT=fcmd RUNS=all,random_2
 Each line of the unit's `tests.txt` is one run (`<run-name> <tb-top> <seed>
 [+plusargs...]`), built from the unit's `files.f`. A run passes when the
 simulator exits with 0 and its log holds a PASS line and no FAIL line. Logs are
-written to `build/test/<unit>/<run-name>.log`. Give `BUILD=build/<name>` to
+written to `build/test/<unit>/<run-name>.log`. The runner prints the wall time
+and processor seconds of every run, build and model hook. A run that takes
+more than 600 processor seconds (`SIM_TIMEOUT` for the simulator), or four
+times as long in wall time, fails as a time-out. The limit counts processor
+time, so that a loaded machine does not stop a run that a free one finishes. Give `BUILD=build/<name>` to
 keep your outputs apart from other runs in the same tree. A unit folder may
 also hold an executable `prepare`, which is run first with `build/test/<unit>`
 as its argument, to generate files that the testbench includes. It may also
@@ -388,20 +398,19 @@ at present.
 
 ## Known issues
 
-- `make ci` is far above its processor-time limit of 7,200 s, which a
-  two-core machine needs to finish it in about an hour. With automatic
-  gain selection it took 1,925 s and 14,780 processor seconds on eight
-  slots (coverage 7,399, test 4,747, formal 1,449, mutant proofs 663),
-  against 2,820 s and 15,961 processor seconds for the suite before the
-  feature, measured the same way. (That run failed its coverage step on
-  a testbench check of three train runs in Verilator, since fixed, and on
-  one branch that the run `truncation` reaches, since given back to the
-  coverage step.) The shared model outputs, the `-O1`
-  Verilator builds, the runs left to the simulator in the coverage step
-  and the lighter testbench hot paths cut the coverage step by about a
-  quarter, while the feature added 16 top-level runs. A run of
-  `make ci JOBS=2` was started and stopped before it ended, so no
-  two-core figure is given.
+- `make ci` is above its processor-time limit of 7,200 s, which a
+  two-core machine needs to finish it within two hours. The best whole
+  figure is 14,780 processor seconds on eight slots (`make ci`: coverage
+  7,399, test 4,747, formal 1,449, mutant proofs 663, in 1,925 s), taken
+  before the changes below. That run failed its coverage step on three
+  train runs and one branch, both since fixed. Since then `make coverage`
+  took 7,127 processor seconds on four slots of the loaded machine, with
+  three top-level runs stopped early by a wall-clock limit that is now a
+  limit of processor time, and 1,123 of those seconds went to the 14
+  top-level runs since left to the simulator. `make ci JOBS=2` on a fresh
+  clone of commit 4fe6858 had run for JOBS2_MINUTES minutes without
+  ending, on the machine loaded about four times over, so no two-slot
+  total is given.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection is built and tested but not yet closed: it has
