@@ -152,25 +152,30 @@ def judge(returncode, log):
 
 
 def run_command(command, log, timeout):
-    """Exit code (None on timeout), wall seconds and processor seconds of a command."""
-    start = time.monotonic()
-    with open(log, "w") as out:
-        out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
-        out.flush()
-        code, processor = run_group(command, out, timeout)
-    return code, time.monotonic() - start, processor
-
-
-def run_group(command, out, timeout):
-    """Run a command in its own process group; on timeout stop the group and return None.
+    """Exit code (None on timeout), wall seconds and processor seconds of a command.
 
     The limit counts the processor seconds of each process, so that a loaded
     machine does not stop a run that a free one would finish. Four times the
     limit in wall time stops a process that waits for ever.
     """
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        out.flush()
+        code, processor = run_limited(command, out, 4 * timeout if timeout else None, timeout)
+    return code, time.monotonic() - start, processor
+
+
+def run_group(command, out, timeout):
+    """Run a command in its own process group; on timeout stop the group and return None."""
+    return run_limited(command, out, timeout, None)[0]
+
+
+def run_limited(command, out, wall, processor_limit):
+    """Exit code, None past either limit, and the processor seconds of a command and its children."""
     process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-    if timeout:
-        seconds = max(1, math.ceil(timeout))
+    if processor_limit:
+        seconds = max(1, math.ceil(processor_limit))
         try:
             resource.prlimit(process.pid, resource.RLIMIT_CPU, (seconds, seconds + 10))
         except ProcessLookupError:
@@ -182,7 +187,7 @@ def run_group(command, out, timeout):
         os.killpg(process.pid, signal.SIGKILL)
 
     # Reap the child here, so that its processor time and that of its own children can be read
-    timer = threading.Timer(4 * timeout, stop) if timeout else None
+    timer = threading.Timer(wall, stop) if wall else None
     if timer:
         timer.start()
     _, status, usage = os.wait4(process.pid, 0)
@@ -190,8 +195,8 @@ def run_group(command, out, timeout):
         timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
     processor = usage.ru_utime + usage.ru_stime
-    over = process.returncode == -signal.SIGXCPU or (process.returncode == -signal.SIGKILL and timeout
-                                                     and processor >= timeout)
+    over = process.returncode == -signal.SIGXCPU or (process.returncode == -signal.SIGKILL and processor_limit
+                                                     and processor >= processor_limit)
     return (None if expired.is_set() or over else process.returncode), processor
 
 
