@@ -179,27 +179,27 @@ gain_random, gain_sreset_core, fine_contention, gain_modes, gain_interp,
 gain_overflow, cmp_errors and gain_sreset_bunch; of `train_top`: smoke,
 full, stats_mask, cmp_faults, status, sreset_core, saturation, suppression,
 wrong_phase, no_map, sreset_bunch, sreset_acq, sreset_conv, reset_traffic,
-long, sreset_flag_bunch, sreset_flag_core, gain_sreset, aq_level, hold_limit
-and first_access. The model outputs of the top-level runs are written once
-into `build/models` and shared by both simulators, the Verilator testbenches
-are compiled at `-O1`, and Verilator's runtime library is compiled once per
-call of the runner (`scripts/runtime_cache.sh`). The steps run side by side
-in one make jobserver of `JOBS` slots (one per core unless you give `JOBS`).
-The unit runner, the model hooks, the compiler runs of the Verilator builds,
-the proofs and the mutant runs take a slot for each job they start, so
-`JOBS` bounds the whole run. Each step writes its output to
-`build/ci/<step>.log` and prints a line when it starts and when it ends,
-with its result, wall time and processor seconds. A failed step does not
-stop the others, and at the end `make ci` prints the log of every failed
-step and fails. On this project's machine (eight cores, 23 GiB, shared with
-other work) `make ci` took 1,925 s and 14,780 processor seconds on eight
-slots, on the tree before Verilator started the random-state runs from
-random values. `make ci JOBS=2` was run once on a fresh clone of commit
-4fe6858, with an empty `HOME`, while other work loaded the machine about
-four times over. It had not ended by the time given in Known issues, so no
-two-slot total is given. Both trees are over the processor-time limit (see
-Known issues). `make help` lists the other targets, and `tools/README.rst`
-names the tool behind each step.
+long, sreset_flag_bunch, sreset_flag_core, gain_sreset, aq_level,
+hold_limit, first_access, gain_full and resolution. The model outputs of the
+top-level runs are written once into `build/models` and shared by both
+simulators, the Verilator testbenches are compiled at `-O1`, and Verilator's
+runtime library is compiled once per call of the runner
+(`scripts/runtime_cache.sh`). The steps run side by side in one make
+jobserver of `JOBS` slots (one per core unless you give `JOBS`). The unit
+runner, the model hooks, the compiler runs of the Verilator builds, the
+proofs and the mutant runs take a slot for each job they start, so `JOBS`
+bounds the whole run. Each step writes its output to `build/ci/<step>.log`
+and prints a line when it starts and when it ends, with its result, wall
+time and processor seconds. A failed step does not stop the others, and at
+the end `make ci` prints the log of every failed step and fails. On this
+project's machine (eight cores, 23 GiB, shared with other work) `make ci`
+took 1,925 s and 14,780 processor seconds on eight slots, on the tree before
+Verilator started the random-state runs from random values. `make ci JOBS=2`
+was run once on a fresh clone of commit 4fe6858, with an empty `HOME`, while
+other work loaded the machine about four times over. It had not ended by the
+time given in Known issues, so no two-slot total is given. Both trees are
+over the processor-time limit (see Known issues). `make help` lists the
+other targets, and `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
 checks above:
@@ -402,12 +402,14 @@ at present.
   two-core machine needs to finish it within two hours. The best whole
   figure is 14,780 processor seconds on eight slots (`make ci`: coverage
   7,399, test 4,747, formal 1,449, mutant proofs 663, in 1,925 s), taken
-  before the changes below. That run failed its coverage step on three
-  train runs and one branch, both since fixed. Since then `make coverage`
-  took 7,127 processor seconds on four slots of the loaded machine, with
-  three top-level runs stopped early by a wall-clock limit that is now a
-  limit of processor time, and 1,123 of those seconds went to the 14
-  top-level runs since left to the simulator. `make ci JOBS=2` on a fresh
+  before Verilator started the random-state runs from random values. That
+  run failed its coverage step on three train runs and one branch, both
+  since fixed. Since then `make coverage` took 7,127 processor seconds on
+  four slots of the loaded machine, with three top-level runs stopped
+  early by a wall-clock limit that is now a limit of processor time. Of
+  the Verilator runs measured there, the 16 top-level runs since left to
+  the simulator take 1,778 processor seconds (`train_top/gain_full` 506 of
+  them, measured alone after it was stopped). `make ci JOBS=2` on a fresh
   clone of commit 4fe6858 had run for JOBS2_MINUTES minutes without
   ending, on the machine loaded about four times over, so no two-slot
   total is given.
