@@ -2626,7 +2626,9 @@ many runs go at once. The line and branch figures count the RTL under
 * a cover point of the test plan is printed by no run or stays at 0, or a
   testbench prints a cover point that no run reaches;
 * an exclusion has no reason, its anchor matches no line or several, or the
-  runs reach every coverage point of the lines it names;
+  runs that start from reset reach every coverage point of the lines it
+  names (a run with ``+random_state`` may pass through an excluded default
+  arm before its first reset edge);
 * a run leaves no coverage file, or an RTL module is in no unit's file list.
 
 The figures per unit and per file and the uncovered lines are written to
