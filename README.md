@@ -195,10 +195,9 @@ the end `make ci` prints the log of every failed step and fails. On this
 project's machine (eight cores, 23 GiB, shared with other work) `make ci`
 took 1,925 s and 14,780 processor seconds on eight slots, on the tree before
 Verilator started the random-state runs from random values. `make ci JOBS=2`
-was run once on a fresh clone of commit 4fe6858, with an empty `HOME`, while
-other work loaded the machine about four times over. It had not ended by the
-time given in Known issues, so no two-slot total is given. Both trees are
-over the processor-time limit (see Known issues). `make help` lists the
+was run once on a fresh clone of commit 4fe6858 and had not ended after 83
+minutes on the loaded machine, so no two-slot total is given. The eight-slot
+figure is over the processor-time limit (see Known issues). `make help` lists the
 other targets, and `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -398,21 +397,24 @@ at present.
 
 ## Known issues
 
-- `make ci` is above its processor-time limit of 7,200 s, which a
-  two-core machine needs to finish it within two hours. The best whole
-  figure is 14,780 processor seconds on eight slots (`make ci`: coverage
-  7,399, test 4,747, formal 1,449, mutant proofs 663, in 1,925 s), taken
-  before Verilator started the random-state runs from random values. That
-  run failed its coverage step on three train runs and one branch, both
-  since fixed. Since then `make coverage` took 7,127 processor seconds on
-  four slots of the loaded machine, with three top-level runs stopped
-  early by a wall-clock limit that is now a limit of processor time. Of
-  the Verilator runs measured there, the 16 top-level runs since left to
-  the simulator take 1,778 processor seconds (`train_top/gain_full` 506 of
-  them, measured alone after it was stopped). `make ci JOBS=2` on a fresh
-  clone of commit 4fe6858 had run for JOBS2_MINUTES minutes without
-  ending, on the machine loaded about four times over, so no two-slot
-  total is given.
+- `make ci` is above its processor-time limit of 7,200 s, which a two-core
+  machine needs to finish it within two hours. The best whole figure is
+  14,780 processor seconds on eight slots (`make ci`: coverage 7,399, test
+  4,747, formal 1,449, mutant proofs 663, in 1,925 s), taken before
+  Verilator started the random-state runs from random values. That run
+  failed its coverage step on three train runs and one branch, both since
+  fixed. Since then `make coverage` took 7,127 processor seconds on four
+  slots of the loaded machine, with three top-level runs stopped early by
+  a wall-clock limit that is now a limit of processor time. Of the
+  Verilator runs measured there, the 16 top-level runs since left to the
+  simulator take 1,778 processor seconds (`train_top/gain_full` 506 of
+  them, measured alone after it was stopped). `make ci JOBS=2`, started on
+  a fresh clone of commit 4fe6858 with an empty `HOME` while other work
+  loaded the machine two to six times over, had not ended after 83
+  minutes, so no two-slot total is given. By then its formal step had
+  passed (1,462 processor seconds, as on eight slots), its coverage step
+  had built every testbench (2,358 processor seconds) and passed 38 runs,
+  and its test step had passed 61 runs, with no failure.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection is built and tested but not yet closed: it has
