@@ -1740,16 +1740,15 @@ Cover points
    * - ``fine_stamp_after_random_start``
      - a received stamp matches in a run that starts from a random register
        state, seen at ``o_fine_count_rise`` before the first release of
-       ``i_rst_n`` or asked for by ``+random_state``
+       ``i_rst_n``
      - ``fine_random_state``
    * - ``fine_with_tp_link``
      - a received stamp matches in a run whose trigger-primitive link sends
        data words
      - ``fine_tp``
 
-The Verilator build starts every run from zeros, so there
-``fine_stamp_after_random_start`` counts on ``+random_state`` alone, and
-only the simulator run starts ``fine_random_state`` from a random state.
+Both simulators start ``fine_random_state`` from a random state. The
+Verilator build draws every register and memory from the run's seed.
 
 Model self-tests
 ~~~~~~~~~~~~~~~~
@@ -2627,7 +2626,9 @@ many runs go at once. The line and branch figures count the RTL under
 * a cover point of the test plan is printed by no run or stays at 0, or a
   testbench prints a cover point that no run reaches;
 * an exclusion has no reason, its anchor matches no line or several, or the
-  runs reach every coverage point of the lines it names;
+  runs that start from reset reach every coverage point of the lines it
+  names (a run with ``+random_state`` may pass through an excluded default
+  arm before its first reset edge);
 * a run leaves no coverage file, or an RTL module is in no unit's file list.
 
 The figures per unit and per file and the uncovered lines are written to
