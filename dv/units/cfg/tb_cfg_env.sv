@@ -1696,6 +1696,30 @@ module tb_cfg_env
     end
   endfunction
 
+  // Write with a boundary after the first data byte. The watched bits of the
+  // snapshot must hold until the STOP, which loads it once.
+  task automatic write_boundary_inside(logic [7:0] address, logic [7:0] data[$], core_cfg_t watched);
+    bit ok;
+    int loads_before;
+    core_cfg_t core_before;
+    core_before = core_cfg;
+    loads_before = loads;
+    fork
+      u_master.write_regs(target_address, address, data, ok, 1'b1);
+      begin
+        wait (u_master.data_bytes == 1 || !u_master.busy);
+        #(T_LOW);
+        pulse_boundary();
+      end
+    join
+    check(ok, "write not acknowledged");
+    check(loads == loads_before && (core_cfg & watched) == (core_before & watched),
+          "snapshot loaded inside the write");
+    apply_write(address, data);
+    finish_transaction();
+    check(loads == loads_before + 1, "snapshot not loaded once after the STOP");
+  endtask
+
   // Lock level, fine counts and FINE_CTRL
   task automatic test_fine();
     logic [7:0] data[$];
@@ -1766,27 +1790,13 @@ module tb_cfg_env
 
     // A boundary inside a write over FINE_CTRL waits for the STOP
     for (int round = 0; round < 3; round++) begin
-      bit ok;
-      int loads_before;
-      time_src_e time_src_before;
+      core_cfg_t watched;
       data = '{random_byte(), random_byte(), random_byte(), random_byte()};
       data[0][FINE_CTRL_TIME_SRC] = TRAIN ? 1'b1 : !rw_model[GR_REG_FINE_CTRL][FINE_CTRL_TIME_SRC];
       $display("[%0t] fine: FINE_CTRL = 0x%02h in a 4-byte write with a boundary inside", $realtime, data[0]);
-      time_src_before = core_cfg.time_src;
-      loads_before = loads;
-      fork
-        u_master.write_regs(target_address, GR_REG_FINE_CTRL, data, ok, 1'b1);
-        begin
-          wait (u_master.data_bytes == 1 || !u_master.busy);
-          #(T_LOW);
-          pulse_boundary();
-        end
-      join
-      check(ok, "write not acknowledged");
-      check(loads == loads_before && core_cfg.time_src == time_src_before, "snapshot loaded inside the write");
-      apply_write(GR_REG_FINE_CTRL, data);
-      finish_transaction();
-      check(loads == loads_before + 1, "snapshot not loaded once after the STOP");
+      watched = '0;
+      watched.time_src = time_src_e'('1);
+      write_boundary_inside(GR_REG_FINE_CTRL, data, watched);
       check(core_cfg.time_src == (TRAIN ? TIME_SRC_WILK : time_src_e'(data[0][FINE_CTRL_TIME_SRC])),
             $sformatf("TIME_SRC %0d in the snapshot after the STOP", core_cfg.time_src));
       reg_read(GR_REG_FINE_CTRL, 4, data);
@@ -1830,28 +1840,11 @@ module tb_cfg_env
 
     // A boundary inside a write over GAIN_CTRL waits for the STOP
     for (int round = 0; round < 3; round++) begin
-      bit ok;
-      int loads_before;
-      core_cfg_t core_before;
       data = '{random_byte(), random_byte(), random_byte()};
       data[0][GAIN_CTRL_MODE_LSB+:2] = 2'(core_cfg.gain_mode + 1);
       $display("[%0t] gain: GAIN_CTRL = 0x%02h%02h in a 3-byte write with a boundary inside", $realtime, data[1],
                data[0]);
-      core_before = core_cfg;
-      loads_before = loads;
-      fork
-        u_master.write_regs(target_address, GR_REG_GAIN_CTRL, data, ok, 1'b1);
-        begin
-          wait (u_master.data_bytes == 1 || !u_master.busy);
-          #(T_LOW);
-          pulse_boundary();
-        end
-      join
-      check(ok, "write not acknowledged");
-      check(loads == loads_before && core_cfg == core_before, "snapshot loaded inside the write");
-      apply_write(GR_REG_GAIN_CTRL, data);
-      finish_transaction();
-      check(loads == loads_before + 1, "snapshot not loaded once after the STOP");
+      write_boundary_inside(GR_REG_GAIN_CTRL, data, '1);
       check(core_cfg.gain_mode == gain_mode_e'(data[0][GAIN_CTRL_MODE_LSB+:2]),
             $sformatf("mode %0d in the snapshot after the STOP", core_cfg.gain_mode));
       reg_read(GR_REG_GAIN_CTRL, 3, data);
