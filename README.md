@@ -372,12 +372,15 @@ at present.
   never after its drain). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 61 rows across every unit, nine of them in the
-  trigger-primitive units `gr_tp` and `gr_tplink` and fourteen in the fine
+- Mutants (`dv/mutants`): 72 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink`, fourteen in the fine
   time stamps (seven in `gr_fine`, seven on the lines that the feature added
-  to `gr_wilk`, `gr_xdom`, `gr_colmgr`, `gr_evb` and `gr_cfg`). Each is
-  killed by its recorded test, proved equivalent (`make mutants-eqy`) or,
-  for two rows, waived with its reason. CI runs all of them.
+  to `gr_wilk`, `gr_xdom`, `gr_colmgr`, `gr_evb` and `gr_cfg`) and eleven
+  on the lines that automatic gain selection added to `gr_wilk` and its
+  split files, `gr_ped`, `gr_evb` and `gr_cfg`, all eleven killed by their
+  unit runs. Each row is killed by its recorded test, proved equivalent
+  (`make mutants-eqy`) or, for two rows, waived with its reason. CI runs
+  all of them.
 
 ## Known issues
 
@@ -401,7 +404,7 @@ at present.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection is built and tested but not yet closed: it has
-  no mutant rows and no formal proof of its own, `make loss` and
+  no formal proof of its own, `make loss` and
   `make conv-time` have no AUTO run, and neither top has been placed and
   routed with it (`make pnr`, `make gates`). Its synthesis passes at the
   slow corner with positive slack (`make synth`).
