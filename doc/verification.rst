@@ -2018,13 +2018,20 @@ assertions fails on a deliberate bug.
      - ``p_owned``, ``p_cleared``, ``p_drain_complete``, with 14 invariants
      - unbounded (k-induction, length 1)
      - 396 s
+   * - ``formal_wilk_drain``
+     - ``gr_wilk_drain``, 2 channels
+     - ``p_tag``, ``p_gain``, ``p_code``, ``p_other``, ``p_flags``,
+       ``p_count``, with ``q_follow`` and ``q_hold``
+     - unbounded (k-induction, length 1)
+     - 3 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
 running. ``formal_tplink`` was timed alone the same way
 (``FORMAL_JOBS=dv/formal/formal_tplink.sby``), and so was ``formal_fine``,
 which took 288 s of processor time. ``formal_fine`` is
-the longest job. The target was not timed with all eleven jobs at once.
+the longest job. ``formal_wilk_drain`` was timed alone, at 3 s and 2.6 s of
+processor time. The target was not timed with all twelve jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -2442,6 +2449,43 @@ the design. Each run reports its messages, edges, markers, completions,
 drains and resets, and the stamps written, dropped and cleared in the
 watched columns, and fails if it saw too few.
 
+Conversion drain and gain pick
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_wilk_drain`` takes ``gr_wilk_drain`` alone at 2 channels. Every
+input is free in every cycle: the mode, the time source, the shift, the
+codes, fired, timeout and stuck flags of both capture banks, the copy into
+the hold bank, the clear and the mark of the switch tick, the issue of any
+existing channel, the column end and the move. The only assumption is that
+an issued channel exists. The harness keeps its own copy of the hold bank,
+of the channels that had fired at the switch mark and of the drained
+channel, converts the Gray codes bit by bit from the top, and states the
+rules of the specification over every code and flag value:
+
+* ``p_code`` and ``p_other``: the charge is the code of the bank that the
+  gain bit names and the other code that of the other bank, both at 12-bit
+  weight, and in EXTERNAL the other code is 0 and the charge the high gain's;
+* ``p_gain``: AUTO picks the low gain exactly when the high-gain comparator
+  timed out or had not fired at the switch mark, HIGH and LOW pick their
+  gain, and EXTERNAL sends ``i_gain``;
+* ``p_flags``: the timeout flag is that of the picked gain (and of the time
+  run), and the stuck flag that of either gain in a dual mode;
+* ``p_count``: ``o_cnt_gain_low`` pulses one cycle after a channel moves in
+  AUTO with the low gain, and only then.
+
+The code checks start after the first copy into the hold bank, whose codes
+have no reset. ``q_follow`` and ``q_hold`` tie the harness's copies to the
+drain's registers for the induction. The proof does not cover the switch
+tick itself, which ``gr_wilk_run`` derives from ``SWITCH`` and the
+resolution. The unit runs ``wilk/gain_switch_*`` check that tick at every
+resolution.
+
+The simulator twin ``tb_formal_wilk_drain`` (run ``wilk_drain_1``) drives
+the harness at 64 channels with random inputs for 20,000 cycles, copies the
+hold bank on its first edges, and fails if it saw no AUTO pick of either
+reason, no high pick in AUTO, no low gain in EXTERNAL, no low-gain count or
+no reset.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -2472,7 +2516,9 @@ The three fine stamp faults leave ``formal_fine`` unproved, because its
 induction step fails, on ``p_owned``, ``p_cleared`` and ``q_held`` in
 turn. A bounded run of that harness at its small
 size, which no target runs, shows them as failed properties at steps 8, 9
-and 14.
+and 14. The four drain faults leave ``formal_wilk_drain`` unproved, because
+its induction step fails, on ``p_gain`` and ``p_flags``, ``p_other``,
+``p_flags`` and ``p_count`` in turn.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -2556,6 +2602,19 @@ and 14.
      - a bunch's completion starts when the reference of the next bunch is
        paired, not of the bunch after it
      - ``a_drain_complete``
+   * - ``pick_no_timeout``
+     - AUTO ignores a high-gain timeout and picks by the switch mark alone
+     - ``a_gain``
+   * - ``other_bank``
+     - the other code is taken from the bank of the picked gain
+     - ``a_other``
+   * - ``held_timeout``
+     - an interpolator column takes the high gain's timeout from the hold
+       bank instead of the capture bank
+     - ``a_gain``
+   * - ``count_at_end``
+     - a column end in AUTO counts a low pick
+     - ``a_count``
 
 Equivalence of the routed netlists
 ----------------------------------

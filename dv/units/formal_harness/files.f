@@ -15,6 +15,7 @@ rtl/cells/gr_ram_sp.sv
 rtl/core/gr_fine_place.sv
 rtl/core/gr_fine_store.sv
 rtl/core/gr_fine_done.sv
+rtl/core/gr_wilk_drain.sv
 dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
@@ -23,8 +24,10 @@ dv/formal/formal_l1m_colmgr.sv
 dv/formal/formal_dchain.sv
 dv/formal/formal_tplink.sv
 dv/formal/formal_fine.sv
+dv/formal/formal_wilk_drain.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv
 dv/units/formal_harness/tb_formal_tplink.sv
 dv/units/formal_harness/tb_formal_fine.sv
 dv/units/formal_harness/tb_formal_fine_wide.sv
+dv/units/formal_harness/tb_formal_wilk_drain.sv

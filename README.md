@@ -262,7 +262,8 @@ at present.
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 24 of 24 | all | `make formal-faults` (in CI) |
+| Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 24 of 24 in the last full run; the 4 faults of the drain proof caught when run alone | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 178,952 cells, 28,951.5 µm², 42.4 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
@@ -369,7 +370,9 @@ at present.
   bunch, a data word only from the entry of its tag, never twice), and the
   fine stamp store with its placement and completion (a stamp only into a
   column its bunch owns, only after the column's valid bits are cleared,
-  never after its drain). The same properties run in the simulator as concurrent
+  never after its drain), and the conversion drain (the code of the bank
+  that the gain bit names, the pick of each mode over every code and flag
+  value). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
 - Mutants (`dv/mutants`): 72 rows across every unit, nine of them in the
@@ -403,11 +406,10 @@ at present.
   and its cover point counts the option in the Verilator build.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
-- Automatic gain selection is built and tested but not yet closed: it has
-  no formal proof of its own, `make loss` and
-  `make conv-time` have no AUTO run, and neither top has been placed and
-  routed with it (`make pnr`, `make gates`). Its synthesis passes at the
-  slow corner with positive slack (`make synth`).
+- Automatic gain selection is built and tested but not yet closed:
+  `make loss` and `make conv-time` have no AUTO run, and neither top has
+  been placed and routed with it (`make pnr`, `make gates`). Its synthesis
+  passes at the slow corner with positive slack (`make synth`).
 - With unequal DLL taps a guard stamp of the earlier bunch can decode to
   340 to 342 units, past the stated range of -32 to 339. By the candidate
   rule it is not written. Its hit lies at least 7 units after the bunch
