@@ -550,3 +550,33 @@ loaded at its phase boundary.
    * - ``gain_saturation_auto``
      - the column manager raises saturation while a train in AUTO acquires
      - ``gain_saturation``
+   * - ``gain_mode_next_train``
+     - a charge run starts in another mode than the charge run before it
+     - ``gain_chain``
+   * - ``gain_below_switch_10``, ``gain_below_switch_12``
+     - AUTO picks the high gain for a high-gain code one LSB or less below
+       ``SWITCH`` at that resolution, taken from the CONFIG entry ahead of
+       the channel
+     - ``gain_chain``
+   * - ``gain_at_switch_10``, ``gain_at_switch_12``
+     - AUTO picks the low gain for a high-gain code at ``SWITCH`` or less than
+       one LSB above it
+     - ``gain_chain``
+   * - ``gain_both_timeout``
+     - AUTO picks the low gain with both comparators timed out
+     - ``gain_chain``
+   * - ``gain_stuck_low``
+     - a low-gain comparator is high when a dual ramp starts
+     - ``gain_chain``
+
+The train runs convert in AUTO at 10 and 12 bits only, so the picks next to
+``SWITCH`` at 8, 9 and 11 bits are counted in the train build only by the
+unit run ``wilk/gain_switch_train``. No train run has a stuck high-gain
+comparator in a dual mode, or runs statistics in AUTO. The unit runs
+``wilk/gain_flags_train``, ``ped/gain_stats_train`` and
+``ped/gain_mode_abort_train`` cover those cases in the train build. As for
+the resolution, the mode of a train is loaded at the rise of
+start-acquisition, when no event is in flight, so a mode change in flight
+and the abort of a statistics run by it belong to the continuous build, and
+``gain_mode_next_train`` checks instead that the next train converts in its
+new mode.
