@@ -278,6 +278,19 @@ testbench fills for each column with invalid entries and stamps from -32 to
      - the same at 8 bits with each column's done bit rising 200 cycles after
        its charge run ends
 
+The run ``random_state`` of the conversion unit starts ``gr_wilk`` from a
+random register state (``+random_state=gr_wilk``). The simulator draws the
+random state for every register in the hierarchy below the named module, so
+the run control (``gr_wilk_run``, with its stamp reader ``gr_wilk_stamps``),
+both capture banks (``gr_wilk_bank``, with their comparator synchronizers)
+and the drain (``gr_wilk_drain``) start at random as well. With
+``+random_start_check`` the testbench checks before the first clock edge
+that every register of the run control, both banks, their first
+synchronizers and the drain holds a known value, and fails the run if
+any of them is unknown. Without the random start the same check finds 73
+groups unknown. The Verilator build starts from zeros, so there the check
+only confirms that the registers exist.
+
 The specification guarantees only ``|c - v| <= 1``. The model predicts
 ``c = floor(v + d)``, which holds when the code is taken from the counter
 value of the cycle in which the comparator rose. The generators choose

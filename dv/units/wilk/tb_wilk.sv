@@ -270,6 +270,37 @@ module tb_wilk #(
   );
 
   // ---------------------------------------------------------------------------
+  // Random start
+
+  // The random start names gr_wilk alone, so check before the first edge that it reached the
+  // registers of the run control, both capture banks with their synchronizers and the drain
+  initial begin
+    int unknown;
+    if ($test$plusargs("random_start_check")) begin
+      #1;
+      unknown = 0;
+      unknown += $isunknown({dut.u_run.state_r, dut.u_run.run_time_r, dut.u_run.phase_count_r, dut.u_run.tick_r});
+      unknown += $isunknown({dut.u_run.gray_r, dut.u_run.gray_d1_r, dut.u_run.gray_d2_r, dut.u_run.rd_col_en_r});
+      unknown += $isunknown({dut.u_run.rd_time_r, dut.u_run.rd_dual_r, dut.u_run.ramp_reset_r, dut.u_run.ramp_start_r});
+      unknown += $isunknown({dut.u_run.remaining_r, dut.u_run.d0_valid_r, dut.u_run.d0_end_r});
+      unknown += $isunknown({dut.u_high.fired_r, dut.u_high.timeout_r, dut.u_high.stuck_r});
+      unknown += $isunknown({dut.u_low.fired_r, dut.u_low.timeout_r, dut.u_low.stuck_r});
+      unknown += $isunknown({dut.u_drain.hold_timeout_r, dut.u_drain.hold_stuck_r, dut.u_drain.under_switch_r});
+      unknown += $isunknown({dut.u_drain.time_end_r, dut.u_drain.d0_ch_r, dut.u_drain.cnt_gain_low_r});
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        unknown += $isunknown({dut.u_high.code_r[channel], dut.u_low.code_r[channel], dut.u_drain.hold_code_r[channel]});
+      end
+      unknown += $isunknown({dut.u_high.g_sync[0].g_used.u_sync.stage_r, dut.u_low.g_sync[0].g_used.u_sync.stage_r});
+      if (unknown != 0) begin
+        $error("random start: %0d register groups of the submodules start unknown", unknown);
+        errors++;
+      end else begin
+        $display("random start: the registers of the run control, both banks and the drain start known");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stream source
 
   always @(posedge clk) begin
@@ -847,13 +878,17 @@ module tb_wilk #(
       end
     end
     no_stamp_expected += expected.no_stamps;
-    if (no_stamp_seen != no_stamp_expected) begin
-      $error("column %0d ended after %0d no-stamp counts, expected %0d", column, no_stamp_seen,
-             no_stamp_expected);
-      errors++;
-      no_stamp_expected = no_stamp_seen;
-    end
+    check_column_count("no-stamp", column, no_stamp_seen, no_stamp_expected);
   endtask
+
+  // Compare a count at a column end, and follow the design after a miss
+  function automatic void check_column_count(string name, int column, int seen, inout int expected);
+    if (seen != expected) begin
+      $error("column %0d ended after %0d %s counts, expected %0d", column, seen, name, expected);
+      errors++;
+      expected = seen;
+    end
+  endfunction
 
   function automatic string mode_name(int mode);
     return gain_mode_e'(mode) == GAIN_MODE_AUTO ? "AUTO" : gain_mode_e'(mode) == GAIN_MODE_HIGH ?
@@ -958,12 +993,7 @@ module tb_wilk #(
         if (expected.tag == CORE_COL_END) begin
           check_column_end(expected);
           gain_low_expected += expected.gain_lows;
-          if (gain_low_seen != gain_low_expected) begin
-            $error("column %0d ended after %0d low-gain counts, expected %0d",
-                   c_data.payload[COL_W-1:0], gain_low_seen, gain_low_expected);
-            errors++;
-            gain_low_expected = gain_low_seen;
-          end
+          check_column_count("low-gain", int'(c_data.payload[COL_W-1:0]), gain_low_seen, gain_low_expected);
           outstanding_columns--;
           timeout_expected += int'(expected.payload[COL_END_TIMEOUT]);
           stuck_expected += int'(expected.payload[COL_END_STUCK]);
