@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 # Top-level stimulus cases
 
-import argparse
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from case_command import model_case, parse_case_args, run_cases  # noqa: E402
 import numpy  # noqa: E402
 from gr_model import (  # noqa: E402
     CHANNELS,
@@ -21,13 +21,10 @@ from gr_model import (  # noqa: E402
     pedestal_finalize,
     merged_reads,
     ped_entry,
-    run_model,
-    write_outputs,
 )
 from gr_stim import (  # noqa: E402
     I2C_BUS_FREE_BUNCHES,
     STOP_DETECT_BUNCHES,
-    Scenario,
     code_at,
     column_bunches,
     exact_value,
@@ -1059,42 +1056,21 @@ def check_statistics(expect, ideal):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Generate the top-level stimulus cases")
-    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
-    parser.add_argument("--model-out", default="build/model", help="folder of the model outputs")
-    parser.add_argument("--case", action="append", help="case name (default: every case)")
-    args = parser.parse_args()
+    args = parse_case_args("Generate the top-level stimulus cases")
 
-    names = args.case or [name for name in CASES if name not in EXTRA_CASES]
-    failures = 0
-    for name in names:
-        if name not in CASES:
-            print(f"gen_cases: unknown case {name}")
-            failures += 1
-            continue
-        function, seed = CASES[name]
-        command = f"dv/model/gen_cases.py --case {name} (seed {seed})"
-        scenario = Scenario(name, command, seed)
-        expect = function(scenario)
-        path = os.path.join(args.out, f"{name}.stim")
-        size = scenario.writer.save(path)
-        ideal, estimate, comparison = run_model(path)
-        lossy = ideal.stim.mode == "lossy"
-        write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, lossy)
-        errors = check(name, expect, ideal, estimate, comparison)
-        limit = expect.get("max_bytes", 1 << 20)
-        if size >= limit:
-            errors.append(f"{path} is {size} bytes, over {limit >> 20} MB")
+    def generate(name, function, seed):
+        expect, (ideal, estimate, comparison), size, size_errors = model_case("gen_cases.py", name, function, seed,
+                                                                            args, lossy=True)
+        errors = check(name, expect, ideal, estimate, comparison) + size_errors
         status = "PASS" if not errors else "FAIL"
         print(
             f"  {status}  {name:16s} {len(ideal.events):3d} frames  "
             f"{sum(len(event.words) for event in ideal.events):5d} words  end {ideal.stim.end}  {size} bytes"
         )
-        for error in errors:
-            print(f"        {error}")
-        failures += bool(errors)
-    print(f"{'PASS' if not failures else 'FAIL'}: gen_cases ({len(names) - failures}/{len(names)} cases)")
-    return 1 if failures else 0
+        return errors
+
+    names = args.case or [name for name in CASES if name not in EXTRA_CASES]
+    return run_cases("gen_cases", CASES, names, generate)
 
 
 if __name__ == "__main__":

@@ -1,18 +1,18 @@
 #!/usr/bin/env python3
 # Interpolator stimulus cases
 
-import argparse
 import os
 import random
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from case_command import model_case, parse_case_args, run_cases  # noqa: E402
 from gen_cases import check  # noqa: E402
 from gen_tp_cases import Pulses  # noqa: E402
 from gr_fine_model import BUNCH_PS, CORE_PS, GUARD, NO_STAMP, TAPS, signed_stamp  # noqa: E402
-from gr_model import CHANNELS, HANDSHAKE_BUNCHES, run_model, write_outputs  # noqa: E402
-from gr_stim import I2C_BUS_FREE_BUNCHES, STOP_DETECT_BUNCHES, Scenario, i2c_write_stop  # noqa: E402
+from gr_model import CHANNELS, HANDSHAKE_BUNCHES  # noqa: E402
+from gr_stim import I2C_BUS_FREE_BUNCHES, STOP_DETECT_BUNCHES, i2c_write_stop  # noqa: E402
 from gr_tp_model import edges_clear  # noqa: E402
 
 CASES = {}
@@ -602,36 +602,18 @@ def sending_checks(bursts, estimate):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Generate the interpolator stimulus cases")
-    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
-    parser.add_argument("--model-out", default="build/model", help="folder of the model outputs")
-    parser.add_argument("--case", action="append", help="case name (default: every case)")
-    args = parser.parse_args()
+    args = parse_case_args("Generate the interpolator stimulus cases")
 
-    names = args.case or list(CASES)
-    failures = 0
-    for name in names:
-        if name not in CASES:
-            print(f"gen_fine_cases: unknown case {name}")
-            failures += 1
-            continue
-        function, seed = CASES[name]
-        scenario = Scenario(name, f"dv/model/gen_fine_cases.py --case {name} (seed {seed})", seed)
-        expect = function(scenario)
-        path = os.path.join(args.out, f"{name}.stim")
-        size = scenario.writer.save(path)
-        ideal, estimate, comparison = run_model(path)
-        write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, False)
+    def generate(name, function, seed):
+        expect, (ideal, estimate, comparison), size, size_errors = model_case("gen_fine_cases.py", name, function,
+                                                                            seed, args)
         errors, summary = fine_check(name, expect, ideal, estimate, comparison)
-        if size >= 1 << 20:
-            errors.append(f"{path} is {size} bytes, over 1 MB")
+        errors += size_errors
         print(f"  {'PASS' if not errors else 'FAIL'}  {name:18s} {len(ideal.events):4d} frames  {summary}  "
               f"end {ideal.stim.end}  {size} bytes")
-        for error in errors:
-            print(f"        {error}")
-        failures += bool(errors)
-    print(f"{'PASS' if not failures else 'FAIL'}: gen_fine_cases ({len(names) - failures}/{len(names)} cases)")
-    return 1 if failures else 0
+        return errors
+
+    return run_cases("gen_fine_cases", CASES, args.case or list(CASES), generate)
 
 
 if __name__ == "__main__":

@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 # Gain selection stimulus cases
 
-import argparse
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from case_command import model_case, parse_case_args, run_cases  # noqa: E402
 import numpy  # noqa: E402
 from gen_cases import check, stats_control  # noqa: E402
 from gen_fine_cases import COLUMN_BUNCHES as FINE_COLUMN_BUNCHES, Interpolator, fine_check  # noqa: E402
@@ -24,13 +24,10 @@ from gr_model import (  # noqa: E402
     TARGET_STATS,
     pedestal_finalize,
     ped_entry,
-    run_model,
-    write_outputs,
 )
 from gr_stim import (  # noqa: E402
     I2C_BUS_FREE_BUNCHES,
     STOP_DETECT_BUNCHES,
-    Scenario,
     column_bunches,
     exact_value,
     i2c_write_stop,
@@ -923,41 +920,23 @@ def check_dual_statistics(stats, ideal):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Generate the gain selection stimulus cases")
-    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
-    parser.add_argument("--model-out", default="build/model", help="folder of the model outputs")
-    parser.add_argument("--case", action="append", help="case name (default: every case)")
-    args = parser.parse_args()
+    args = parse_case_args("Generate the gain selection stimulus cases")
 
-    names = args.case or list(CASES)
-    failures = 0
-    for name in names:
-        if name not in CASES:
-            print(f"gen_gain_cases: unknown case {name}")
-            failures += 1
-            continue
-        function, seed = CASES[name]
-        scenario = Scenario(name, f"dv/model/gen_gain_cases.py --case {name} (seed {seed})", seed)
-        expect = function(scenario)
-        path = os.path.join(args.out, f"{name}.stim")
-        size = scenario.writer.save(path)
-        ideal, estimate, comparison = run_model(path)
-        write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, False)
+    def generate(name, function, seed):
+        expect, results, size, size_errors = model_case("gen_gain_cases.py", name, function, seed, args)
+        ideal = results[0]
         if name == "gain_interp":
-            errors, _summary = fine_check(name, expect, ideal, estimate, comparison)
-            errors += [error for error in gain_check(name, expect, ideal, estimate, comparison) if error not in errors]
+            errors, _summary = fine_check(name, expect, *results)
+            errors += [error for error in gain_check(name, expect, *results) if error not in errors]
         else:
-            errors = gain_check(name, expect, ideal, estimate, comparison)
-        if size >= 1 << 20:
-            errors.append(f"{path} is {size} bytes, over 1 MB")
+            errors = gain_check(name, expect, *results)
+        errors += size_errors
         words = sum(len(event.words) for event in ideal.events)
         print(f"  {'PASS' if not errors else 'FAIL'}  {name:18s} {len(ideal.events):4d} frames  {words:5d} words  "
               f"low picks {ideal.counters['CNT_GAIN_LOW']:4d}  end {ideal.stim.end}  {size} bytes", flush=True)
-        for error in errors:
-            print(f"        {error}")
-        failures += bool(errors)
-    print(f"{'PASS' if not failures else 'FAIL'}: gen_gain_cases ({len(names) - failures}/{len(names)} cases)")
-    return 1 if failures else 0
+        return errors
+
+    return run_cases("gen_gain_cases", CASES, args.case or list(CASES), generate)
 
 
 if __name__ == "__main__":

@@ -1,16 +1,16 @@
 #!/usr/bin/env python3
 # Trigger-primitive stimulus cases
 
-import argparse
 import math
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from case_command import model_case, parse_case_args, run_cases  # noqa: E402
 from gen_cases import check  # noqa: E402
-from gr_model import CHANNELS, HANDSHAKE_BUNCHES, REG, run_model, write_outputs  # noqa: E402
-from gr_stim import I2C_BUS_FREE_BUNCHES, STOP_DETECT_BUNCHES, Scenario, i2c_write_stop  # noqa: E402
+from gr_model import CHANNELS, HANDSHAKE_BUNCHES, REG  # noqa: E402
+from gr_stim import I2C_BUS_FREE_BUNCHES, STOP_DETECT_BUNCHES, i2c_write_stop  # noqa: E402
 from gr_tp_model import BUNCH_NS, CORE_NS, TARGET_TP, THRESHOLD_BASE, edges_clear  # noqa: E402
 
 CASES = {}
@@ -492,39 +492,20 @@ def tp_check(name, expect, ideal, estimate, comparison):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Generate the trigger-primitive stimulus cases")
-    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
-    parser.add_argument("--model-out", default="build/model", help="folder of the model outputs")
-    parser.add_argument("--case", action="append", help="case name (default: every case)")
-    args = parser.parse_args()
+    args = parse_case_args("Generate the trigger-primitive stimulus cases")
 
-    names = args.case or list(CASES)
-    failures = 0
-    for name in names:
-        if name not in CASES:
-            print(f"gen_tp_cases: unknown case {name}")
-            failures += 1
-            continue
-        function, seed = CASES[name]
-        scenario = Scenario(name, f"dv/model/gen_tp_cases.py --case {name} (seed {seed})", seed)
-        expect = function(scenario)
-        path = os.path.join(args.out, f"{name}.stim")
-        size = scenario.writer.save(path)
-        ideal, estimate, comparison = run_model(path)
-        write_outputs(os.path.join(args.model_out, name), path, ideal, estimate, comparison, False)
-        errors = tp_check(name, expect, ideal, estimate, comparison)
-        if size >= 1 << 20:
-            errors.append(f"{path} is {size} bytes, over 1 MB")
+    def generate(name, function, seed):
+        expect, (ideal, estimate, comparison), size, size_errors = model_case("gen_tp_cases.py", name, function,
+                                                                            seed, args)
+        errors = tp_check(name, expect, ideal, estimate, comparison) + size_errors
         totals = ideal.tp.totals
         print(
             f"  {'PASS' if not errors else 'FAIL'}  {name:16s} {len(ideal.events):3d} frames  {totals['words']:5d} "
             f"link words  lost {totals['lost_low']}-{totals['lost_high']}  end {ideal.stim.end}  {size} bytes"
         )
-        for error in errors:
-            print(f"        {error}")
-        failures += bool(errors)
-    print(f"{'PASS' if not failures else 'FAIL'}: gen_tp_cases ({len(names) - failures}/{len(names)} cases)")
-    return 1 if failures else 0
+        return errors
+
+    return run_cases("gen_tp_cases", CASES, args.case or list(CASES), generate)
 
 
 if __name__ == "__main__":

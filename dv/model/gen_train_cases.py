@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 # Train-build stimulus cases
 
-import argparse
 import os
 import random
 import sys
+from functools import partial
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from case_command import parse_case_args, run_cases  # noqa: E402
 from gr_model import GAIN_AUTO, GAIN_EXTERNAL, GAIN_HIGH, GAIN_LOW, ped_entry  # noqa: E402
 from gr_stim import StimWriter, exact_value, number  # noqa: E402
 from gr_train_model import (  # noqa: E402
@@ -1185,8 +1186,7 @@ def status_read(result):
     return chip, fields[0], fields[1], None if phase is None else PHASE_NAMES[phase]
 
 
-def generate(name, out, model_out=None):
-    function, seed = CASES[name]
+def generate(name, function, seed, out, model_out=None):
     scenario = TrainScenario(name, seed)
     intent = function(scenario)
     path = os.path.join(out, f"{name}.stim")
@@ -1198,21 +1198,13 @@ def generate(name, out, model_out=None):
     bits = max((record.bits() for record in model.records), default=0)
     print(f"  case {name}: {len(model.records)} records, longest {bits} bits, "
           f"{'FAIL' if problems else 'ok'}")
-    for problem in problems:
-        print(f"    {problem}")
-    return not problems
+    return problems
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Train-build stimulus cases")
-    parser.add_argument("--out", default="dv/tests/cases", help="folder of the stimulus files")
-    parser.add_argument("--model-out", help="folder of the model outputs")
-    parser.add_argument("--case", action="append", help="case name (default: all)")
-    args = parser.parse_args(argv)
-    names = args.case or sorted(CASES)
-    failed = [name for name in names if not generate(name, args.out, args.model_out)]
-    print(f"{'FAIL' if failed else 'PASS'}: {len(names) - len(failed)} of {len(names)} train cases")
-    return 1 if failed else 0
+    args = parse_case_args("Train-build stimulus cases", model_out=None, argv=argv)
+    return run_cases("gen_train_cases", CASES, args.case or sorted(CASES),
+                     partial(generate, out=args.out, model_out=args.model_out))
 
 
 if __name__ == "__main__":

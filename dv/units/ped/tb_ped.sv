@@ -1163,9 +1163,11 @@ module tb_ped #(
     write_access(IND_STATISTICS, STAT_CONTROL, 64'(k_value) | (64'(gain) << 4) | (64'd1 << 8));
   endtask
 
-  // Read the status after a run and check its end against the case
+  // Wait for the stream and the run to end, then check the status against the case
   task automatic check_run_end(bit aborted, bit by_resolution, bit by_mode, string when);
     logic [63:0] data;
+    wait_drained();
+    wait_stats_idle();
     read_access(IND_STATISTICS, STAT_CONTROL, data);
     if (data[0] || !data[1] || data[2] != aborted || data[3] != by_resolution
         || data[9] != by_mode) begin
@@ -1213,8 +1215,6 @@ module tb_ped #(
         other_before   = other_samples;
         start_run(4 + index % 2, gain[0], mask);
         feed_run(120, all_channels(), resolution);
-        wait_drained();
-        wait_stats_idle();
         check_run_end(1'b0, 1'b0, 1'b0, $sformatf("after a run in %s", config_mode.name()));
         $display("  %0d samples, %0d of them the other gain's code",
                  samples_by_mode[index] - samples_before, other_samples - other_before);
@@ -1247,8 +1247,6 @@ module tb_ped #(
     config_mode = GAIN_MODE_LOW;
     push_config(2'b01, 2'b10, 12);
     feed_run(4, all_channels(), 12);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b1, 1'b0, 1'b1, "after a change from AUTO to LOW");
 
     $display("statistics: a CONFIG entry that repeats LOW does not abort");
@@ -1258,8 +1256,6 @@ module tb_ped #(
     feed_run(6, present, 12);
     push_config(2'b00, 2'b00, 12);
     feed_run(60, all_channels(), 12);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b0, 1'b0, 1'b0, "after CONFIG entries that repeat LOW");
 
     $display("statistics: LOW at 12 bits to AUTO at 10 bits aborts with bits 3 and 9");
@@ -1268,8 +1264,6 @@ module tb_ped #(
     config_mode = GAIN_MODE_AUTO;
     push_config(2'b11, 2'b11, 10);
     feed_run(3, all_channels(), 10);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b1, 1'b1, 1'b1, "after a change of gain mode and resolution");
 
     $display("statistics: AUTO to EXTERNAL, EXTERNAL to HIGH and HIGH to AUTO abort with bit 9");
@@ -1281,8 +1275,6 @@ module tb_ped #(
       config_mode = next_mode;
       push_config(2'($urandom), 2'($urandom), 10);
       feed_run(2, all_channels(), 10);
-      wait_drained();
-      wait_stats_idle();
       check_run_end(1'b1, 1'b0, 1'b1, $sformatf("after a change to %s", next_mode.name()));
     end
 
@@ -1291,15 +1283,11 @@ module tb_ped #(
     feed_run(8, present, 10);
     push_config(2'b01, 2'b01, 11);
     feed_run(2, all_channels(), 11);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b1, 1'b1, 1'b0, "after a resolution change in AUTO");
 
     $display("statistics: a new run clears bit 9");
     start_run(4, 1'b1, all_channels());
     feed_run(60, all_channels(), 11);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b0, 1'b0, 1'b0, "after a full run in AUTO");
 
     // Repeat the CONFIG entry after a core soft reset before the run starts, as the core does
@@ -1313,8 +1301,6 @@ module tb_ped #(
     feed_run(6, all_channels(), 12);
     push_config(2'b01, 2'b10, 12);
     feed_run(60, all_channels(), 12);
-    wait_drained();
-    wait_stats_idle();
     check_run_end(1'b0, 1'b0, 1'b0, "after a run across a core soft reset");
     if (mode_aborts != 5) begin
       $error("%0d runs aborted by a gain-mode change, expected 5", mode_aborts);
