@@ -256,14 +256,14 @@ at present.
 | Triplicated registers kept after synthesis | 640 bits in three copies each in `gr_cont_top`, 617 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,562 of 3,562, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,347 of 1,347) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 261 of 261 reached, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units | all | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 261 of 261 reached in the last full run, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units; the 7 train-top gain points added since (picks next to `SWITCH` at 10 and 12 bits, both gains timed out, a stuck low-gain comparator, a mode change between trains) each reached by `train_top/gain_chain` in Verilator, the full step not run again | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 24 of 24 in the last full run; the 4 faults of the drain proof caught when run alone | all | `make formal-faults` (in CI) |
+| Planted faults caught by the simulator twins of the proofs | 28 of 28, in 48 s on a loaded machine | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 178,952 cells, 28,951.5 µm², 42.4 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
