@@ -9,21 +9,21 @@ module formal_wilk_drain
     input logic i_rst_n,
     input logic i_abort,
 
-    input col_t       i_col,
-    input chmask_t    i_enable,
-    input chmask_t    i_hit,
-    input chmask_t    i_gain,
-    input logic [2:0] i_shift,
-    input gain_mode_e i_mode,
-    input logic       i_fine,
+    input col_t             i_col,
+    input chmask_t          i_enable,
+    input chmask_t          i_hit,
+    input chmask_t          i_gain,
+    input logic       [2:0] i_shift,
+    input gain_mode_e       i_mode,
+    input logic             i_fine,
 
-    input logic [CHANNELS-1:0][CODE_W-1:0] i_high_code,
-    input chmask_t                         i_high_fired,
-    input chmask_t                         i_high_timeout,
-    input chmask_t                         i_high_stuck,
-    input logic [CHANNELS-1:0][CODE_W-1:0] i_low_code,
-    input chmask_t                         i_low_timeout,
-    input chmask_t                         i_low_stuck,
+    input logic    [CHANNELS-1:0][CODE_W-1:0] i_high_code,
+    input chmask_t                            i_high_fired,
+    input chmask_t                            i_high_timeout,
+    input chmask_t                            i_high_stuck,
+    input logic    [CHANNELS-1:0][CODE_W-1:0] i_low_code,
+    input chmask_t                            i_low_timeout,
+    input chmask_t                            i_low_stuck,
 
     input logic i_copy,
     input logic i_switch_clear,
@@ -75,7 +75,7 @@ module formal_wilk_drain
   always_ff @(posedge i_clk) if (edges_r != 2'd2) edges_r <= edges_r + 2'd1;
 
   assign started = edges_r == 2'd2;
-  assign rst_n = started && i_rst_n;
+  assign rst_n   = started && i_rst_n;
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_code
     assign high_code[channel] = i_high_code[channel];
@@ -152,7 +152,7 @@ module formal_wilk_drain
     end else begin
       if (i_copy) begin
         hold_timeout_ref <= i_high_timeout;
-        hold_stuck_ref <= i_high_stuck;
+        hold_stuck_ref   <= i_high_stuck;
       end
       if (i_switch_clear) under_ref <= '1;
       else if (i_switch_mark) under_ref <= i_high_fired;
@@ -215,8 +215,8 @@ module formal_wilk_drain
       p_tag : assert (entry.tag == CORE_CHANNEL && word.ch == ch_ref);
       p_gain : assert (word.gain == gain_expected);
       p_code : assert (!code_known || word.charge == code_t'((pick_low ? low_bin : high_bin) << i_shift));
-      p_other : assert (!code_known
-          || word.other_code == (dual ? code_t'((pick_low ? high_bin : low_bin) << i_shift) : '0));
+      p_other :
+      assert (!code_known || word.other_code == (dual ? code_t'((pick_low ? high_bin : low_bin) << i_shift) : '0));
       p_flags : assert (word.timeout == timeout_expected && word.stuck == stuck_expected);
     end
     if (started) begin
@@ -227,7 +227,8 @@ module formal_wilk_drain
   // Strengthen the induction: the references follow the drain's own registers
   always_comb begin
     if (started) begin
-      q_follow : assert (ch_ref == u_drain.d0_ch_r && under_ref == u_drain.under_switch_r
+      q_follow :
+      assert (ch_ref == u_drain.d0_ch_r && under_ref == u_drain.under_switch_r
           && hold_timeout_ref == u_drain.hold_timeout_r && hold_stuck_ref == u_drain.hold_stuck_r
           && int'(ch_ref) < CHANNELS);
       q_hold : assert (!copied_r || hold_same);
@@ -256,8 +257,10 @@ module formal_wilk_drain
   a_flags :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !i_end |-> word.timeout == timeout_expected && word.stuck == stuck_expected)
-  else $error("formal_wilk_drain: flags %0d %0d, expected %0d %0d", word.timeout, word.stuck, timeout_expected,
-              stuck_expected);
+  else
+    $error(
+        "formal_wilk_drain: flags %0d %0d, expected %0d %0d", word.timeout, word.stuck, timeout_expected, stuck_expected
+    );
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!started) cnt_gain_low == low_count_ref)

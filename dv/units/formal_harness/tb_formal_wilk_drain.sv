@@ -151,8 +151,12 @@ module tb_formal_wilk_drain;
       #(PERIOD / 8);
       drive(step);
       if (step % 5000 == 0)
-        $display("tb_formal_wilk_drain: step %0d, %0d low picks after a timeout, %0d after the mark", step,
-                 timeout_lows, marked_lows);
+        $display(
+            "tb_formal_wilk_drain: step %0d, %0d low picks after a timeout, %0d after the mark",
+            step,
+            timeout_lows,
+            marked_lows
+        );
     end
 
     $display("tb_formal_wilk_drain: picks high/low EXTERNAL %0d/%0d, AUTO %0d/%0d, HIGH %0d/%0d, LOW %0d/%0d",
