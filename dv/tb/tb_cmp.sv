@@ -1,5 +1,41 @@
 // Comparators of the ramp ADC
 
+// Stored values of the last run of each chip's comparators, read by the capture check
+package tb_capture_pkg;
+
+  localparam int MAX_CHIPS = 8;
+  localparam int MAX_CHANNELS = 64;
+  localparam int BANK_HIGH = 0;
+  localparam int BANK_LOW = 1;
+
+  string chip_scope[$];
+  bit run_valid[MAX_CHIPS];
+  bit run_dual[MAX_CHIPS];
+  int run_resolution[MAX_CHIPS];
+  real run_value[MAX_CHIPS][2][MAX_CHANNELS];
+
+  // Register the scope that holds a comparator model, from the model's own path
+  function automatic int register_chip(string path);
+    int last = path.len() - 1;
+    while (last > 0 && path[last] != ".") last--;
+    chip_scope.push_back(path.substr(0, last - 1));
+    return chip_scope.size() - 1;
+  endfunction
+
+  // Chip whose scope holds this path, the innermost one, or -1
+  function automatic int find_chip(string path);
+    int found = -1;
+    foreach (chip_scope[chip]) begin
+      string scope = chip_scope[chip];
+      if (path.len() > scope.len() && path.substr(0, scope.len()) == {scope, "."}
+          && (found < 0 || scope.len() > chip_scope[found].len()))
+        found = chip;
+    end
+    return found;
+  endfunction
+
+endpackage
+
 module tb_cmp
   import tb_cont_pkg::*;
 #(
@@ -43,11 +79,27 @@ module tb_cmp
   int garbage_changes = 0;
   int resolutions_seen[int];
 
+  int chip;
+
   initial begin
     o_cmp = '0;
     o_cmp_low = '0;
     o_errors = 0;
+    chip = tb_capture_pkg::register_chip($sformatf("%m"));
+    if (chip >= tb_capture_pkg::MAX_CHIPS || CHANNELS > tb_capture_pkg::MAX_CHANNELS)
+      $fatal(1, "tb_cmp: %0d chips or %0d channels beyond the capture check", chip + 1, CHANNELS);
   end
+
+  // Publish the values of the starting run for the capture check
+  function automatic void publish_run(int resolution);
+    tb_capture_pkg::run_valid[chip] = 1'b1;
+    tb_capture_pkg::run_dual[chip] = i_rd_dual === 1'b1;
+    tb_capture_pkg::run_resolution[chip] = resolution;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      tb_capture_pkg::run_value[chip][tb_capture_pkg::BANK_HIGH][channel] = i_value[channel];
+      tb_capture_pkg::run_value[chip][tb_capture_pkg::BANK_LOW][channel] = i_low_value[channel];
+    end
+  endfunction
 
   // Read the resolution of each capture bunch from columns.txt, and the gain mode where a fourth field gives it
   function automatic int load(string path, bit exact_mode);
@@ -153,6 +205,7 @@ module tb_cmp
     real scale = real'(1 << (CODE_BITS - resolution));
     runs++;
     check_dual(i_read_bunch);
+    publish_run(resolution);
     schedule(id, 1'b0, start, scale, i_value, i_delay);
     if (i_rd_dual === 1'b1) schedule(id, 1'b1, start, scale, i_low_value, i_low_delay);
   endtask
@@ -208,7 +261,114 @@ module tb_cmp
   end
 
   always @(posedge i_ramp_start) begin
+    tb_capture_pkg::run_valid[chip] = 1'b0;
     if (i_rd_col_en === 1'b1) start_ramp(run_id, $realtime);
   end
 
 endmodule
+
+// Codes captured by both banks of gr_wilk against the stored values of the run
+
+module tb_capture_check
+  import gr_pkg::*;
+#(
+    parameter int CHANNELS = 64
+) (
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input code_t   i_high_code   [CHANNELS],
+    input chmask_t i_high_fired,
+    input chmask_t i_high_stuck,
+    input code_t   i_low_code    [CHANNELS],
+    input chmask_t i_low_fired,
+    input chmask_t i_low_stuck
+);
+
+  localparam int REPORTS = 5;
+
+  int chip = -1;
+  chmask_t high_seen = '0;
+  chmask_t low_seen = '0;
+  int checked[2] = '{0, 0};
+  int errors = 0;
+
+  function automatic code_t gray_to_bin(code_t gray);
+    code_t value = gray;
+    for (int shift = 1; shift < $bits(code_t); shift = shift * 2) value = value ^ (value >> shift);
+    return value;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= REPORTS) $error("%m: %s", text);
+  endfunction
+
+  // A code within one LSB of a stored value up to 2^R - 2, near full scale above it, 0 and stuck below 0
+  function automatic void check_capture(int bank, int channel, code_t gray, bit stuck);
+    string name = bank == tb_capture_pkg::BANK_HIGH ? "high-gain" : "low-gain";
+    int resolution = tb_capture_pkg::run_resolution[chip];
+    real value = tb_capture_pkg::run_value[chip][bank][channel];
+    real stored = value / real'(1 << (RES_MAX - resolution));
+    int top = (1 << resolution) - 2;
+    int code = int'(gray_to_bin(gray));
+    bit good;
+    if (bank == tb_capture_pkg::BANK_LOW && !tb_capture_pkg::run_dual[chip]) begin
+      fail($sformatf("channel %0d of the low-gain bank captured outside a dual run", channel));
+      return;
+    end
+    if (value < 0.0) good = stuck && code == 0;
+    else if (stored <= real'(top)) good = real'(code) - stored <= 1.0 && stored - real'(code) <= 1.0;
+    else good = code >= top - 1;
+    checked[bank]++;
+    if (!good)
+      fail($sformatf("channel %0d of the %s bank captured code %0d%s at %0d bits, stored value %.2f LSB",
+                     channel, name, code, stuck ? " (stuck)" : "", resolution, stored));
+  endfunction
+
+  function automatic void check_bank(int bank, chmask_t fresh, code_t codes[CHANNELS], chmask_t stuck);
+    if (chip < 0) chip = tb_capture_pkg::find_chip($sformatf("%m"));
+    if (chip < 0) begin
+      fail("no comparator model found for this chip");
+      return;
+    end
+    if (!tb_capture_pkg::run_valid[chip]) begin
+      fail($sformatf("captures %016x without a run of the comparator model", fresh));
+      return;
+    end
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (fresh[channel]) check_capture(bank, channel, codes[channel], stuck[channel]);
+  endfunction
+
+  // Check each capture once, after the edge that made it
+  always @(negedge i_clk) begin
+    if (i_rst_n === 1'b1) begin
+      if (i_high_fired !== high_seen) check_bank(tb_capture_pkg::BANK_HIGH, i_high_fired & ~high_seen, i_high_code,
+                                                 i_high_stuck);
+      if (i_low_fired !== low_seen) check_bank(tb_capture_pkg::BANK_LOW, i_low_fired & ~low_seen, i_low_code,
+                                               i_low_stuck);
+    end
+    high_seen = i_high_fired;
+    low_seen = i_low_fired;
+  end
+
+  final begin
+    $display("tb_capture_check: %0d high-gain and %0d low-gain captures checked against the stored values, %0d off (%m)",
+             checked[tb_capture_pkg::BANK_HIGH], checked[tb_capture_pkg::BANK_LOW], errors);
+  end
+
+endmodule
+
+`ifndef GR_GATES
+bind gr_wilk tb_capture_check #(
+    .CHANNELS(CHANNELS)
+) u_capture_check (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_high_code (high_code),
+    .i_high_fired(high_fired),
+    .i_high_stuck(high_stuck),
+    .i_low_code  (low_code),
+    .i_low_fired (low_fired),
+    .i_low_stuck (low_stuck)
+);
+`endif
