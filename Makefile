@@ -121,8 +121,8 @@ help:
 	@echo "make model                   Murphi models"
 	@echo "make mutants                 every mutant (mutants-unit UNIT=name for one unit)"
 	@echo "make mutants-eqy             equivalence proofs of the mutants that survive their tests"
-	@echo "make loss                    continuous loss target over 2 million bunches, both time sources (outside CI)"
-	@echo "make conv-time               column conversion time at 8 to 12 bits, Wilkinson and interpolator"
+	@echo "make loss                    continuous loss target over 2 million bunches, both time sources and AUTO (outside CI)"
+	@echo "make conv-time               column conversion time at 8 to 12 bits, Wilkinson, interpolator and AUTO"
 	@echo "make stats-k10               pedestal statistics over 1,024 events at the top (outside CI)"
 	@echo "make fine-bounds             edge to write and read age of the fine time stamps against their bounds"
 	@echo "make train-full              full-memory train conversion and readout targets, EXTERNAL and AUTO (outside CI)"
@@ -322,30 +322,36 @@ mutants-eqy:
 # Loss target: 10-bit conversion, latency 128, one bunch in ten with a hit,
 # 100 kHz Poisson accepts, 2 million bunches, fewer than 0.1 % of accepts lost.
 # Every hit has a TOT and the trigger-primitive link runs, so no closure may be
-# lost and every link word must match the model. The run is made once for each
-# time source in LOSS_TIME_SRC, one after the other. With the interpolator every
-# hit channel word must carry its stamp within one unit of the model.
+# lost and every link word must match the model. The runs of LOSS_RUNS are made
+# one after the other: the Wilkinson time, the interpolator, whose stamps must
+# be within one unit of the model, and AUTO gain selection with charges on both
+# sides of the switch level, whose picks must match the model.
 LOSS_DIR := $(BUILD)/loss
-LOSS_TIME_SRC ?= wilkinson interp
+LOSS_RUNS ?= wilkinson interp auto
 LOSS_BUNCHES ?= 2000000
 LOSS_CASE_wilkinson := loss_long
 LOSS_CASE_interp := loss_long_interp
+LOSS_CASE_auto := loss_long_auto
 LOSS_SEED_wilkinson := 20
 LOSS_SEED_interp := 21
+LOSS_SEED_auto := 22
+LOSS_OPTIONS_wilkinson := --time-src wilkinson
+LOSS_OPTIONS_interp := --time-src interp
+LOSS_OPTIONS_auto := --time-src wilkinson --gain auto
 loss:
 	@failed=""; \
-	for source in $(LOSS_TIME_SRC); do \
-	  case $$source in wilkinson|interp) ;; *) echo "FAIL: make loss (unknown time source $$source)"; exit 1;; esac; \
-	  echo "loss: time source $$source, log $(LOSS_DIR)/$$source/loss.log"; \
-	  $(MAKE) --no-print-directory loss-one LOSS_ONE=$$source || failed="$$failed $$source"; \
+	for run in $(LOSS_RUNS); do \
+	  case $$run in wilkinson|interp|auto) ;; *) echo "FAIL: make loss (unknown run $$run)"; exit 1;; esac; \
+	  echo "loss: run $$run, log $(LOSS_DIR)/$$run/loss.log"; \
+	  $(MAKE) --no-print-directory loss-one LOSS_ONE=$$run || failed="$$failed $$run"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "FAIL: make loss (missed:$$failed)"; exit 1; fi; \
-	echo "PASS: make loss ($(strip $(LOSS_TIME_SRC)))"
+	echo "PASS: make loss ($(strip $(LOSS_RUNS)))"
 
 loss-one:
 	@mkdir -p $(LOSS_DIR)/$(LOSS_ONE)/model
 	@echo "loss $(LOSS_ONE): generating $(LOSS_BUNCHES) bunches and running the model"
-	$(PYTHON) dv/model/gen_loss.py --bunches $(LOSS_BUNCHES) --time-src $(LOSS_ONE) \
+	$(PYTHON) dv/model/gen_loss.py --bunches $(LOSS_BUNCHES) $(LOSS_OPTIONS_$(LOSS_ONE)) \
 	  --out $(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)).stim \
 	  --model-out $(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)) --max-lost-fraction 0.001
 	@echo "loss $(LOSS_ONE): simulating"
@@ -353,12 +359,13 @@ loss-one:
 	$(SIM_RUN) dv/units/cont_top/files.f tb_cont_top $(LOSS_DIR)/sim $(LOSS_SEED_$(LOSS_ONE)) \
 	  +case=$(LOSS_CASE_$(LOSS_ONE)) +stim=$(LOSS_DIR)/$(LOSS_ONE)/model/$(LOSS_CASE_$(LOSS_ONE)).stim \
 	  +model_dir=$(LOSS_DIR)/$(LOSS_ONE)/model +loss_target=0.001 | tee $(LOSS_DIR)/$(LOSS_ONE)/loss.log || status=$$?; \
-	$(PYTHON) scripts/loss_figures.py $(LOSS_DIR)/$(LOSS_ONE)/loss.log --time-src $(LOSS_ONE) --limit 0.001; \
+	$(PYTHON) scripts/loss_figures.py $(LOSS_DIR)/$(LOSS_ONE)/loss.log --run $(LOSS_ONE) --limit 0.001; \
 	if [ $$status -ne 0 ]; then echo "FAIL: loss $(LOSS_ONE) (simulator exit $$status)"; exit 1; fi
 
 # Column conversion time at the top: five columns back to back in each block,
 # 8 to 12 bits, each resolution with the Wilkinson time and then with the
-# interpolator, every comparator left to time out (outside CI)
+# interpolator, and then each in AUTO with both charge samples converted,
+# every comparator left to time out (outside CI)
 CONV_TIME_DIR := $(BUILD)/conv_time
 conv-time:
 	@mkdir -p $(CONV_TIME_DIR)/model
@@ -417,18 +424,30 @@ TRAIN_FULL_DIR := $(BUILD)/train_full
 
 # Full memories in EXTERNAL and in AUTO, each with the seed of its run in tests.txt
 TRAIN_FULL_CASES ?= train_full train_gain_full
+TRAIN_CONV_LIMIT := 139000
+TRAIN_READOUT_LIMIT := 20000
 train-full:
 	@mkdir -p $(TRAIN_FULL_DIR)/model
 	@status=0; for name in $(TRAIN_FULL_CASES); do \
 	  seed=$$(awk -v plusarg=+case=$$name '$$4 == plusarg { print $$3 }' dv/units/train_top/tests.txt); \
-	  echo "train-full: $$name, seed $$seed"; \
+	  log=$(TRAIN_FULL_DIR)/$$name.log; \
+	  echo "train-full: $$name, seed $$seed, log $$log"; \
 	  $(PYTHON) dv/model/gr_train_model.py --stim dv/tests/cases/$$name.stim \
 	    --out $(TRAIN_FULL_DIR)/model/$$name || status=1; \
 	  $(SIM_RUN) dv/units/train_top/files.f tb_train_top $(TRAIN_FULL_DIR)/sim $${seed:-2} +case=$$name \
-	    +model_dir=$(TRAIN_FULL_DIR)/model +conv_limit=139000 +readout_limit=20000 \
-	    | tee $(TRAIN_FULL_DIR)/$$name.log || status=1; \
-	  grep -q "PASS" $(TRAIN_FULL_DIR)/$$name.log && ! grep -q "FAIL" $(TRAIN_FULL_DIR)/$$name.log || status=1; \
-	done; exit $$status
+	    +model_dir=$(TRAIN_FULL_DIR)/model +conv_limit=$(TRAIN_CONV_LIMIT) +readout_limit=$(TRAIN_READOUT_LIMIT) \
+	    2>&1 | tee $$log || status=1; \
+	  conv=$$(sed -n 's/^tb_train_top: longest conversion \([0-9]*\) core cycles.*/\1/p' $$log | tail -1); \
+	  readout=$$(sed -n 's/^tb_train_top: longest readout \([0-9]*\) bunch clocks.*/\1/p' $$log | tail -1); \
+	  verdict=PASS; \
+	  if ! grep -q "^PASS" $$log || grep -q "FAIL" $$log || [ -z "$$conv" ] || [ -z "$$readout" ] \
+	      || [ $$conv -gt $(TRAIN_CONV_LIMIT) ] || [ $$readout -gt $(TRAIN_READOUT_LIMIT) ]; then \
+	    verdict=FAIL; status=1; grep -E "ERROR|FAIL" $$log | head -20; \
+	  fi; \
+	  echo "  $$verdict  $$name: conversion $${conv:-missing} core cycles (limit $(TRAIN_CONV_LIMIT)), readout $${readout:-missing} bunch clocks (limit $(TRAIN_READOUT_LIMIT)), worst of four chips"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: make train-full"; else echo "FAIL: make train-full"; fi; \
+	exit $$status
 
 # Synthesis
 
@@ -444,7 +463,7 @@ tmr-check:
 
 # Gate-level runs of both synthesized netlists from unknown values (outside CI)
 GATES_DIR := $(BUILD)/gates
-GATE_RUNS ?= cont_top/smoke cont_top/fine_random train_top/smoke
+GATE_RUNS ?= cont_top/smoke cont_top/fine_random cont_top/gain_random train_top/smoke
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 $(BUILD)/synth/%.v: rtl/%.f syn/%.sdc $(RTL_SOURCES)

@@ -850,6 +850,13 @@ timing estimate and the ideal run disagree in an exact case.
        of the model (see `Loss target and conversion time`_)
      - ``gen_loss.py --time-src interp``
      - ``make loss`` (outside CI)
+   * - ``loss_long_auto``
+     - the same load as ``loss_long`` in AUTO, with both charge samples of
+       every cell, a quarter of the hits past the high gain's full scale and
+       ``SWITCH`` at 0xB40, every frame not lost compared whole and
+       ``CNT_GAIN_LOW`` read within the model's bounds
+     - ``gen_loss.py --gain auto``
+     - ``make loss`` (outside CI)
 
 The testbench also runs these cases with extra plusargs: ``throttle``
 (random throttle on the overlap case), ``reset_traffic`` (``i_rst_n`` pulled
@@ -1767,14 +1774,15 @@ rule), and header 0 bit 27, ``no_stamp`` and the counters of a short case.
 Loss target and conversion time
 -------------------------------
 
-``make loss`` runs the loss target of the continuous build twice, first with
-the Wilkinson time and then with the interpolator selected
-(``FINE_CTRL.TIME_SRC`` written before the run starts). Each run generates
-its own stimulus and model outputs with ``gen_loss.py`` into
-``build/loss/<source>/`` and writes its log there as ``loss.log``. The
-target fails if either run misses. To run one of them, give
-``LOSS_TIME_SRC=wilkinson`` or ``LOSS_TIME_SRC=interp``, and to shake out a
-change on a shorter run, give ``LOSS_BUNCHES`` as well.
+``make loss`` runs the loss target of the continuous build three times: with
+the Wilkinson time, with the interpolator selected (``FINE_CTRL.TIME_SRC``
+written before the run starts), and in AUTO with the Wilkinson time
+(``GAIN_CTRL`` written before the run starts). Each run generates its own
+stimulus and model outputs with ``gen_loss.py`` into ``build/loss/<run>/``
+and writes its log there as ``loss.log``. The target fails if any run
+misses. To run one of them, give ``LOSS_RUNS=wilkinson``, ``LOSS_RUNS=interp``
+or ``LOSS_RUNS=auto``, and to shake out a change on a shorter run, give
+``LOSS_BUNCHES`` as well.
 
 Both runs convert at 10 bits with latency 128 and put a hit on one or two
 channels in one bunch of ten. Accepts come as a 100 kHz Poisson process, each
@@ -1794,13 +1802,33 @@ latency 40. The interpolator run differs in these points:
 * The generator fails unless the model gives every hit channel word of
   every event one stamp that no timing freedom leaves open.
 
+The AUTO run differs from the Wilkinson run in these points:
+
+* Every cell holds a high-gain and a low-gain sample, drawn as in the
+  ``gain_*`` cases from a pedestal of each channel and gain and a gain ratio
+  of 6 to 12 per channel. A quarter of the hits lie past the high gain's full
+  scale, and the rest span the high gain's range, so AUTO picks the low gain
+  for some of them through the timeout and for others through ``SWITCH``
+  (0xB40).
+* The channels without a hit keep samples of no charge and pick the high
+  gain.
+* ``CNT_GAIN_LOW`` is read after the last frame. The testbench checks it
+  against the model's count less every channel of the columns that the
+  allowed losses can take, up to the model's count.
+* The generator fails unless every column is converted in AUTO and both
+  gains are picked.
+
 ``tb_cont_top`` splits ``o_up_data`` into frames a second time in the loss
 runs and counts every channel word of every frame with ``TIME_SRC`` set
 against the model's word and the fields that ``fine.txt`` accepts. It goes
 on past the first difference in a frame, so the count of differing words is
 exact. A frame with ``data_lost`` or an overflow record counts as lost and
-is not compared. ``scripts/loss_figures.py`` reads the figures from the log
-and fails the run when a line is missing.
+is not compared. In the AUTO run the frame checker compares every frame
+that is not lost with the model, as in every lossy case, and
+``scripts/loss_figures.py`` counts the frames it reports. A frame is reported
+at its first differing word, so a count of 0 frames means that no word
+differs. ``scripts/loss_figures.py`` reads the figures from the log and fails
+the run when a line is missing.
 
 .. list-table:: Pass criteria of ``make loss``
    :header-rows: 1
@@ -1811,11 +1839,11 @@ and fails the run when a line is missing.
      - Runs
    * - accepts whose event loses data
      - below 0.1 %
-     - both
+     - all
    * - closures lost (``CNT_TP_LOST``) and link words differing from the
        model
      - 0 and 0
-     - both
+     - all
    * - frames sent with the interpolator and compared
      - every frame not lost
      - interpolator
@@ -1836,6 +1864,13 @@ and fails the run when a line is missing.
        ``CNT_FINE_LOCK_LOSS`` after the last frame
      - within the model's bounds (0 to 0)
      - interpolator
+   * - frames not lost that differ from the model (a gain bit, a code by
+       more than one LSB, or any other bit)
+     - 0
+     - AUTO
+   * - ``CNT_GAIN_LOW`` after the last frame
+     - within the model's bounds, and not 0
+     - AUTO
 
 Conversion time
 ~~~~~~~~~~~~~~~
@@ -1850,8 +1885,12 @@ test-unit UNIT=wilk`` take between the column accepts of ``gr_wilk``, and
 their condition "every comparator at full scale" is the same one.
 
 The stimulus (``gen_conv_time.py``) holds one block for each resolution
-from 8 to 12 bits and each time source, the Wilkinson block first.
-``RESOLUTION`` and ``FINE_CTRL`` are written and taken at a RESYNC, then
+from 8 to 12 bits and each time source, the Wilkinson block first, and
+after them one block in AUTO for each resolution, with the Wilkinson time.
+In the AUTO blocks both charge samples and the time of every channel lie
+above full scale, so neither gain's comparator fires and the dual charge run
+lasts the whole ramp. ``RESOLUTION``, ``FINE_CTRL`` and, in the AUTO blocks,
+``GAIN_CTRL`` are written and taken at a RESYNC, then
 five bunches in a row each get one hit and are accepted at latency 20, so
 the five columns queue behind the first. With ``+conv_time`` the testbench
 prints the core cycle of every rise of ``o_rd_col_en``, and
@@ -1859,8 +1898,9 @@ prints the core cycle of every rise of ``o_rd_col_en``, and
 columns of each block. That period must equal the one before it, and it
 must not exceed the specification's period at the top, which is the bound at
 ``gr_wilk`` plus one cycle for the EVENT entry of each single-column event:
-``2 (40 + 40 + 2^R + 2) + 64 + 4`` with the Wilkinson time and
-``40 + 40 + 2^R + 2 + 2 × 64 + 4`` with the interpolator. The script prints
+``2 (40 + 40 + 2^R + 2) + 64 + 4`` with the Wilkinson time, in EXTERNAL
+and in AUTO alike, and ``40 + 40 + 2^R + 2 + 2 × 64 + 4`` with the
+interpolator. The script prints
 the bound at ``gr_wilk`` beside it. The frames are compared with the model as
 in any other run.
 
@@ -1873,13 +1913,16 @@ heaviest contention.
 
 .. list-table:: Core cycles per column at the top, ``make conv-time``
    :header-rows: 1
-   :widths: 10 15 15 15 15 15 15
+   :widths: 10 10 10 10 10 10 10 10 10 10
 
    * - R
      - Wilkinson
      - Top bound
      - ``gr_wilk`` bound
      - Interpolator
+     - Top bound
+     - ``gr_wilk`` bound
+     - AUTO
      - Top bound
      - ``gr_wilk`` bound
    * - 8
@@ -1889,6 +1932,9 @@ heaviest contention.
      - 412
      - 470
      - 469
+     - 744
+     - 744
+     - 743
    * - 9
      - 1,256
      - 1,256
@@ -1896,6 +1942,9 @@ heaviest contention.
      - 662
      - 726
      - 725
+     - 1,256
+     - 1,256
+     - 1,255
    * - 10
      - 2,280
      - 2,280
@@ -1903,6 +1952,9 @@ heaviest contention.
      - 1,174
      - 1,238
      - 1,237
+     - 2,280
+     - 2,280
+     - 2,279
    * - 11
      - 4,328
      - 4,328
@@ -1910,6 +1962,9 @@ heaviest contention.
      - 2,198
      - 2,262
      - 2,261
+     - 4,328
+     - 4,328
+     - 4,327
    * - 12
      - 8,424
      - 8,424
@@ -1917,8 +1972,12 @@ heaviest contention.
      - 4,246
      - 4,310
      - 4,309
+     - 8,424
+     - 8,424
+     - 8,423
 
-With the Wilkinson time every column at the top takes its top bound, and
+With the Wilkinson time, in EXTERNAL and in AUTO alike, every column at the
+top takes its top bound, and
 ``measure_cont`` takes the bound at ``gr_wilk``. The four periods
 of each block are equal, except the first one at 8 bits in interpolator mode
 (406 cycles). From the second column on, the drain at 8 bits overlaps the
@@ -2862,6 +2921,23 @@ the ramp reset. While ``o_rd_dual`` is 0, ``i_cmp`` compares the sample of
 the captured gain bit (the high-gain sample for a 1) or the time, and
 ``i_cmp_low`` takes a new random level every 0.7 to 9 ns, which the chip must
 ignore. The train testbench uses the same two models.
+
+The frames and records show only the code of the picked gain, so both tops
+also check every capture of both banks of ``gr_wilk`` where it is made.
+``tb_cmp.sv`` binds a checker into ``gr_wilk`` of every chip, and ``tb_cmp``
+hands it the samples and ``R`` of each run at the ramp start. For each
+channel that a bank captures, the checker takes the stored value ``v`` at
+``R`` bits of the sample on that bank's comparator and fails the run
+unless:
+
+* the code ``c`` satisfies ``|c - v| <= 1`` for ``0 <= v <= 2^R - 2``;
+* the code is at least ``2^R - 3`` for a larger value;
+* a negative sample gives code 0 with the stuck flag;
+* the low-gain bank captures only in a dual run.
+
+The checker prints how many captures of each bank it checked. It is not
+bound in the gate-level runs of ``make gates``, whose netlists have no such
+hierarchy.
 
 ``columns.txt`` has a fourth field, the ``MODE`` of the column's CONFIG
 entry. Every run fails when ``o_rd_dual`` changes while ``o_ramp_reset`` is

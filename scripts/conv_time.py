@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Column conversion time at the top, per resolution and time source."""
+"""Column conversion time at the top, per resolution, time source and gain mode."""
 
 import argparse
 import re
@@ -18,10 +18,13 @@ CHANNELS = 64
 # The first column of an event waits one cycle at the top for its EVENT entry
 EVENT_ENTRY = 1
 
+# Blocks in the order of the table; AUTO converts with the Wilkinson time and has its bounds
+SOURCES = ("wilkinson", "interp", "auto")
+
 
 def unit_bound(resolution, source):
     """Largest cycles per column at the port of gr_wilk."""
-    if source == "wilkinson":
+    if source != "interp":
         return 2 * (RAMP_RESET + RAMP_SETTLE + (1 << resolution) + 2) + CHANNELS + 3
     return RAMP_RESET + RAMP_SETTLE + (1 << resolution) + 2 + 2 * CHANNELS + 3
 
@@ -80,11 +83,11 @@ def main():
 
     resolutions = sorted({resolution for resolution, *_rest in plan})
     print("conv-time: core cycles per column, back to back, 64 channels, no comparator firing, ramp counts 40 and 40")
-    print("   R   Wilkinson     top   gr_wilk   interpolator     top   gr_wilk")
+    print("   R   Wilkinson     top   gr_wilk   interpolator     top   gr_wilk        AUTO     top   gr_wilk")
     for resolution in resolutions:
         cells = []
-        for source in ("wilkinson", "interp"):
-            width = 9 if source == "wilkinson" else 12
+        for source in SOURCES:
+            width = {"wilkinson": 9, "interp": 12, "auto": 10}[source]
             value = figures.get((resolution, source))
             top = top_bound(resolution, source)
             unit = unit_bound(resolution, source)
@@ -96,7 +99,7 @@ def main():
             if value > top:
                 failures.append(f"{source} at {resolution} bits takes {value} cycles at the top, the specification "
                                 f"allows {top} ({unit} at gr_wilk and {EVENT_ENTRY} for the EVENT entry)")
-        print(f"  {resolution:2d}   {cells[0]}   {cells[1]}")
+        print(f"  {resolution:2d}   {'   '.join(cells)}")
 
     for failure in failures:
         print(f"FAIL: conv-time: {failure}")

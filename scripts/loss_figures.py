@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-FRAMES = re.compile(r"^tb_cont_top: (\d+) frames, \d+ words, (\d+) lost ", re.MULTILINE)
+FRAMES = re.compile(r"^tb_cont_top: (\d+) frames, (\d+) words, (\d+) lost ", re.MULTILINE)
 LINK = re.compile(r"^tb_tp_rx: CNT_TP_LOST (\d+) at the last read, \d+ words with a lost closure, "
                   r"(\d+) mismatching words$", re.MULTILINE)
 INTERP_FRAMES = re.compile(r"^tb_cont_top: (\d+) frames with the interpolator, (\d+) of them not compared",
@@ -14,10 +14,14 @@ INTERP_FRAMES = re.compile(r"^tb_cont_top: (\d+) frames with the interpolator, (
 STAMPS = re.compile(r"^tb_cont_top: (\d+) hit channel words, (\d+) with a stamp, (\d+) at 0x800, "
                     r"(\d+) words differing from the model$", re.MULTILINE)
 OTHERS = re.compile(r"^tb_cont_top: (\d+) channel words without a hit, (\d+) of them at 0x800$", re.MULTILINE)
+DIFFERING = re.compile(r"^ERROR [^:]*: frame \d+ (?:\(event \d+\) )?differs ", re.MULTILINE)
 COUNTER = re.compile(r"^[\d.]+ ns: counter at ([0-9a-f]{2}) reads (\d+), within (\d+) to (\d+)$", re.MULTILINE)
 
 FINE_COUNTERS = {"72": "CNT_FINE_BAD_TAPS", "74": "CNT_FINE_NO_STAMP", "76": "CNT_FINE_NO_BUNCH",
                  "78": "CNT_FINE_LOCK_LOSS"}
+GAIN_LOW_COUNTER = "7a"
+
+RUNS = ("wilkinson", "interp", "auto")
 
 
 def single(pattern, text, name, failures):
@@ -31,13 +35,13 @@ def single(pattern, text, name, failures):
 def main():
     parser = argparse.ArgumentParser(description="Read the figures of one loss run from its log")
     parser.add_argument("log", type=Path)
-    parser.add_argument("--time-src", choices=("wilkinson", "interp"), required=True)
+    parser.add_argument("--run", choices=RUNS, required=True)
     parser.add_argument("--limit", type=float, default=0.001, help="largest share of accepts that may lose data")
     args = parser.parse_args()
 
     failures = []
     if not args.log.exists():
-        print(f"FAIL: loss {args.time_src}: {args.log} not found")
+        print(f"FAIL: loss {args.run}: {args.log} not found")
         return 1
     text = args.log.read_text(errors="replace")
     if not re.search(r"^PASS: cont_top ", text, re.MULTILINE):
@@ -49,35 +53,35 @@ def main():
     frames = single(FRAMES, text, "frame count", failures)
     link = single(LINK, text, "link", failures)
     if frames:
-        total, lost = frames
+        total, _words, lost = frames
         share = lost / total if total else 1.0
-        print(f"loss {args.time_src}: accepts lost {lost} of {total} ({100 * share:.3f} %, limit below "
+        print(f"loss {args.run}: accepts lost {lost} of {total} ({100 * share:.3f} %, limit below "
               f"{100 * args.limit:.1f} %)")
         if not total or share >= args.limit:
             failures.append("accepts lost not below the limit")
     if link:
-        print(f"loss {args.time_src}: closures lost {link[0]}, mismatching link words {link[1]}")
+        print(f"loss {args.run}: closures lost {link[0]}, mismatching link words {link[1]}")
         if link != [0, 0]:
             failures.append("closures lost or link words differ")
 
     # Stamps and the interpolator counters
-    if args.time_src == "interp":
+    if args.run == "interp":
         interp = single(INTERP_FRAMES, text, "interpolator frame", failures)
         stamps = single(STAMPS, text, "stamp", failures)
         others = single(OTHERS, text, "channel words without a hit", failures)
         if interp and frames:
-            print(f"loss {args.time_src}: {interp[0]} of {frames[0]} frames with the interpolator, "
+            print(f"loss {args.run}: {interp[0]} of {frames[0]} frames with the interpolator, "
                   f"{interp[1]} not compared")
-            if interp[0] != frames[0] or interp[1] != frames[1]:
+            if interp[0] != frames[0] or interp[1] != frames[2]:
                 failures.append("not every frame was sent with the interpolator and compared")
         if stamps:
             words, stamped, empty, differing = stamps
-            print(f"loss {args.time_src}: {words} hit channel words, {stamped} with a stamp, {empty} at 0x800, "
+            print(f"loss {args.run}: {words} hit channel words, {stamped} with a stamp, {empty} at 0x800, "
                   f"{differing} differing from the model by more than one unit")
             if not words or stamped != words or empty or differing:
                 failures.append("a hit channel word without its stamp, or a stamp off the model")
         if others:
-            print(f"loss {args.time_src}: {others[0]} channel words without a hit, {others[1]} at 0x800")
+            print(f"loss {args.run}: {others[0]} channel words without a hit, {others[1]} at 0x800")
             if others[0] != others[1]:
                 failures.append("a channel word without a hit does not read 0x800")
         counters = {address: values for address, *values in COUNTER.findall(text) if address in FINE_COUNTERS}
@@ -86,13 +90,38 @@ def main():
                 failures.append(f"{name} never read")
                 continue
             seen, low, high = (int(value) for value in counters[address])
-            print(f"loss {args.time_src}: {name} reads {seen} at the end (model {low} to {high})")
+            print(f"loss {args.run}: {name} reads {seen} at the end (model {low} to {high})")
+
+    # Gain picks and the frames compared whole
+    if args.run == "auto":
+        differing = len(DIFFERING.findall(text))
+        if frames:
+            total, words, lost = frames
+            print(f"loss {args.run}: {total - lost} frames not lost compared with the model ({words} words received), "
+                  f"{differing} of them differing")
+            if differing:
+                print(f"loss {args.run}: at least {differing} words differing from the model, since each frame is "
+                      f"reported at its first differing word")
+            else:
+                print(f"loss {args.run}: 0 words differing from the model")
+        if differing:
+            failures.append("frames differ from the model")
+        picks = [values for address, *values in COUNTER.findall(text) if address == GAIN_LOW_COUNTER]
+        if len(picks) != 1:
+            failures.append(f"CNT_GAIN_LOW read {len(picks)} times, expected once")
+        else:
+            seen, low, high = (int(value) for value in picks[0])
+            print(f"loss {args.run}: CNT_GAIN_LOW reads {seen} channels picked low (model {low} to {high})")
+            if not low <= seen <= high:
+                failures.append("CNT_GAIN_LOW outside the model's bounds")
+            if not seen:
+                failures.append("no channel picked low")
 
     for failure in failures:
-        print(f"FAIL: loss {args.time_src}: {failure}")
+        print(f"FAIL: loss {args.run}: {failure}")
     if failures:
         return 1
-    print(f"PASS: loss {args.time_src}")
+    print(f"PASS: loss {args.run}")
     return 0
 
 

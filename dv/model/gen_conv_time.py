@@ -8,12 +8,17 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_fine_cases import Interpolator  # noqa: E402
-from gr_model import CHANNELS, run_model, write_outputs  # noqa: E402
+from gen_gain_cases import gain_ctrl  # noqa: E402
+from gr_model import CHANNELS, GAIN_AUTO, run_model, write_outputs  # noqa: E402
 from gr_stim import Scenario, column_bunches  # noqa: E402
 
 LATENCY = 20
 RESOLUTIONS = range(8, 13)
 TIME_SOURCES = (("wilkinson", 0), ("interp", 1))
+
+# AUTO blocks, after every block above, with the Wilkinson time
+AUTO = "auto"
+AUTO_SWITCH = 0xF00
 
 # Columns accepted back to back in each block; the period is taken between the later ones
 COLUMNS = 5
@@ -25,11 +30,16 @@ SETTLE_BUNCHES = 100
 NEVER = (5000.0, 0.5)
 
 
-def block(scenario, interpolator, bunch, resolution, source):
-    """One column per bunch for COLUMNS bunches, no comparator firing in either run, each accepted."""
+def block(scenario, interpolator, bunch, resolution, source, dual=False):
+    """One column per bunch for COLUMNS bunches, no comparator firing in either run, each accepted.
+
+    A dual block converts both charge samples, and neither gain's comparator fires either.
+    """
     writer = scenario.writer
     stop = writer.write(bunch, "RESOLUTION", resolution) + 20
     stop = writer.write(stop, "FINE_CTRL", source) + 100
+    if dual:
+        stop = writer.write(stop, "GAIN_CTRL", gain_ctrl(GAIN_AUTO, AUTO_SWITCH)) + 100
     writer.command(stop, "RESYNC")
     first = stop + SETTLE_BUNCHES
     for index in range(COLUMNS):
@@ -37,13 +47,16 @@ def block(scenario, interpolator, bunch, resolution, source):
         channel = interpolator.free_channels(hit, 1)[0]
         interpolator.pulse(hit, channel, scenario.rng.randint(3000, 18000), 3000, flips=0)
         for stored in range(CHANNELS):
-            writer.amem(hit, stored, NEVER, NEVER)
+            if dual:
+                writer.amdual(hit, stored, NEVER, NEVER, NEVER)
+            else:
+                writer.amem(hit, stored, NEVER, NEVER)
         scenario.accept(hit + LATENCY)
     return first + LATENCY + COLUMNS * column_bunches(resolution) + 300, first + LATENCY
 
 
 def generate(seed, command):
-    scenario = Scenario("column conversion time, both time sources", command, seed)
+    scenario = Scenario("column conversion time, both time sources and AUTO", command, seed)
     interpolator = Interpolator(scenario)
     start = scenario.prologue([("LATENCY", LATENCY)])
     plan = []
@@ -52,6 +65,9 @@ def generate(seed, command):
         for name, source in TIME_SOURCES:
             bunch, accepted = block(scenario, interpolator, bunch, resolution, source)
             plan.append((resolution, name, accepted))
+    for resolution in RESOLUTIONS:
+        bunch, accepted = block(scenario, interpolator, bunch, resolution, 0, dual=True)
+        plan.append((resolution, AUTO, accepted))
     interpolator.epilogue()
     return scenario, plan
 
@@ -79,13 +95,15 @@ def main():
     failures = []
     if len(ideal.events) != len(plan) * COLUMNS:
         failures.append(f"{len(ideal.events)} frames in the model, expected {len(plan) * COLUMNS}")
+    sources = dict(TIME_SOURCES, **{AUTO: 0})
     for index, (resolution, name, _accepted) in enumerate(plan):
         for event in ideal.events[index * COLUMNS:(index + 1) * COLUMNS]:
             source = (event.words[0] >> 27) & 1
             range_code = (event.words[0] >> 24) & 7
-            if range_code != resolution - 8 or source != dict(TIME_SOURCES)[name]:
+            mode = (event.words[2] >> 26) & 3
+            if range_code != resolution - 8 or source != sources[name] or (mode == GAIN_AUTO) != (name == AUTO):
                 failures.append(f"an event of the {name} block at {resolution} bits converts at "
-                                f"{range_code + 8} bits with time source {source}")
+                                f"{range_code + 8} bits with time source {source} in gain mode {mode}")
     for failure in failures:
         print(f"FAIL: gen_conv_time: {failure}")
     if failures:

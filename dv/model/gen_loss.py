@@ -2,6 +2,7 @@
 # Loss-rate stimulus
 
 import argparse
+import collections
 import math
 import os
 import random
@@ -11,8 +12,18 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_fine_cases import SPACING, Interpolator, tot_edge_clear  # noqa: E402
+from gen_gain_cases import FrontEnd, channel_words, column_modes, gain_ctrl  # noqa: E402
 from gr_fine_model import NO_STAMP  # noqa: E402
-from gr_model import run_model, write_outputs  # noqa: E402
+from gr_model import (  # noqa: E402
+    CHANNELS,
+    GAIN_AUTO,
+    GAIN_EXTERNAL,
+    HIGH_GAIN,
+    LOW_GAIN,
+    REG,
+    run_model,
+    write_outputs,
+)
 from gr_stim import Scenario, column_bunches  # noqa: E402
 from gr_tp_model import BUNCH_NS, CORE_NS, TOT_PHASE, edges_clear  # noqa: E402
 
@@ -34,6 +45,13 @@ FALL_MARGIN_NS = 1.0
 QUIET_COLUMNS = 40
 
 TIME_SOURCES = ("wilkinson", "interp")
+GAIN_MODES = {"external": GAIN_EXTERNAL, "auto": GAIN_AUTO}
+
+# Switch level of the AUTO run, well inside the high gain's range
+SWITCH = 0xB40
+
+# Share of the AUTO run's hits whose high-gain sample overflows
+HIGH_OVERFLOW = 0.25
 
 
 def enable_link(scenario):
@@ -77,8 +95,10 @@ def pulse_shape(rng, bunch, next_hit, interpolator=None):
         high = max(1, high // 2)
 
 
-def generate(bunches, seed, command, time_source="wilkinson"):
+def generate(bunches, seed, command, time_source="wilkinson", gain="external"):
     title = f"loss target, {bunches} bunches" + (", interpolator time" if time_source == "interp" else "")
+    if gain != "external":
+        title += f", gain mode {gain.upper()}"
     scenario = Scenario(title, command, seed, resolution=RESOLUTION)
     rng = scenario.rng
     writer = scenario.writer
@@ -89,7 +109,15 @@ def generate(bunches, seed, command, time_source="wilkinson"):
     if time_source == "interp":
         interpolator = Interpolator(scenario)
         settings.append(("FINE_CTRL", 1))
-    scenario.cursor = scenario.prologue(settings, mode="lossy")
+
+    # Both samples of every cell, and the mode set from the start
+    front_end = None
+    memory = None
+    if gain != "external":
+        front_end = FrontEnd(scenario)
+        memory = front_end.default
+        settings.append(("GAIN_CTRL", gain_ctrl(GAIN_MODES[gain], SWITCH)))
+    scenario.cursor = scenario.prologue(settings, mode="lossy", memory=memory)
     start = enable_link(scenario)
 
     # Hits in one bunch of ten, never on a channel of the previous bunch, with stored values. With the
@@ -105,7 +133,10 @@ def generate(bunches, seed, command, time_source="wilkinson"):
         busy = previous if interpolator is None else {channel for channel, until in quiet_until.items() if until > bunch}
         channels = rng.sample([channel for channel in range(64) if channel not in busy], count)
         for channel in channels:
-            writer.amem(bunch, channel, rng.randint(600, 3300), rng.randint(100, 3000))
+            if front_end:
+                front_end.store(bunch, channel, front_end.random_charge(channel, overflow=HIGH_OVERFLOW))
+            else:
+                writer.amem(bunch, channel, rng.randint(600, 3300), rng.randint(100, 3000))
             quiet_until[channel] = bunch + SPACING
         hits.append((bunch, channels))
         previous = set(channels)
@@ -143,7 +174,7 @@ def generate(bunches, seed, command, time_source="wilkinson"):
     quiet = None
     if interpolator:
         quiet = scenario.last_activity + 2000 + scenario.columns * column_bunches(RESOLUTION)
-    scenario.epilogue(quiet=quiet)
+    scenario.epilogue(quiet=quiet, gain=front_end is not None)
     return scenario, accepts, len(hits), len(pulses)
 
 
@@ -171,6 +202,44 @@ def stamps_certain(ideal):
     return not failures
 
 
+def gain_low_bounds(ideal, limit):
+    """Bounds of CNT_GAIN_LOW at its read after the traffic, added to the counters that the testbench checks.
+
+    The model converts every accept, while the chip converts nothing of an overflow record and not the missing
+    columns of a data_lost frame, so the count may fall short of the model by every channel of the columns of
+    the accepts allowed to lose data.
+    """
+    address = REG["CNT_GAIN_LOW"][0]
+    reads = [start for start, read_address, nbytes, _value, _mask in ideal.read_results
+             if read_address <= address and address + 2 <= read_address + nbytes]
+    high = ideal.counters["CNT_GAIN_LOW"]
+    columns = sorted((len(event.columns) for event in ideal.events), reverse=True)
+    low = max(0, high - CHANNELS * sum(columns[:limit]))
+    _alternatives, _headers, counters, _bounds = ideal.fine_outputs
+    for start in reads:
+        counters.append((start, address, low, high))
+    return reads, low, high
+
+
+def auto_picks(ideal, limit):
+    """Every column converted in AUTO, both gains picked, and CNT_GAIN_LOW read once after the traffic."""
+    modes = {mode for event in ideal.events for mode in column_modes(event)}
+    gains = collections.Counter(word[3] for event in ideal.events for word in channel_words(event))
+    reads, low, high = gain_low_bounds(ideal, limit)
+    print(f"gen_loss: model {high} channels picked low (CNT_GAIN_LOW), {gains[LOW_GAIN]} low-gain and "
+          f"{gains[HIGH_GAIN]} high-gain channel words, the read allows {low} to {high}")
+    failures = []
+    if modes != {GAIN_AUTO}:
+        failures.append(f"column modes {sorted(modes)}, expected AUTO only")
+    if not gains[LOW_GAIN] or not gains[HIGH_GAIN]:
+        failures.append(f"channel words of gains {sorted(gains)} only")
+    if len(reads) != 1:
+        failures.append(f"CNT_GAIN_LOW read {len(reads)} times, expected once")
+    for failure in failures:
+        print(f"FAIL: gen_loss: {failure}")
+    return not failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate the loss-rate stimulus")
     parser.add_argument("--bunches", type=int, default=2_000_000, help="bunches of traffic")
@@ -179,14 +248,17 @@ def main():
     parser.add_argument("--model-out", help="also run the model into this folder")
     parser.add_argument("--max-lost-fraction", type=float, default=0.001, help="loss limit written to check.txt")
     parser.add_argument("--time-src", choices=TIME_SOURCES, default="wilkinson", help="time source of every event")
+    parser.add_argument("--gain", choices=GAIN_MODES, default="external", help="gain mode of every event")
     args = parser.parse_args()
 
     command = f"dv/model/gen_loss.py --bunches {args.bunches} --seed {args.seed}"
     if args.time_src != "wilkinson":
         command += f" --time-src {args.time_src}"
-    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}, time source {args.time_src}")
+    if args.gain != "external":
+        command += f" --gain {args.gain}"
+    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}, time source {args.time_src}, gain mode {args.gain}")
     began = time.time()
-    scenario, accepts, hits, pulses = generate(args.bunches, args.seed, command, args.time_src)
+    scenario, accepts, hits, pulses = generate(args.bunches, args.seed, command, args.time_src, args.gain)
     size = scenario.writer.save(args.out)
     print(f"gen_loss: {hits} hit bunches, {pulses} pulses, {accepts} accepts, {size} bytes in {args.out} "
           f"({time.time() - began:.1f} s)")
@@ -195,6 +267,7 @@ def main():
 
     ideal, estimate, comparison = run_model(args.out)
     limit = int(args.max_lost_fraction * len(ideal.events))
+    picks_ok = args.gain == "external" or auto_picks(ideal, limit)
     write_outputs(args.model_out, args.out, ideal, estimate, comparison, True, {"max_lost": limit})
     lost = len(ideal.events) - comparison["same"]
     totals = ideal.tp.totals
@@ -212,6 +285,8 @@ def main():
         print("FAIL: gen_loss: the stimulus may lose a closure or places a pulse edge near a bunch edge")
         failed = True
     if args.time_src == "interp" and not stamps_certain(ideal):
+        failed = True
+    if not picks_ok:
         failed = True
     if failed:
         return 1
