@@ -2635,8 +2635,9 @@ outputs for every input sequence on both clocks. Glitches on clocks and
 resets and on the paths between the clocks are not looked for. Only a proof
 passes, and a difference or no answer within the time budget (one hour by
 default, ``EQUIV_BUDGET_S``) fails the target. In ``make pnr`` the proof of
-``gr_cont_top`` with the fine time stamps took 632 s on three threads while
-other jobs ran on the machine.
+``gr_cont_top`` with automatic gain selection took 1,528 s on four threads
+while other jobs kept the machine's eight cores busy. With the fine time
+stamps alone it took 632 s on three threads.
 
 Negative control
 ~~~~~~~~~~~~~~~~

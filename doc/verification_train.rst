@@ -403,7 +403,7 @@ including its conversion fault and stale-pedestal bits.
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as
 a run can, and reads the four maps out. It runs in CI, and ``make
-train-full`` runs it alone. It fails when a chip takes more than 139,000 core
+train-full`` runs it beside ``gain_full``. It fails when a chip takes more than 139,000 core
 cycles from the fall of ``i_start_conv_n`` to the fall of its
 ``o_chip_sat``, or more than 20,000 bunch clocks (4 ms) from its token to its
 end-readout, and prints both figures. The measured figures are in the
@@ -524,7 +524,10 @@ Runs
        train is converted in AUTO, and ``GAIN_CTRL`` reads back unchanged
 
 ``make train-full`` runs ``full`` and ``gain_full`` with the seeds of their
-runs in ``tests.txt``. Give ``TRAIN_FULL_CASES`` to run one of them alone.
+runs in ``tests.txt`` and prints a line for each with the longest
+conversion and readout of the four chips and their limits. It fails when
+either figure is missing or over its limit. Give ``TRAIN_FULL_CASES`` to run
+one of them alone.
 
 Cover points
 ~~~~~~~~~~~~

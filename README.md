@@ -43,6 +43,7 @@ Continuous build (`gr_cont_top`):
   gr_colmgr ------------------------- column messages --> gr_fine (hit times, stamp store) --> gr_wilk
                                                             ^
   i_fine_ready, i_fine_taps, i_fine_coarse_* ---------------+--> o_fine_sel, o_fine_clear, o_fine_count_*
+  i_cmp (high gain), i_cmp_low (low gain) --> gr_wilk (dual charge run, gain pick) --> o_rd_dual
                                           gr_xdom
 ```
 
@@ -58,6 +59,7 @@ Train build (`gr_train_top`):
   I2C <--> gr_cfg ------------------------------------- mailbox ------------^          train map
   i_start_readout --> gr_dchain <-------------------- uplink FIFO <---------------- map reader
   o_dout, o_dout_oe, o_end_readout <--+                gr_xdom
+  i_cmp (high gain), i_cmp_low (low gain) --> gr_wilk (dual charge run, gain pick) --> o_rd_dual
 ```
 
 ## Features
@@ -195,10 +197,10 @@ checks above:
 |---|---|
 | `make synth` | synthesis of one top at the slow corner (`SYNTH_TOP=gr_train_top` for the train top) |
 | `make pnr` | synthesis, place and route under the stock OpenROAD-flow-scripts, the report check and the equivalence proof of the routed netlist, for both tops |
-| `make gates` | `cont_top/smoke`, `cont_top/fine_random` and `train_top/smoke` on the synthesized netlists, started from unknown values |
+| `make gates` | `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` on the synthesized netlists, started from unknown values |
 | `make model` | the Murphi models (Debian package `rumur`) |
 | `make loss`, `make stats-k10`, `make train-full` | the long target runs |
-| `make conv-time`, `make fine-bounds` | the column period at the top for both time sources, and the bounds of the fine time stamps |
+| `make conv-time`, `make fine-bounds` | the column period at the top for both time sources and in AUTO, and the bounds of the fine time stamps |
 
 To run one unit, give its folder under `dv/units/`:
 
@@ -229,6 +231,7 @@ at present.
 | Conversion time per column at `gr_wilk`, R = 8 / 9 / 10 / 11 / 12 | 743 / 1,255 / 2,279 / 4,327 / 8,423 core cycles | at most 743 / 1,255 / 2,279 / 4,327 / 8,423 (specification) | `make test-unit UNIT=wilk RUNS=measure_cont` |
 | Column period at the top, single-column events back to back, 64 channels, every comparator timing out, Wilkinson time, R = 8 / 9 / 10 / 11 / 12 | 744 / 1,256 / 2,280 / 4,328 / 8,424 core cycles (one cycle per event for its EVENT entry) | at most 744 / 1,256 / 2,280 / 4,328 / 8,424 (specification) | `make conv-time` (outside CI) |
 | Same, interpolator as time source | 412 / 662 / 1,174 / 2,198 / 4,246 core cycles | at most 470 / 726 / 1,238 / 2,262 / 4,310 (specification) | `make conv-time` |
+| Same in AUTO, both charge samples converted and neither gain's comparator firing, Wilkinson time | 744 / 1,256 / 2,280 / 4,328 / 8,424 core cycles | at most 744 / 1,256 / 2,280 / 4,328 / 8,424 (specification) | `make conv-time` |
 | Conversion time per column with the interpolator as time source, 64 channels at full scale, bunch already complete, R = 8 / 9 / 10 / 11 / 12 | 465 / 721 / 1,233 / 2,257 / 4,305 core cycles | at most 469 / 725 / 1,237 / 2,261 / 4,309 (specification) | `make test-unit UNIT=wilk RUNS=interp_measure` |
 | Fine time stamps at `gr_fine`, worst edge to write at the store's write port and worst read age: a burst of 128 guard writes while the drain reads back to back (`burst_guard`), and six such bursts led by queued guard writes at the load limit (`drain_back_to_back`) | edge to write 273 and 303 core cycles, read age 212 and 236 cycles | about 320 and at most 480 (plan) | `make fine-bounds` (outside CI; both runs are also in CI) |
 | Fine time stamps at the top, same figures: four bursts of 128 guard writes while queued drains run back to back and the uplink reads frames from the shared derandomizer port (`cont_top/fine_contention`) | edge to write 260 core cycles, read age 199 cycles | about 320 and at most 480 (plan) | `make fine-bounds` (outside CI; the run is also in CI) |
@@ -236,10 +239,13 @@ at present.
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
-| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches, Wilkinson time | 0 of 4,978 | below 0.1 % | `make loss` (both time sources one after the other, about 45 minutes, outside CI) |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches, Wilkinson time | 0 of 4,978 | below 0.1 % | `make loss LOSS_RUNS=wilkinson` (outside CI; `make loss` makes the three runs of this table one after the other) |
 | Trigger-primitive link in the same run, a TOT on every hit, latency 40 | 0 closures lost, 0 of 2,070,561 words differing from the model (200,106 of them with sums) | 0 and 0 | `make loss` |
-| Same load with the interpolator selected, 2,084,217 bunches, a leading edge at sub-nanosecond resolution on every hit | 0 of 4,997 accepts lost; 6,468 of 6,468 hit channel words of converted columns stamped, none more than one unit from the model (all exact), none at 0x800; the fine counters read 0 as the model predicts | below 0.1 %, every hit stamped, within one unit | `make loss LOSS_TIME_SRC=interp` |
-| Trigger-primitive link in the interpolator run | 0 closures lost, 0 of 2,084,201 words differing from the model | 0 and 0 | `make loss LOSS_TIME_SRC=interp` |
+| Same load with the interpolator selected, 2,084,217 bunches, a leading edge at sub-nanosecond resolution on every hit | 0 of 4,997 accepts lost; 6,468 of 6,468 hit channel words of converted columns stamped, none more than one unit from the model (all exact), none at 0x800; the fine counters read 0 as the model predicts | below 0.1 %, every hit stamped, within one unit | `make loss LOSS_RUNS=interp` |
+| Trigger-primitive link in the interpolator run | 0 closures lost, 0 of 2,084,201 words differing from the model | 0 and 0 | `make loss LOSS_RUNS=interp` |
+| Same load in AUTO, 2,084,837 bunches, both charge samples of every cell, a quarter of the hits past the high gain's full scale, `SWITCH` at 0xB40, Wilkinson time | 0 of 5,064 accepts lost; 3,017 of 324,096 converted channels picked low (`CNT_GAIN_LOW`, equal to the model's count); 0 of 349,416 words differing from the model, every frame compared | below 0.1 %, 0 words differing | `make loss LOSS_RUNS=auto` (105 minutes on the shared machine) |
+| Trigger-primitive link in the AUTO run | 0 closures lost, 0 of 2,084,821 words differing from the model (200,070 of them with sums) | 0 and 0 | `make loss LOSS_RUNS=auto` |
+| Captures of both comparator banks against the stored values in the AUTO run | 648,192 high-gain and 324,096 low-gain captures, none off by more than one LSB | within one LSB | `make loss LOSS_RUNS=auto` (checked in every top-level run) |
 | Trigger-primitive latency from a hit's bunch to its word | equal to the programmed L in every `tp_*` run, across `i_rst_n` and both soft resets | equal to L | `make test-unit UNIT=cont_top` (in CI) |
 | Smallest legal trigger-primitive latency (F + 3) | 38 bunches (0.95 µs), 72,175 words at L = 38 across `i_rst_n` and both soft resets | at most 40 bunches (1 µs) | `make test-unit UNIT=cont_top RUNS=tp_min_latency` |
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
@@ -263,14 +269,14 @@ at present.
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 24 of 24 | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 178,952 cells, 28,951.5 µm², 42.4 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_cont_top` at full size with automatic gain selection: cells without fill, area of cells and macros, utilization | 187,234 cells, 29,957.4 µm², 42.3 % (178,952 cells before the feature) | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +762.1 / +43.9 ps, +2,178.3 / +52.5 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +801.7 / +5.8 ps (write data of the stamp RAM), +2,405.7 / +6.9 ps (`o_up_data[0]`) | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +726.6 / +37.3 ps, +2,169.7 / +49.6 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +793.3 / +10.3 ps (write data of a derandomizer RAM), +2,399.1 / +7.6 ps (`o_tp_data[28]`) | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,151.8 / +45.9 ps, +2,306.7 / +50.6 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,359.1 / +14.1 ps, +2,463.9 / +17.8 ps | 0 or more | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,108 (3.4 % of the cells): 5,478 / 287 / 3 / 340 | --- | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,199 (3.3 % of the cells): 5,554 / 238 / 4 / 403 | --- | `make pnr` |
 | Hold buffers of `gr_train_top`, same figures | 2,456 (4.1 % of the cells): 2,212 / 243 / 1 / 0 | --- | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 632 s and `gr_train_top` in 165 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | all three pass | pass | `make gates` (outside CI) |
@@ -349,7 +355,10 @@ at present.
   runs of each gain and their abort, suppression per gain, each soft reset
   in AUTO and the interpolator with AUTO. At the train top four `gain_*`
   runs cover a full memory in AUTO, saturation, the chain with random modes
-  and each soft reset.
+  and each soft reset. In every run of both tops a checker bound into
+  `gr_wilk` compares each capture of the high-gain and the low-gain bank
+  with the stored value of its sample, within one LSB, since the frames
+  show only the code of the picked gain.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -400,11 +409,9 @@ at present.
   and its cover point counts the option in the Verilator build.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
-- Automatic gain selection is built and tested but not yet closed: it has
-  no mutant rows and no formal proof of its own, `make loss` and
-  `make conv-time` have no AUTO run, and neither top has been placed and
-  routed with it (`make pnr`, `make gates`). Its synthesis passes at the
-  slow corner with positive slack (`make synth`).
+- Automatic gain selection has no mutant rows and no formal proof of its
+  own. The layout of `gr_train_top` with it and the gate-level runs of
+  `make gates` had not ended when these figures were taken.
 - With unequal DLL taps a guard stamp of the earlier bunch can decode to
   340 to 342 units, past the stated range of -32 to 339. By the candidate
   rule it is not written. Its hit lies at least 7 units after the bunch
@@ -426,9 +433,10 @@ at present.
   lies half a core period after a core edge, so that run never places an
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
-- Hold at the fast corner of `gr_cont_top` passes by only 5.8 ps (write
-  data of the stamp RAM) and 6.9 ps (`o_up_data[0]`), with the hold repair
-  margin of 10 ps (`make pnr`). The router leaves about 14 ps after global
+- Hold at the fast corner of `gr_cont_top` passes by only 10.3 ps (write
+  data of a derandomizer RAM) and 7.6 ps (`o_tp_data[28]`), with the hold
+  repair margin of 10 ps (`make pnr`). The layout before automatic gain
+  selection passed by 5.8 and 6.9 ps. The router leaves about 14 ps after global
   routing, and the extracted figures after detailed routing come out
   lower. An earlier layout of this top, before the last change to the
   completion logic of `gr_fine`, missed by 1.8 ps on `o_tp_data[21]`, so
