@@ -18,10 +18,9 @@ train and reads the map out over a daisy-chained single line.
 
 This is release 1.0 with the trigger-primitive link, the fine time stamps
 and automatic gain selection added. Both tops were laid out at full size on
-ASAP7 with the fine time stamps, with every net routed, no router DRC
+ASAP7 with automatic gain selection, with every net routed, no router DRC
 violation and no negative setup or hold slack at the slow and fast corners,
-and each routed netlist proved equal to its RTL. Automatic gain selection
-has not yet been synthesized or laid out (see Known issues).
+and each routed netlist proved equal to its RTL.
 
 Continuous build (`gr_cont_top`):
 
@@ -270,16 +269,16 @@ at present.
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 24 of 24 | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size with automatic gain selection: cells without fill, area of cells and macros, utilization | 187,234 cells, 29,957.4 µm², 42.3 % (178,952 cells before the feature) | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 59,548 cells, 10,298.2 µm², 42.3 % | --- | `make pnr` |
-| Routed nets and router DRC violations of each top | every net routed (172,561 and 57,510), 0 violations | all routed, 0 | `make pnr` |
+| Layout of `gr_train_top` at full size, same figures | 64,688 cells, 10,821.1 µm², 42.3 % (59,548 cells before the feature) | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (180,731 and 62,207), 0 violations | all routed, 0 | `make pnr` |
 | Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +726.6 / +37.3 ps, +2,169.7 / +49.6 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_cont_top` at the fast corner (BC), same order | +793.3 / +10.3 ps (write data of a derandomizer RAM), +2,399.1 / +7.6 ps (`o_tp_data[28]`) | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,151.8 / +45.9 ps, +2,306.7 / +50.6 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,359.1 / +14.1 ps, +2,463.9 / +17.8 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,142.0 / +47.2 ps, +2,298.7 / +52.9 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,360.0 / +8.5 ps (address of a train-map RAM), +2,458.9 / +19.0 ps | 0 or more | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,199 (3.3 % of the cells): 5,554 / 238 / 4 / 403 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,456 (4.1 % of the cells): 2,212 / 243 / 1 / 0 | --- | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 632 s and `gr_train_top` in 165 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | all three pass | pass | `make gates` (outside CI) |
+| Hold buffers of `gr_train_top`, same figures | 2,495 (3.9 % of the cells): 2,277 / 218 / 0 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 1,528 s and `gr_train_top` in 75 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | `cont_top/smoke` and `cont_top/gain_random` pass on the netlist with automatic gain selection; `cont_top/fine_random` and `train_top/smoke` passed before the feature and had not been run again when these figures were taken (see Known issues) | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -410,8 +409,12 @@ at present.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection has no mutant rows and no formal proof of its
-  own. The layout of `gr_train_top` with it and the gate-level runs of
-  `make gates` had not ended when these figures were taken.
+  own.
+- `make gates` with automatic gain selection has run `cont_top/smoke` and
+  `cont_top/gain_random` (both pass, the latter in a call of its own with
+  `GATE_RUNS=cont_top/gain_random`). Its runs of `cont_top/fine_random` and
+  `train_top/smoke` on the new netlists had not ended when these figures
+  were taken, so their results are those from before the feature.
 - With unequal DLL taps a guard stamp of the earlier bunch can decode to
   340 to 342 units, past the stated range of -32 to 339. By the candidate
   rule it is not written. Its hit lies at least 7 units after the bunch
@@ -435,10 +438,11 @@ at present.
   `fine_*` runs cover that choice.
 - Hold at the fast corner of `gr_cont_top` passes by only 10.3 ps (write
   data of a derandomizer RAM) and 7.6 ps (`o_tp_data[28]`), with the hold
-  repair margin of 10 ps (`make pnr`). The layout before automatic gain
-  selection passed by 5.8 and 6.9 ps. The router leaves about 14 ps after global
-  routing, and the extracted figures after detailed routing come out
-  lower. An earlier layout of this top, before the last change to the
+  repair margin of 10 ps (`make pnr`), and that of `gr_train_top` by 8.5 ps
+  (address of a train-map RAM). The layouts before automatic gain selection
+  passed by 5.8 and 6.9 ps, and by 14.1 ps. The router leaves about 14 ps
+  after global routing, and the extracted figures after detailed routing
+  come out lower. An earlier layout of this top, before the last change to the
   completion logic of `gr_fine`, missed by 1.8 ps on `o_tp_data[21]`, so
   another layout can miss again.
 - That the fine time stamps add nothing to `gr_train_top` rests on its
