@@ -278,7 +278,7 @@ at present.
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,199 (3.3 % of the cells): 5,554 / 238 / 4 / 403 | --- | `make pnr` |
 | Hold buffers of `gr_train_top`, same figures | 2,495 (3.9 % of the cells): 2,277 / 218 / 0 / 0 | --- | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 1,528 s and `gr_train_top` in 75 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | `cont_top/smoke` and `cont_top/gain_random` pass on the netlist with automatic gain selection; `cont_top/fine_random` and `train_top/smoke` passed before the feature and had not been run again when these figures were taken (see Known issues) | pass | `make gates` (outside CI) |
+| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | all four pass on the netlists with automatic gain selection | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -410,11 +410,6 @@ at present.
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - Automatic gain selection has no mutant rows and no formal proof of its
   own.
-- `make gates` with automatic gain selection has run `cont_top/smoke` and
-  `cont_top/gain_random` (both pass, the latter in a call of its own with
-  `GATE_RUNS=cont_top/gain_random`). Its runs of `cont_top/fine_random` and
-  `train_top/smoke` on the new netlists had not ended when these figures
-  were taken, so their results are those from before the feature.
 - With unequal DLL taps a guard stamp of the earlier bunch can decode to
   340 to 342 units, past the stated range of -32 to 339. By the candidate
   rule it is not written. Its hit lies at least 7 units after the bunch
