@@ -411,10 +411,10 @@ at present.
 - Automatic gain selection has no mutant rows and no formal proof of its
   own.
 - The capture check of both comparator banks has run in the simulator on
-  the `gain_*` runs of both tops, `cont_top/gain_switch` included, and in
-  `make conv-time`, `make train-full` and the AUTO run of `make loss`. The
-  other top-level runs and the Verilator builds of the coverage step have
-  not yet been run with it.
+  the `gain_*` runs of both tops, on `cont_top/smoke`, `cont_top/cmp_errors`
+  and `train_top/cmp_faults`, and in `make conv-time`, `make train-full` and
+  the AUTO run of `make loss`. The other top-level runs and the Verilator
+  builds of the coverage step have not yet been run with it.
 - With unequal DLL taps a guard stamp of the earlier bunch can decode to
   340 to 342 units, past the stated range of -32 to 339. By the candidate
   rule it is not written. Its hit lies at least 7 units after the bunch
