@@ -316,10 +316,12 @@ module tb_train_top;
           "upset": begin
             offset = BUNCH_PERIOD / 2 / 1ns;
             void'($sscanf(text, "%d %s %d %s %d %d %f", line_at, key, index, name, bit_index, copies, offset));
+            // Pass the target as its index, because Verilator takes a string local of the fork when the process
+            // starts rather than when the fork is executed
             fork
-              automatic string target = name;
-              automatic int upset_at_bit = bit_index;
-              automatic int upset_at_copies = copies;
+              automatic int  target = upset_target(name);
+              automatic int  upset_at_bit = bit_index;
+              automatic int  upset_at_copies = copies;
               automatic real upset_at_offset = offset;
               upset(target, upset_at_bit, upset_at_copies, upset_at_offset);
             join_none
@@ -351,7 +353,7 @@ module tb_train_top;
           "setcount": begin
             void'($sscanf(text, "%d %s %d %s %d", line_at, key, index, name, copies));
             fork
-              automatic string counter = name;
+              automatic int counter = sig_counter(name);
               automatic int count_value = copies;
               set_count(counter, count_value);
             join_none
@@ -365,19 +367,19 @@ module tb_train_top;
     // written straight into the flop, which keeps it until its next edge, because a force on these flops slowed
     // the Verilator build of this testbench about tenfold.
 
-    task automatic upset(string name, int bit_index, int copies, real offset);
+    task automatic upset(int target, int bit_index, int copies, real offset);
       #(BUNCH_PERIOD / 2 + offset * 1ns);
 
       // Take the targets one at a time, so that two upsets at one time both land
       wait (!upset_busy);
       upset_busy = 1'b1;
-      upset_index = upset_target(name);
+      upset_index = target;
       upset_bit = bit_index;
       upset_copies = COPIES'(copies);
-      if (upset_index < 0) error($sformatf("chip %0d: no upset target %s", chip, name));
+      if (upset_index < 0) error($sformatf("chip %0d: an upset of an unknown target", chip));
       else begin
-        $display("%0t bunch %0d: chip %0d %s bit %0d upset in copies %b", $realtime, bunch, chip, name, bit_index,
-                 upset_copies);
+        $display("%0t bunch %0d: chip %0d %s bit %0d upset in copies %b", $realtime, bunch, chip,
+                 UPSET_TARGET_NAMES[target], bit_index, upset_copies);
         ->upset_go;
       end
       #2ps;
@@ -399,13 +401,13 @@ module tb_train_top;
       $display("%0t bunch %0d: chip %0d register walker CRC bit %0d flipped", $realtime, bunch, chip, bit_index);
     endtask
 
-    task automatic set_count(string name, int value);
+    task automatic set_count(int counter, int value);
       #(BUNCH_PERIOD / 2 + BUNCH_PERIOD / 2);
-      deposit_counter = sig_counter(name);
+      deposit_counter = counter;
       deposit_value   = 16'(value);
-      if (deposit_counter < 0) error($sformatf("chip %0d: no counter %s to deposit into", chip, name));
+      if (deposit_counter < 0) error($sformatf("chip %0d: a deposit into an unknown counter", chip));
       else begin
-        $display("%0t bunch %0d: chip %0d %s set to %0d", $realtime, bunch, chip, name, value);
+        $display("%0t bunch %0d: chip %0d %s set to %0d", $realtime, bunch, chip, SIG_COUNTER_NAMES[counter], value);
         ->deposit_go;
       end
     endtask
