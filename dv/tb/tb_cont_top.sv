@@ -684,16 +684,16 @@ module tb_cont_top;
       "CNT_TAB_CRC_ERR"
   };
 
-  logic [15:0] deposit_value[SIG_COUNTERS];
-  int deposit_requests[SIG_COUNTERS];
-
-  for (genvar counter = 0; counter < SIG_COUNTERS; counter++) begin : g_deposit
-    always @(deposit_requests[counter]) begin
-      force u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+counter].value_r = deposit_value[counter];
-      #1ps;
-      release u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+counter].value_r;
-    end
-  end
+  // Write the counter flop directly, because Verilator drops a value forced into it at the release
+  function automatic void counter_deposit(int counter, logic [15:0] value);
+    case (counter)
+      0: u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE].value_r = value;
+      1: u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+1].value_r = value;
+      2: u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+2].value_r = value;
+      3: u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+3].value_r = value;
+      default: u_dut.u_core.u_cfg.u_counters.g_counter[SIG_COUNTER_BASE+4].value_r = value;
+    endcase
+  endfunction
 
   // Flip a bit of the register walker's running CRC for 1 ps, which the next fold carries into the pass
   logic [31:0] walker_forced;
@@ -751,10 +751,7 @@ module tb_cont_top;
         case (kind)
           "walkflip": walker_flip(bit_index);
           "msgflip": message_flip(bit_index);
-          default: begin
-            deposit_value[counter] = 16'(value);
-            deposit_requests[counter]++;
-          end
+          default: counter_deposit(counter, 16'(value));
         endcase
       end
     join_none
