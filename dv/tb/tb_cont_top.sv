@@ -536,17 +536,16 @@ module tb_cont_top;
   int upsets_applied = 0;
   int flips_applied = 0;
 
-  // Flip the asked bit of one copy for 1 ps when its target is asked, so that the write-back at the next edge
-  // repairs it
+  // Flip the asked bit of one copy when its target is asked, so that the write-back at the next edge repairs
+  // it. The flipped value is written straight into the flop, because a force on these flops slows the Verilator
+  // build of the whole testbench many times over.
 `define TB_UPSET_COPY(TARGET, COPY_R) \
   always @(upset_requests[TARGET]) begin \
     if (upset_copies[TARGET][copy]) begin \
       logic [255:0] value; \
       value = 256'(COPY_R); \
       value[upset_bit[TARGET]] = !value[upset_bit[TARGET]]; \
-      force COPY_R = value; \
-      #1ps; \
-      release COPY_R; \
+      COPY_R = $bits(COPY_R)'(value); \
     end \
   end
 
@@ -695,16 +694,14 @@ module tb_cont_top;
     endcase
   endfunction
 
-  // Flip a bit of the register walker's running CRC for 1 ps, which the next fold carries into the pass
+  // Flip a bit of the register walker's running CRC, which the next fold carries into the pass
   logic [31:0] walker_forced;
   logic [33:0] message_forced;
 
   task automatic walker_flip(int bit_index);
     walker_forced = u_dut.u_core.u_cfg.u_sig.state_r;
     walker_forced[bit_index] = !walker_forced[bit_index];
-    force u_dut.u_core.u_cfg.u_sig.state_r = walker_forced;
-    #1ps;
-    release u_dut.u_core.u_cfg.u_sig.state_r;
+    u_dut.u_core.u_cfg.u_sig.state_r = walker_forced;
     flips_applied++;
     $display("%0t bunch %0d: register walker state %08x after flipping bit %0d, byte %0d of the pass", $realtime,
              bunch, u_dut.u_core.u_cfg.u_sig.state_r, bit_index, u_dut.u_core.u_cfg.u_sig.walk_r);
@@ -717,9 +714,7 @@ module tb_cont_top;
     #1ps;
     message_forced = 34'(u_dut.u_core.u_xdom.tab_data_r);
     message_forced[bit_index] = !message_forced[bit_index];
-    force u_dut.u_core.u_xdom.tab_data_r = message_forced;
-    #1ps;
-    release u_dut.u_core.u_xdom.tab_data_r;
+    u_dut.u_core.u_xdom.tab_data_r = $bits(u_dut.u_core.u_xdom.tab_data_r)'(message_forced);
     flips_applied++;
     $display("%0t bunch %0d: table message %09x held with signature bit %0d flipped", $realtime, bunch,
              u_dut.u_core.u_xdom.tab_data_r, bit_index);
