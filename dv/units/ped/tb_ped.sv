@@ -136,7 +136,12 @@ module tb_ped #(
       .o_mrsp_data    (mrsp_data),
       .i_evt_built    (evt_built),
       .i_evt_truncated(evt_truncated),
-      .o_cnt_stale    (cnt_stale)
+      .o_cnt_stale    (cnt_stale),
+      .i_scan_req     (1'b0),
+      .i_scan_index   ('0),
+      .o_scan_valid   (),
+      .o_scan_data    (),
+      .o_table_write  ()
   );
 
   // ---------------------------------------------------------------------------

@@ -12,15 +12,20 @@ fixed latency, on a second 32-bit link. It can stamp each hit with the time
 of its leading edge against its bunch, read from an interpolator in the
 analog half in units of 81.4 ps, in place of the Wilkinson time. Both builds
 can convert the high-gain and low-gain samples of every cell together and
-pick the gain of each channel. The train
-build keeps every column of a bunch train, converts them all after the
-train and reads the map out over a daisy-chained single line.
+pick the gain of each channel, and both count the upsets that the
+triplicated configuration repairs, check the shadows against the register
+file, and compute CRC-32 signatures of the register file and of the
+per-channel tables, which the chip compares with references that you
+write. The train build keeps every column of a bunch train, converts them
+all after the train and reads the map out over a daisy-chained single line.
 
-This is release 1.0 with the trigger-primitive link, the fine time stamps
-and automatic gain selection added. Both tops were laid out at full size on
-ASAP7 with automatic gain selection, with every net routed, no router DRC
-violation and no negative setup or hold slack at the slow and fast corners,
-and each routed netlist proved equal to its RTL.
+This is release 1.0 with the trigger-primitive link, the fine time stamps,
+automatic gain selection and the readback signatures added. Both tops were
+laid out at full size on ASAP7 with automatic gain selection, with every net
+routed, no router DRC violation and no negative setup or hold slack at the
+slow and fast corners, and each routed netlist proved equal to its RTL. The
+readback signatures are built, tested and synthesized, but not yet laid out
+or closed (see Known issues).
 
 Continuous build (`gr_cont_top`):
 
@@ -33,6 +38,7 @@ Continuous build (`gr_cont_top`):
                               v  |                |                               |
                             gr_l1m --------- stream FIFO --> gr_wilk --> gr_ped --> gr_evb
   I2C <--> gr_cfg ------------------------- mailbox -------------------^            |
+             ^---------------------------- table messages <-- gr_tabcrc <-- scan of gr_ped and gr_tp
   o_up_data <-- gr_uplink <--------------- uplink FIFO <------------------------------+
                                           |
   i_disc ----------------------------------------------------------> gr_tp (TOT, cell sums)
@@ -56,6 +62,7 @@ Train build (`gr_train_top`):
                             ^                                                                 |
                             +------------------------- return FIFO (columns, end of train) <--+
   I2C <--> gr_cfg ------------------------------------- mailbox ------------^          train map
+             ^------------------------------------ table messages <-- gr_tabcrc <-- scan of gr_ped
   i_start_readout --> gr_dchain <-------------------- uplink FIFO <---------------- map reader
   o_dout, o_dout_oe, o_end_readout <--+                gr_xdom
   i_cmp (high gain), i_cmp_low (low gain) --> gr_wilk (dual charge run, gain pick) --> o_rd_dual
@@ -126,6 +133,18 @@ Train build (`gr_train_top`):
   the column words and the chain's data words carry the mode, pedestals and
   thresholds follow the picked gain, a statistics run can measure either
   gain in AUTO, and `CNT_GAIN_LOW` counts the low picks.
+- Readback signatures and upset counters in both builds: every triplicated
+  register reports a disagreement of its copies, counted in `CNT_SEU_REG`
+  and `CNT_SEU_SHADOW`, the shadows are compared with their registers
+  outside the window between a write and the next boundary (`SHADOW_ERR`),
+  and two walkers compute zlib's CRC-32 of the 40-byte register image one
+  byte per bunch clock (`REG_CRC`) and of the pedestal tables and, in the
+  continuous build, the trigger-primitive settings one byte per core cycle
+  (`gr_tabcrc`, `TAB_CRC`), through scan ports at the lowest priority. With
+  `CRC_CTRL` set, a fault is declared only when two passes in a row give
+  the same value that differs from the reference (`REG_CRC_REF`,
+  `TAB_CRC_REF`), a change of an image suspends its compare until the
+  reference is written again, and faults are flagged and counted.
 - A soft reset of either clock domain alone, through a handshake that clears
   both sides of every crossing together. Every asynchronous FIFO ends in a
   registered read side. The events a soft reset loses are counted from the
@@ -268,13 +287,13 @@ at present.
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
 | Train conversion of a full memory in AUTO, charges spanning both gains, same measure | 135,524 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/gain_full` in CI) |
 | Train readout of the full map converted in AUTO | 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros, with automatic gain selection | +72.8 ps (placement flag in `gr_fine_hist`); +273.2 ps before the feature | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,212.3 ps (crossing into the read register of the trigger-primitive result array) | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 165,677 (37,709 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39); 159,140 and 36,066 before automatic gain selection | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +469.9 ps (statistics accumulator of `gr_ped`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,307.6 ps (crossing into the uplink FIFO's read register) | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 58,050 (14,972 registers, three fakeram7_256x34, two fakeram7_128x64); 53,700 and 14,095 before automatic gain selection | --- | `make synth SYNTH_TOP=gr_train_top` |
-| Triplicated registers kept after synthesis | 640 bits in three copies each in `gr_cont_top`, 617 in `gr_train_top` | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros, with the readback signatures | +128.1 ps (placement flag in `gr_fine_hist`); +72.8 ps with automatic gain selection before them | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,181.5 ps | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 174,737 (38,563 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39); 165,677 and 37,709 before the readback signatures | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +464.3 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,292.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 64,730 (15,800 registers, three fakeram7_256x34, two fakeram7_128x64); 58,050 and 14,972 before the readback signatures | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,562 of 3,562, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,347 of 1,347) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 261 of 261 reached in the last full run, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units; the 7 train-top gain points added since (picks next to `SWITCH` at 10 and 12 bits, both gains timed out, a stuck low-gain comparator, a mode change between trains) each reached by `train_top/gain_chain` in Verilator, the full step not run again | all | `make coverage` |
@@ -311,7 +330,7 @@ at present.
   analog memory, the comparators (driven by the ramp range output), the fast
   command source, the I2C master and the receivers of both links, and
   compares every frame and every trigger-primitive word with the Python
-  reference model (`dv/model`). Its 71 runs include throttle, fast command
+  reference model (`dv/model`). Its 84 runs include throttle, fast command
   errors, each soft reset alone in traffic and with an accept in every bunch
   of its handshake, ECRs around soft resets, `i_rst_n` in traffic, a random
   start state, an accept, a hit and an
@@ -328,7 +347,7 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 26 runs cover random
+  end-of-event word included. Its 37 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
   limit, wrong-phase edges, chips without a map, each soft reset alone in
@@ -375,6 +394,26 @@ at present.
   `gr_wilk` compares each capture of the high-gain and the low-gain bank
   with the stored value of its sample, within one LSB, since the frames
   show only the code of the picked gain.
+- The readback signatures are tested at three levels. The `cfg` runs
+  `*_sig_*` check the register image against zlib, the pass length, the
+  discard rule and a poll without gaps, both compares with their
+  suspension, resumption and epochs, the shadow check, the upset counts
+  (one per upset, two in one clock counted once, an upset just before an
+  edge), the status bits, the latched reads and the saturation of the five
+  counters against a model in the testbench, and the upset runs of both
+  builds check one count per upset on the right counter. The `tabcrc`
+  runs check the table walker with the pedestal unit against a second
+  pedestal unit without the scan, so that the scan never changes its
+  outputs, with the CRC of both builds' images, the pass bounds, restarts,
+  the order of reports and results and the epochs. At the tops the Python
+  model predicts every new register at every read, with ranges for the
+  pass counts, and the testbenches upset copies of triplicated registers,
+  flip table words, `gr_tp` settings, the walker's state and a message in
+  the crossing, and set counters near saturation: 13 `sig_*` runs of
+  `cont_top` and 11 of `train_top` cover single and double upsets, flips,
+  multi-byte writes between passes, the reference written after a change,
+  a poll without gaps in the train build, a statistics run, full readout
+  load and each reset in mid-pass.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -411,6 +450,25 @@ at present.
 
 ## Known issues
 
+- The readback signatures and upset counters are built and tested but not
+  closed. Their figures (the register and table pass lengths in traffic,
+  the times from a double upset to the declared fault and to `SHADOW_ERR`,
+  and a `make loss` run with both checks on) are not yet measured, they
+  have no cover points of their own, no mutant rows and no formal proof,
+  and neither top has been placed and routed with them (`make pnr`,
+  `make gates`). `make synth` passes for both tops (see Measured results).
+- The worst core path of `gr_cont_top` after synthesis, the placement flag
+  in `gr_fine_hist`, moves between runs when unrelated logic changes. It
+  gave +128.1 ps with the readback signatures, and -60.6 ps in one
+  synthesis of an intermediate state of them (`make synth`).
+- An upset of the `write` bit of a table result held in the crossing of
+  `gr_xdom` turns the result into a write report, which suspends the table
+  compare until `TAB_CRC_REF` is next written, with no status bit. The
+  runs flip only signature bits of a held result.
+- The register image takes each byte as a read returns it, so a read
+  decoder of 41 ports serves the I2C target and the walker. With the
+  walker's other logic this adds about 6,700 cells to `gr_train_top`
+  (`make synth`).
 - `make ci` is above its processor-time limit of 7,200 s, which a two-core
   machine needs to finish it within two hours. The best whole figure is
   14,780 processor seconds on eight slots (`make ci`: coverage 7,399, test
