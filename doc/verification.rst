@@ -1237,6 +1237,61 @@ only.
      - a fine register reads 0 in the train build while the lock is high or
        the counts run
 
+
+Readback signatures in the configuration unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_cfg_sig.sv``, included by the environment, models the register
+walker, both compares with their suspension, resumption and epochs, the
+shadow check, the status bits and the five counters. It takes each written
+byte at the edge where the target raises its ACK, and a STOP six bunch
+clocks (eight in the continuous build) after the master's, as the target
+sees it behind its filter. ``REG_CRC`` is compared with zlib's CRC-32 of the
+40-byte image as reads return it, and the testbench drives the table
+messages of ``gr_xdom`` itself. The upset runs of both builds also read
+``CNT_SEU_REG`` and ``CNT_SEU_SHADOW`` after every upset and expect one
+count on the counter of its group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - What they check
+   * - ``cont_sig_crc``, ``train_sig_crc``
+     - the image and its CRC, the pass length, polls without a gap and the
+       discard rule
+   * - ``cont_sig_compare``, ``train_sig_compare``
+     - both compares, a single wrong pass, two equal wrong passes, the
+       reference written after a change, results of an old epoch
+   * - ``cont_sig_shadow``, ``train_sig_shadow``
+     - the shadow check and its window, two upsets in one bunch clock,
+       upsets in consecutive clocks, and an upset 1.5 ns before an edge
+   * - ``cont_sig_status``, ``train_sig_status``
+     - clearing the status bits, latched reads, counter clears, the
+       saturation of the five counters, and ``i_rst_n`` in mid-pass with a
+       write in the first bunch clock after it
+
+The order of a status set and a clear in the same bunch clock cannot be
+told from the bus, so the runs show only that one bunch clock separates
+the two outcomes.
+
+Table signature unit
+--------------------
+
+The testbench of ``gr_tabcrc`` (``dv/units/tabcrc``) runs the walker with
+the real ``gr_ped`` and, beside it, a second ``gr_ped`` without the scan on
+the same stimulus, whose outputs must match the first in every cycle, so
+the scan never delays the stream, a finalization, an indirect access or the
+default fill. A model stands for the settings scan of ``gr_tp`` (continuous
+build) and for the crossing side. Every result is compared with the CRC of
+the model's image (1,160 and 576 bytes), and the runs check the idle pass
+length (1,166 to 1,167 and 582 to 583 core cycles against 1,200 and 620),
+one result per pass, the restart by each covered write, by a core soft
+reset and by a new epoch, a report before a result, and the epoch of each
+result. The runs are ``cont_all``, ``train_all``, ``cont_traffic``,
+``train_traffic`` and ``cont_resets``.
+
 Crossings unit
 --------------
 
