@@ -679,7 +679,7 @@ finding was fixed in the plan.
      - ``cont_top/sig_double_shadow``, ``cont_top/sig_double_reg``,
        ``train_top/sig_double``
    * - DR-55
-     - medium
+     - high
      - The reference is written before a settings change, or right after it
        while a pass of the old image is still on its way. Two passes of the
        new image then differ from the reference and a fault is declared for a
@@ -692,7 +692,7 @@ finding was fixed in the plan.
      - ``cont_top/sig_settings``, ``cont_top/sig_stats``,
        ``train_top/sig_writes``, ``train_top/sig_stats``
    * - DR-56
-     - high
+     - medium
      - In the train build a reader polls ``REG_CRC_PASSES`` over the slow
        bus. If every transaction discarded the pass in progress, a poll would
        discard every pass and the count would never advance.
@@ -708,4 +708,5 @@ finding was fixed in the plan.
      - The disagreement of each group is ORed into one flop, passed through a
        second flop and then counted, so an upset adds one or nothing and never
        a partial value.
-     - ``cont_top/sig_two_upsets``, ``cfg/cont_upset``, ``cfg/train_upset``
+     - ``cont_top/sig_two_upsets``, ``cfg/cont_sig_shadow``,
+       ``cfg/train_sig_shadow``, ``cfg/cont_upset``, ``cfg/train_upset``
