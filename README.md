@@ -465,6 +465,13 @@ at present.
   `gr_xdom` turns the result into a write report, which suspends the table
   compare until `TAB_CRC_REF` is next written, with no status bit. The
   runs flip only signature bits of a held result.
+- At the train top, `TAB_CRC_PASSES` is never compared with the model,
+  whose earliest and latest counts differ by more than its 8-bit range by
+  the time a read fetches it, `REG_CRC_PASSES` is compared only before the
+  first long wait of a case, and after `i_rst_n` in mid-run the case is
+  replayed 20 bunch clocks after the release, so no access falls in the
+  first bunch clock after that reset there. The `cfg` runs and
+  `train_top/sig_poll` cover the first bunch clock after `i_rst_n`.
 - The register image takes each byte as a read returns it, so a read
   decoder of 41 ports serves the I2C target and the walker. With the
   walker's other logic this adds about 6,700 cells to `gr_train_top`
