@@ -438,9 +438,9 @@ at present.
   value). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 70 rows across every unit, nine of them in the
-  trigger-primitive units `gr_tp` and `gr_tplink`, thirteen in the fine
-  time stamps (seven in `gr_fine`, six on the lines that the feature added
+- Mutants (`dv/mutants`): 69 rows across every unit, nine of them in the
+  trigger-primitive units `gr_tp` and `gr_tplink`, twelve in the fine
+  time stamps (seven in `gr_fine`, five on the lines that the feature added
   to `gr_wilk`, `gr_xdom`, `gr_colmgr` and `gr_evb`) and eleven
   on the lines that automatic gain selection added to `gr_wilk` and its
   split files, `gr_ped`, `gr_evb` and `gr_cfg`, all eleven killed by their
