@@ -489,8 +489,8 @@ at present.
   simulator take 1,778 processor seconds (`train_top/gain_full` 506 of
   them, measured alone after it was stopped). `make ci JOBS=2`, started on
   a fresh clone of commit 4fe6858 with an empty `HOME` while other work
-  loaded the machine two to six times over, had not ended after 83
-  minutes, so no two-slot total is given. By then its formal step had
+  loaded the machine two to six times over, was stopped before it
+  ended, so no two-slot total is given. After 83 minutes its formal step had
   passed (1,462 processor seconds, as on eight slots), its coverage step
   had built every testbench (2,358 processor seconds) and passed 38 runs,
   and its test step had passed 61 runs, with no failure.
