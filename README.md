@@ -196,11 +196,14 @@ sreset_core_accepts, ecr_sreset, tp_random, tp_drift, tp_mask,
 tp_sreset_bunch, tp_burst, fine_random, fine_burst, fine_clear_edge,
 fine_full_reg, fine_sreset_core, fine_reset, gain_suppression, resolution,
 gain_random, gain_sreset_core, fine_contention, gain_modes, gain_interp,
-gain_overflow, cmp_errors and gain_sreset_bunch; of `train_top`: smoke,
+gain_overflow, cmp_errors, gain_sreset_bunch and the 13 runs sig_*; of
+`train_top`: smoke,
 full, stats_mask, cmp_faults, status, sreset_core, saturation, suppression,
 wrong_phase, no_map, sreset_bunch, sreset_acq, sreset_conv, reset_traffic,
 long, sreset_flag_bunch, sreset_flag_core, gain_sreset, aq_level,
-hold_limit, first_access, gain_full and resolution. The model outputs of the
+hold_limit, first_access, gain_full, resolution and the 11 runs sig_*. The
+unit runs of `cfg` and `tabcrc` reach the lines of the readback signatures
+that the top-level signature runs reach. The model outputs of the
 top-level runs are written once into `build/models` and shared by both
 simulators, the Verilator testbenches are compiled at `-O1`, and Verilator's
 runtime library is compiled once per call of the runner
