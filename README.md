@@ -215,12 +215,16 @@ bounds the whole run. Each step writes its output to `build/ci/<step>.log`
 and prints a line when it starts and when it ends, with its result, wall
 time and processor seconds. A failed step does not stop the others, and at
 the end `make ci` prints the log of every failed step and fails. On this
-project's machine (eight cores, 23 GiB, shared with other work) `make ci`
-took 1,925 s and 14,780 processor seconds on eight slots, on the tree before
-Verilator started the random-state runs from random values. `make ci JOBS=2`
-was run once on a fresh clone of commit 4fe6858 and had not ended after 83
-minutes on the loaded machine, so no two-slot total is given. The eight-slot
-figure is over the processor-time limit (see Known issues). `make help` lists the
+project's machine (eight cores, 23 GiB) `make ci` took 3,243 s and 23,678
+processor seconds on eight slots, run by `.ci/run` on a clean clone with
+an empty `HOME` and the readback signatures (coverage 13,303, test 8,004,
+formal 1,184, mutant proofs 633). That was before the 24 top-level
+signature runs were left to the simulator in the coverage step, which
+takes about 2,800 processor seconds of Verilator runs off it. `make ci
+JOBS=2` was started once on a fresh clone of commit 4fe6858, before the
+readback signatures, and was stopped before it ended, so no two-slot total
+is given. Both figures are over the processor-time limit (see Known
+issues). `make help` lists the
 other targets, and `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -479,24 +483,20 @@ at present.
   decoder of 41 ports serves the I2C target and the walker. With the
   walker's other logic this adds about 6,700 cells to `gr_train_top`
   (`make synth`).
-- `make ci` is above its processor-time limit of 7,200 s, which a two-core
-  machine needs to finish it within two hours. The best whole figure is
-  14,780 processor seconds on eight slots (`make ci`: coverage 7,399, test
-  4,747, formal 1,449, mutant proofs 663, in 1,925 s), taken before
-  Verilator started the random-state runs from random values. That run
-  failed its coverage step on three train runs and one branch, both since
-  fixed. Since then `make coverage` took 7,127 processor seconds on four
-  slots of the loaded machine, with three top-level runs stopped early by
-  a wall-clock limit that is now a limit of processor time. Of the
-  Verilator runs measured there, the 16 top-level runs since left to the
-  simulator take 1,778 processor seconds (`train_top/gain_full` 506 of
-  them, measured alone after it was stopped). `make ci JOBS=2`, started on
-  a fresh clone of commit 4fe6858 with an empty `HOME` while other work
-  loaded the machine two to six times over, was stopped before it
-  ended, so no two-slot total is given. After 83 minutes its formal step had
-  passed (1,462 processor seconds, as on eight slots), its coverage step
-  had built every testbench (2,358 processor seconds) and passed 38 runs,
-  and its test step had passed 61 runs, with no failure.
+- `make ci` is far above its processor-time limit of 7,200 s, which a
+  two-core machine needs to finish it within two hours. Its last whole run
+  took 23,678 processor seconds in 3,243 s on eight slots (`make ci` by
+  `.ci/run`, with the readback signatures and their 24 top-level runs in
+  the coverage step, since left to the simulator). The best figure before
+  the readback signatures was 14,780 processor seconds (`make ci`, eight
+  slots). Leaving 16 more top-level runs to the simulator in the coverage
+  step took about 1,778 processor seconds off it, the readback signatures
+  added 37 unit and top-level runs, and the per-run limit of the runner now
+  counts processor time, so that a loaded machine stops no run. `make ci
+  JOBS=2` was started once and stopped before it ended, so no two-slot
+  figure is given. After 83 minutes its formal step had passed (1,462
+  processor seconds), its coverage step had built every testbench (2,358
+  processor seconds) and its test step had passed 61 runs.
 - The edge-to-write figure of 303 core cycles at the load limit leaves 17
   cycles to the plan's figure of about 320 (`make fine-bounds`).
 - The capture check of both comparator banks has run in the simulator on
