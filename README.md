@@ -301,9 +301,9 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,292.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 64,730 (15,800 registers, three fakeram7_256x34, two fakeram7_128x64); 58,050 and 14,972 before the readback signatures | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,562 of 3,562, after the exclusions with their reasons in `dv/coverage_exclusions.txt`) | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (1,347 of 1,347) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 261 of 261 reached in the last full run, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units; the 7 train-top gain points added since (picks next to `SWITCH` at 10 and 12 bits, both gains timed out, a stuck low-gain comparator, a mode change between trains) each reached by `train_top/gain_chain` in Verilator, the full step not run again | all | `make coverage` |
+| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,815 of 3,815, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the data of the last whole CI run, counted again with the present exclusions and the present list of runs left to the simulator | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (1,463 of 1,463) | 90 % | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 268 of 268 reached, same data, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
