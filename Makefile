@@ -326,23 +326,29 @@ mutants-eqy:
 # lost and every link word must match the model. The runs of LOSS_RUNS are made
 # one after the other: the Wilkinson time, the interpolator, whose stamps must
 # be within one unit of the model, and AUTO gain selection with charges on both
-# sides of the switch level, whose picks must match the model.
+# sides of the switch level, whose picks must match the model, and the
+# Wilkinson time again with both signature compares enabled after their
+# references are written, which must declare no fault while both pass counts
+# advance.
 LOSS_DIR := $(BUILD)/loss
-LOSS_RUNS ?= wilkinson interp auto
+LOSS_RUNS ?= wilkinson interp auto checks
 LOSS_BUNCHES ?= 2000000
 LOSS_CASE_wilkinson := loss_long
 LOSS_CASE_interp := loss_long_interp
 LOSS_CASE_auto := loss_long_auto
+LOSS_CASE_checks := loss_long_checks
 LOSS_SEED_wilkinson := 20
 LOSS_SEED_interp := 21
 LOSS_SEED_auto := 22
+LOSS_SEED_checks := 23
 LOSS_OPTIONS_wilkinson := --time-src wilkinson
 LOSS_OPTIONS_interp := --time-src interp
 LOSS_OPTIONS_auto := --time-src wilkinson --gain auto
+LOSS_OPTIONS_checks := --time-src wilkinson --checks
 loss:
 	@failed=""; \
 	for run in $(LOSS_RUNS); do \
-	  case $$run in wilkinson|interp|auto) ;; *) echo "FAIL: make loss (unknown run $$run)"; exit 1;; esac; \
+	  case $$run in wilkinson|interp|auto|checks) ;; *) echo "FAIL: make loss (unknown run $$run)"; exit 1;; esac; \
 	  echo "loss: run $$run, log $(LOSS_DIR)/$$run/loss.log"; \
 	  $(MAKE) --no-print-directory loss-one LOSS_ONE=$$run || failed="$$failed $$run"; \
 	done; \
@@ -464,7 +470,8 @@ tmr-check:
 
 # Gate-level runs of both synthesized netlists from unknown values (outside CI)
 GATES_DIR := $(BUILD)/gates
-GATE_RUNS ?= cont_top/smoke cont_top/fine_random cont_top/gain_random train_top/smoke
+GATE_RUNS ?= cont_top/smoke cont_top/fine_random cont_top/gain_random cont_top/sig_load train_top/smoke \
+  train_top/sig_train
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 $(BUILD)/synth/%.v: rtl/%.f syn/%.sdc $(RTL_SOURCES)
