@@ -25,23 +25,26 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 # the first 30, eight more for the units that hold the train build's logic,
 # nine for the trigger-primitive units, fourteen for the fine time stamps
 # (gr_fine, and the lines the fine time stamps added to five other units,
-# drawn with --since), and eleven for the lines that automatic gain selection
-# added to four units (drawn with --since)
+# drawn with --since), eleven for the lines that automatic gain selection
+# added to four units, and fifteen for the lines that the readback signatures
+# added to gr_cfg, gr_ped, gr_tp and gr_xdom and for gr_tabcrc (both drawn
+# with --since)
 SHARES = {
-    "gr_xdom": (3 + 1, 2 + 0),
+    "gr_xdom": (3 + 1 + 2, 2 + 0 + 1),
     "gr_fcmd": (2 + 2, 1 + 1),
     "gr_trig": (2, 0),
     "gr_colmgr": (4 + 1 + 1, 2 + 1 + 0),
     "gr_l1m": (4 + 1, 2 + 1),
     "gr_wilk": (3 + 2 + 6, 2 + 1 + 4),
-    "gr_ped": (3 + 2, 1 + 0),
+    "gr_ped": (3 + 2 + 2, 1 + 0 + 0),
     "gr_evb": (3 + 2 + 1 + 1, 2 + 1 + 0 + 0),
     "gr_uplink": (2, 1),
-    "gr_cfg": (3 + 2 + 2, 2 + 0 + 1),
+    "gr_cfg": (3 + 2 + 2 + 6, 2 + 0 + 1 + 3),
     "gr_dchain": (1 + 2, 0 + 2),
-    "gr_tp": (6, 3),
+    "gr_tp": (6 + 1, 3 + 0),
     "gr_tplink": (3, 2),
     "gr_fine": (7, 4),
+    "gr_tabcrc": (4, 2),
 }
 
 MAX_WAIVED = 2
