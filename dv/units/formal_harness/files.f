@@ -1,6 +1,7 @@
 --timescale 1ps/1ps
 rtl/pkg/gr_pkg.sv
 rtl/cells/gr_cell_sync.sv
+rtl/cells/gr_cell_tmr.sv
 rtl/xdom/gr_sync_bit.sv
 rtl/xdom/gr_afifo.sv
 rtl/xdom/gr_sreset_hs.sv
@@ -16,6 +17,8 @@ rtl/core/gr_fine_place.sv
 rtl/core/gr_fine_store.sv
 rtl/core/gr_fine_done.sv
 rtl/core/gr_wilk_drain.sv
+rtl/bx/gr_cfg_tmr.sv
+rtl/bx/gr_cfg_sig_compare.sv
 dv/formal/formal_afifo.sv
 dv/formal/formal_colmgr.sv
 dv/formal/formal_sreset_hs.sv
@@ -25,9 +28,13 @@ dv/formal/formal_dchain.sv
 dv/formal/formal_tplink.sv
 dv/formal/formal_fine.sv
 dv/formal/formal_wilk_drain.sv
+dv/formal/formal_cfg_tmr.sv
+dv/formal/formal_cfg_sig.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv
 dv/units/formal_harness/tb_formal_tplink.sv
 dv/units/formal_harness/tb_formal_fine.sv
 dv/units/formal_harness/tb_formal_fine_wide.sv
 dv/units/formal_harness/tb_formal_wilk_drain.sv
+dv/units/formal_harness/tb_formal_cfg_tmr.sv
+dv/units/formal_harness/tb_formal_cfg_sig.sv
