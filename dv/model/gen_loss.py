@@ -13,6 +13,15 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_fine_cases import SPACING, Interpolator, tot_edge_clear  # noqa: E402
 from gen_gain_cases import FrontEnd, channel_words, column_modes, gain_ctrl  # noqa: E402
+from gen_sig_cases import (  # noqa: E402
+    enable_checks,
+    feature_field,
+    read_feature,
+    read_passes,
+    read_register_signature,
+    register_signature,
+    table_signature,
+)
 from gr_fine_model import NO_STAMP  # noqa: E402
 from gr_model import (  # noqa: E402
     CHANNELS,
@@ -24,6 +33,7 @@ from gr_model import (  # noqa: E402
     run_model,
     write_outputs,
 )
+from gr_sig_model import PASS_COUNTS, SIG_COUNTERS, SIG_FIELD, TABLE_PASS_BUNCHES  # noqa: E402
 from gr_stim import Scenario, column_bunches  # noqa: E402
 from gr_tp_model import BUNCH_NS, CORE_NS, TOT_PHASE, edges_clear  # noqa: E402
 
@@ -44,6 +54,10 @@ FALL_MARGIN_NS = 1.0
 # Columns whose conversion the quiet time before the counter reads allows for
 QUIET_COLUMNS = 40
 
+# Pass counts read in pairs, this many bunches apart, at each of these fractions of the traffic
+PASS_READ_FRACTIONS = (0.2, 0.4, 0.6, 0.8)
+PASS_READ_DISTANCE = 6000
+
 TIME_SOURCES = ("wilkinson", "interp")
 GAIN_MODES = {"external": GAIN_EXTERNAL, "auto": GAIN_AUTO}
 
@@ -60,6 +74,27 @@ def enable_link(scenario):
     resync = stop + 200
     scenario.writer.command(resync, "RESYNC")
     return resync + 100
+
+
+def write_references(scenario, start):
+    """Both signatures read after two passes of each walker, then each reference and CRC_CTRL on their own.
+
+    Returns the references and the first bunch after CRC_CTRL.
+    """
+    scenario.cursor = start + 2 * TABLE_PASS_BUNCHES[1]
+    read_register_signature(scenario)
+    scenario.cursor = scenario.writer.read(scenario.cursor, "TAB_CRC") + 100
+    references = {"REG_CRC": register_signature(scenario.writer), "TAB_CRC": table_signature()}
+    enable_checks(scenario, references["REG_CRC"], references["TAB_CRC"])
+    return references, scenario.cursor
+
+
+def read_pass_counts(scenario, start, bunches):
+    """Both pass counts in pairs of reads spread over the traffic."""
+    for fraction in PASS_READ_FRACTIONS:
+        first = max(scenario.cursor, start + int(fraction * bunches))
+        read_passes(scenario, first)
+        read_passes(scenario, first + PASS_READ_DISTANCE)
 
 
 def random_high(rng):
@@ -95,10 +130,12 @@ def pulse_shape(rng, bunch, next_hit, interpolator=None):
         high = max(1, high // 2)
 
 
-def generate(bunches, seed, command, time_source="wilkinson", gain="external"):
+def generate(bunches, seed, command, time_source="wilkinson", gain="external", checks=False):
     title = f"loss target, {bunches} bunches" + (", interpolator time" if time_source == "interp" else "")
     if gain != "external":
         title += f", gain mode {gain.upper()}"
+    if checks:
+        title += ", both signature compares enabled"
     scenario = Scenario(title, command, seed, resolution=RESOLUTION)
     rng = scenario.rng
     writer = scenario.writer
@@ -119,6 +156,9 @@ def generate(bunches, seed, command, time_source="wilkinson", gain="external"):
         settings.append(("GAIN_CTRL", gain_ctrl(GAIN_MODES[gain], SWITCH)))
     scenario.cursor = scenario.prologue(settings, mode="lossy", memory=memory)
     start = enable_link(scenario)
+    references = None
+    if checks:
+        references, start = write_references(scenario, start)
 
     # Hits in one bunch of ten, never on a channel of the previous bunch, with stored values. With the
     # interpolator a channel also stays quiet for SPACING bunches, so its register is read before its next edge.
@@ -170,12 +210,19 @@ def generate(bunches, seed, command, time_source="wilkinson", gain="external"):
     scenario.last_activity = start + bunches
     scenario.columns = min(scenario.columns, QUIET_COLUMNS)
 
+    # Pass counts during the traffic and the feature's registers once the uplink is quiet
+    after = None
+    if checks:
+        read_pass_counts(scenario, start, bunches)
+        read_feature(scenario, scenario.last_activity + 2000 + scenario.columns * column_bunches(RESOLUTION))
+        after = scenario.cursor
+
     # The interpolator counters are read as well, after the same quiet time
     quiet = None
     if interpolator:
         quiet = scenario.last_activity + 2000 + scenario.columns * column_bunches(RESOLUTION)
-    scenario.epilogue(quiet=quiet, gain=front_end is not None)
-    return scenario, accepts, len(hits), len(pulses)
+    scenario.epilogue(after=after, quiet=quiet, gain=front_end is not None)
+    return scenario, accepts, len(hits), len(pulses), references
 
 
 def stamps_certain(ideal):
@@ -240,6 +287,46 @@ def auto_picks(ideal, limit):
     return not failures
 
 
+def checks_clean(ideal, references):
+    """No fault or count at the last read of the feature, both signatures there equal to their references, and
+    every pass-count read checked against the model, each pair of a count advancing."""
+    failures = []
+    final = ideal.sig_final
+    for name in SIG_COUNTERS + ["CRC_STATUS"]:
+        if final.get(name) != 0:
+            failures.append(f"{name} ends at {final.get(name)} in the model, expected 0")
+    feature_reads = [start for start, address, count, *_rest in ideal.read_results if address == 0x7C and count == 32]
+    if len(feature_reads) != 1:
+        failures.append(f"the feature's registers read {len(feature_reads)} times at the end, expected once")
+    else:
+        for name in SIG_COUNTERS + ["CRC_STATUS", "REG_CRC", "TAB_CRC"]:
+            value, mask = feature_field(ideal, feature_reads[0], name)
+            expected = references.get(name, 0)
+            print(f"gen_loss: model {name} {value:#x} at the last read (mask {mask:#x}), expected {expected:#x}")
+            if value != expected or mask != (1 << 8 * SIG_FIELD[name][1]) - 1:
+                failures.append(f"{name} at the last read is {value:#x} (mask {mask:#x}), expected {expected:#x}")
+    pass_reads = [(start, address + index) for start, address, count, *_rest in ideal.read_results
+                  for index in range(count) if 0x90 <= address + index <= 0x91]
+    ranged = {(start, address) for start, address, _nbytes, _low, _span in ideal.sig_ranges}
+    advanced = {(second, address) for _first, address, second, _low, _span in ideal.sig_advances}
+    unchecked = [read for read in pass_reads if read not in ranged and read not in advanced]
+    print(f"gen_loss: model {len(pass_reads)} pass-count reads, {len(ranged)} within a range, "
+          f"{len(ideal.sig_advances)} advances")
+    for first, address, second, low, span in ideal.sig_advances:
+        name = PASS_COUNTS[address - 0x90]
+        print(f"gen_loss: model {name} advances by {low} to {low + span} from bunch {first} to bunch {second}")
+        if low < 1:
+            failures.append(f"{name} need not advance from bunch {first} to bunch {second}")
+    if unchecked:
+        failures.append(f"pass-count reads {unchecked} checked neither within a range nor by their advance")
+    if len(ideal.sig_advances) < 2 * len(PASS_READ_FRACTIONS):
+        failures.append(f"{len(ideal.sig_advances)} advances of the pass counts checked, expected at least "
+                        f"{2 * len(PASS_READ_FRACTIONS)}")
+    for failure in failures:
+        print(f"FAIL: gen_loss: {failure}")
+    return not failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate the loss-rate stimulus")
     parser.add_argument("--bunches", type=int, default=2_000_000, help="bunches of traffic")
@@ -249,6 +336,7 @@ def main():
     parser.add_argument("--max-lost-fraction", type=float, default=0.001, help="loss limit written to check.txt")
     parser.add_argument("--time-src", choices=TIME_SOURCES, default="wilkinson", help="time source of every event")
     parser.add_argument("--gain", choices=GAIN_MODES, default="external", help="gain mode of every event")
+    parser.add_argument("--checks", action="store_true", help="enable both signature compares after the settings")
     args = parser.parse_args()
 
     command = f"dv/model/gen_loss.py --bunches {args.bunches} --seed {args.seed}"
@@ -256,9 +344,13 @@ def main():
         command += f" --time-src {args.time_src}"
     if args.gain != "external":
         command += f" --gain {args.gain}"
-    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}, time source {args.time_src}, gain mode {args.gain}")
+    if args.checks:
+        command += " --checks"
+    print(f"gen_loss: {args.bunches} bunches, seed {args.seed}, time source {args.time_src}, gain mode {args.gain}"
+          + (", both signature compares" if args.checks else ""))
     began = time.time()
-    scenario, accepts, hits, pulses = generate(args.bunches, args.seed, command, args.time_src, args.gain)
+    scenario, accepts, hits, pulses, references = generate(args.bunches, args.seed, command, args.time_src, args.gain,
+                                                           args.checks)
     size = scenario.writer.save(args.out)
     print(f"gen_loss: {hits} hit bunches, {pulses} pulses, {accepts} accepts, {size} bytes in {args.out} "
           f"({time.time() - began:.1f} s)")
@@ -287,6 +379,8 @@ def main():
     if args.time_src == "interp" and not stamps_certain(ideal):
         failed = True
     if not picks_ok:
+        failed = True
+    if args.checks and not checks_clean(ideal, references):
         failed = True
     if failed:
         return 1

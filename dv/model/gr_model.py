@@ -160,8 +160,8 @@ HIGH_GAIN = 1
 # Status registers that follow the queue and the columns, taken from the timing estimate
 TIMED_STATUS = ["FREE_COLUMNS", "AQ_LEVEL"]
 
-# Registers compared in a lossy case as well
-LOSSY_COMPARED = TIMED_STATUS + ["TRAIN_PHASE"]
+# Registers compared in a lossy case as well, the signature feature's among them because no lost event touches it
+LOSSY_COMPARED = TIMED_STATUS + ["TRAIN_PHASE"] + SIG_NAMES
 
 # Counters of converted columns, by the fault a column shows
 COLUMN_FAULT_COUNTERS = {"timeout": "CNT_CONV_TIMEOUT", "stuck": "CNT_CONV_STUCK", "stale": "CNT_PED_STALE"}
@@ -1871,6 +1871,9 @@ def finish_signatures(ideal):
     ideal.sig_ranges = [(timeline.reads[read][0], timeline.reads[read][1] + index, nbytes, low, span)
                         for nbytes, listed in ((1, ranges), (2, timeline.counter_ranges))
                         for read, index, low, span in listed]
+    ideal.sig_advances = [(timeline.reads[first][0], timeline.reads[first][1] + index, timeline.reads[second][0],
+                           low, span)
+                          for first, index, second, _second_index, low, span in timeline.advances]
     ideal.notes.extend(f"signatures: {note}" for note in timeline.notes)
     for name, value in final.items():
         if name in ideal.counters:
@@ -1885,8 +1888,12 @@ def write_signatures(directory, ideal):
         handle.write("# passes: bunch clocks of a register pass and of a table pass with the port idle, shortest and\n")
         handle.write("# longest, for the passes of a span the stimulus does not describe\n")
         handle.write(f"passes {REG_PASS} {TABLE_PASS_BUNCHES[0]} {TABLE_PASS_BUNCHES[1]}\n")
+        handle.write("# advance first address second low span: the pass count at address advances by low .. low + span,\n")
+        handle.write("# modulo 256, from the read at first to the read at second\n")
         for start, address, nbytes, low, span in ideal.sig_ranges:
             handle.write(f"range {start} {address:02x} {nbytes} {low} {span}\n")
+        for first, address, second, low, span in ideal.sig_advances:
+            handle.write(f"advance {first} {address:02x} {second} {low % 256} {span}\n")
 
 
 def masked_words(words):

@@ -299,6 +299,7 @@ class SigTimeline:
         self.end = 0
         self.notes = []
         self.counter_ranges = []
+        self.advances = []
 
     # Inputs
 
@@ -648,7 +649,9 @@ class SigTimeline:
         Returns (reads, ranges, final): reads maps a read's position to (value, mask) over its bytes, ranges
         lists (read position, byte index, low, span) of the pass counts, each checked within low .. low + span
         modulo 256, and final holds the counters and status after the run. A counter that an upset near an edge
-        leaves open goes into counter_ranges in the same form, modulo 65,536.
+        leaves open goes into counter_ranges in the same form, modulo 65,536. The advance of each pass count
+        from one read to the next goes into advances as (first read, byte index, second read, byte index, low,
+        span), which stays narrow where the count itself is too uncertain to check.
         """
         if not any(sig_address((address + index) & 0xFF) for _start, address, nbytes in self.reads
                    for index in range(nbytes)):
@@ -657,6 +660,7 @@ class SigTimeline:
         late, final_late = self.run(late=True)
         reads = {}
         ranges = []
+        previous = {}
         for position, (start, address, nbytes) in enumerate(self.reads):
             value = 0
             mask = 0
@@ -664,6 +668,9 @@ class SigTimeline:
                 name, offset = SIG_AT[(address + index) & 0xFF]
                 first, second = early[(position, source)], late[(position, source)]
                 if name in PASS_COUNTS:
+                    if name in previous:
+                        self.advance(previous[name], (position, index, first, second), name)
+                    previous[name] = (position, index, first, second)
                     slack = 2 + 2 * max(first["holds"], second["holds"]) if name == "REG_CRC_PASSES" else 2
                     low = min(first[name], second[name]) - slack
                     high = max(first[name], second[name]) + slack
@@ -687,3 +694,19 @@ class SigTimeline:
             if final[name] != final_late[name]:
                 final[name] = None
         return reads, ranges, final
+
+    def advance(self, before, after, name):
+        """Range of a pass count's advance between two reads, from both runs, with the slack of each read."""
+        position, index, first, second = before
+        next_position, next_index, next_first, next_second = after
+        early = next_first[name] - first[name]
+        late = next_second[name] - second[name]
+        held = max(next_first["holds"] - first["holds"], next_second["holds"] - second["holds"])
+        slack = 2 + 2 * held if name == "REG_CRC_PASSES" else 2
+        low = max(min(early, late) - slack, 0)
+        high = max(early, late) + slack
+        if high - low < 255:
+            self.advances.append((position, index, next_position, next_index, low, high - low))
+        else:
+            self.notes.append(f"{name} advance from read {position} to read {next_position} ({low} to {high}) "
+                              f"too wide to check")

@@ -283,6 +283,16 @@ package tb_cont_pkg;
   int sig_span[$];
   bit sig_checked[$];
 
+  // Advances of sig.txt: the pass count at sig_advance_address from the read at sig_advance_first to the read at
+  // sig_advance_second, with the value seen at the first read (-1 until it completes)
+  int sig_advance_first[$];
+  int sig_advance_second[$];
+  int sig_advance_address[$];
+  int sig_advance_low[$];
+  int sig_advance_span[$];
+  int sig_advance_seen[$];
+  bit sig_advance_checked[$];
+
   // Bunch clocks of a register pass and of a table pass, shortest and longest
   int sig_register_pass = 0;
   int sig_table_short = 0;
@@ -298,6 +308,7 @@ package tb_cont_pkg;
     int count;
     int low;
     int span;
+    int second;
     int number = 0;
     if (file == 0) return -1;
     while ($fgets(line, file) != 0) begin
@@ -307,6 +318,19 @@ package tb_cont_pkg;
         if ($sscanf(line, "%s %d %d %d", key, sig_register_pass, sig_table_short, sig_table_long) != 4
             || sig_register_pass < 1 || sig_table_short < 1 || sig_table_long < sig_table_short)
           return -number - 1;
+        continue;
+      end
+      if (key == "advance") begin
+        if ($sscanf(line, "%s %d %h %d %d %d", key, start, address, second, low, span) != 6 || second <= start
+            || low < 0 || low > 255 || span < 0 || span > 254)
+          return -number - 1;
+        sig_advance_first.push_back(start);
+        sig_advance_second.push_back(second);
+        sig_advance_address.push_back(address);
+        sig_advance_low.push_back(low);
+        sig_advance_span.push_back(span);
+        sig_advance_seen.push_back(-1);
+        sig_advance_checked.push_back(1'b0);
         continue;
       end
       if (key != "range" || $sscanf(line, "%s %d %h %d %d %d", key, start, address, count, low, span) != 6
@@ -327,6 +351,10 @@ package tb_cont_pkg;
   // the bunches from the release of i_rst_n to the replayed bunch 0, which the stimulus does not describe
   function automatic int sig_restart(int bunches);
     int failures = 0;
+    foreach (sig_advance_seen[index]) begin
+      sig_advance_seen[index] = -1;
+      sig_advance_checked[index] = 1'b0;
+    end
     foreach (sig_checked[index]) begin
       sig_checked[index] = 1'b0;
       if (sig_bytes[index] != 1 || sig_register_pass == 0) continue;
@@ -356,14 +384,46 @@ package tb_cont_pkg;
       if (sig_start[index] != start || offset < 0 || offset + sig_bytes[index] > count) continue;
       seen = sig_bytes[index] == 1 ? int'(value[8*offset+:8]) : int'(value[8*offset+:16]);
       sig_checked[index] = 1'b1;
-      if ((seen - sig_low[index] + modulus) % modulus > sig_span[index]) begin
+      failures += sig_report($sformatf("register at %02x reads", sig_address[index]), seen, sig_low[index],
+                             sig_span[index], modulus);
+    end
+    failures += sig_check_advance(start, address, count, value);
+    return failures;
+  endfunction
+
+  // Print a value with the model's range, modulo its size; returns 1 when it falls outside
+  function automatic int sig_report(string what, int seen, int low, int span, int modulus);
+    if ((seen - low + modulus) % modulus > span) begin
+      $display("ERROR %0t: %s %0d, the model allows %0d to %0d modulo %0d", $realtime, what, seen, low, low + span,
+               modulus);
+      return 1;
+    end
+    $display("%0t: %s %0d, within %0d to %0d modulo %0d", $realtime, what, seen, low, low + span, modulus);
+    return 0;
+  endfunction
+
+  // Check the advance of a pass count from its earlier read to this one; returns the number of errors
+  function automatic int sig_check_advance(int start, logic [7:0] address, int count, logic [511:0] value);
+    int failures = 0;
+    foreach (sig_advance_first[index]) begin
+      int offset = sig_advance_address[index] - int'(address);
+      int seen;
+      int advance;
+      if (offset < 0 || offset >= count) continue;
+      seen = int'(value[8*offset+:8]);
+      if (sig_advance_first[index] == start) sig_advance_seen[index] = seen;
+      if (sig_advance_second[index] != start) continue;
+      sig_advance_checked[index] = 1'b1;
+      if (sig_advance_seen[index] < 0) begin
         failures++;
-        $display("ERROR %0t: register at %02x reads %0d, the model allows %0d to %0d modulo %0d", $realtime,
-                 sig_address[index], seen, sig_low[index], sig_low[index] + sig_span[index], modulus);
-      end else begin
-        $display("%0t: register at %02x reads %0d, within %0d to %0d modulo %0d", $realtime, sig_address[index],
-                 seen, sig_low[index], sig_low[index] + sig_span[index], modulus);
+        $display("ERROR %0t: pass count at %02x read at bunch %0d before its read at bunch %0d", $realtime,
+                 sig_advance_address[index], start, sig_advance_first[index]);
+        continue;
       end
+      advance = (seen - sig_advance_seen[index] + 256) % 256;
+      failures += sig_report($sformatf("pass count at %02x from bunch %0d to bunch %0d advanced by",
+                                       sig_advance_address[index], sig_advance_first[index], start),
+                             advance, sig_advance_low[index], sig_advance_span[index], 256);
     end
     return failures;
   endfunction

@@ -454,6 +454,15 @@ module tb_cont_top;
     endcase
   endtask
 
+  // Print each read of the feature's registers, highest byte first
+  function automatic void feature_line();
+    byte unsigned seen[];
+    seen = new[u_i2c.last_read_count];
+    foreach (seen[index]) seen[index] = u_i2c.last_read_value[8*index+:8];
+    $display("tb_cont_top: feature read at bunch %0d from %02x: %s", u_i2c.last_read_start,
+             u_i2c.last_read_address, bytes_hex(seen));
+  endfunction
+
   // Counters of the interpolator at each completed read
   int fine_reads_seen = 0;
   always @(negedge clk_bx) begin
@@ -463,6 +472,7 @@ module tb_cont_top;
                                 u_i2c.last_read_value[511:0]);
       errors += sig_check_read(u_i2c.last_read_start, u_i2c.last_read_address, u_i2c.last_read_count,
                                u_i2c.last_read_value[511:0]);
+      if (u_i2c.last_read_address >= 8'h7C && u_i2c.last_read_address <= 8'h9B) feature_line();
     end
   end
 
@@ -475,6 +485,10 @@ module tb_cont_top;
       if (!sig_checked[index])
         error($sformatf("the ranged read at bunch %0d, address %02x, never completed", sig_start[index],
                         sig_address[index]));
+    foreach (sig_advance_checked[index])
+      if (!sig_advance_checked[index])
+        error($sformatf("the pass count at %02x read at bunch %0d was never read again at bunch %0d",
+                        sig_advance_address[index], sig_advance_first[index], sig_advance_second[index]));
 `ifdef GR_FINE
     u_fine.finish();
 `endif
