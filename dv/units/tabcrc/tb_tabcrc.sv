@@ -257,6 +257,10 @@ module tb_tabcrc #(
   int interval_max = 0;
   int interval_min = 1 << 30;
   bit measure = 1'b0;
+  bit measure_load = 1'b0;
+  int idle_passes = 0;
+  int load_max = 0;
+  int load_passes = 0;
   // An epoch change may take up to two cycles to restart the pass
   localparam int EPOCH_LATENCY = 2;
   logic [EPOCH_LATENCY-1:0] epoch_delay = '0;
@@ -278,6 +282,195 @@ module tb_tabcrc #(
   bit rst_before = 1'b0;
   int restarts = 0;
   int dropped = 0;
+
+  // ---------------------------------------------------------------------------
+  // Cover points, each counted where its own checks ran
+
+  typedef enum int {
+    USER_STREAM,
+    USER_STATS,
+    USER_INDIRECT,
+    USER_FILL,
+    USERS
+  } port_user_e;
+
+  // The crossing model holds a taken message for at most this many cycles
+  localparam int CROSSING_HOLD = 60;
+  // A report offered covers the writes up to two cycles before it, and the
+  // result that waited behind it follows within a few cycles
+  localparam int REPORT_LAG = 2;
+  localparam int REPORT_TO_RESULT = 4;
+
+  int waits_behind[USERS];
+  bit finalize_write = 1'b0;
+  int fill_left = 0;
+  bit indirect_open = 1'b0;
+  bit channel_taken_before = 1'b0;
+  longint scan_since = -1;
+  logic [USERS-1:0] users_alone = '0;
+  logic [USERS-1:0] users_last = '0;
+  int written_index = -1;
+  logic [63:0] written_old;
+  longint written_cycle = -1;
+  int request_index = -1;
+  longint zero_request_cycle = -1;
+  longint write_restart_cycle = -1;
+  longint epoch_restart_cycle = -1;
+  bit first_request_due = 1'b0;
+  int pass_entries = 0;
+  bit soft_mid_pass = 1'b0;
+  bit hard_mid_pass = 1'b0;
+  bit hard_before = 1'b0;
+  int sreset_mid_pass = 0;
+  int reset_mid_pass = 0;
+  longint last_result_taken = -1;
+  bit last_taken_result = 1'b0;
+  longint flight_restart = -1;
+  bit flight_level = 1'b0;
+  bit flight_offered = 1'b0;
+  tab_msg_t flight_msg;
+  int restart_in_flight = 0;
+  int writes_unreported = 0;
+  bit write_before = 1'b0;
+  longint last_write_cycle = -1;
+  longint last_report_offered = 0;
+  int reports_merged = 0;
+  int report_before_result = 0;
+
+  function automatic void note_table_events(bit drop);
+    logic [USERS-1:0] users_now;
+    bit channel_taken;
+    bit epoch_change;
+    bit new_request;
+    bit report_offered;
+    bit taken;
+
+    // Find the users of the table port from the ports of the pedestal unit
+    channel_taken = in_valid && in_ready && in_data.tag == CORE_CHANNEL;
+    users_now = '0;
+    users_now[USER_STREAM] = channel_taken || channel_taken_before;
+    users_now[USER_STATS] = finalize_write;
+    users_now[USER_INDIRECT] = indirect_open;
+    users_now[USER_FILL] = table_write && fill_left > 0;
+
+    // Check a served entry against the table, allowing either value of a write that lands now
+    if (scan_valid && rst_n && scan_since >= 0) begin
+      int index;
+      bit right;
+      index = int'(scan_index_before);
+      right = scan_data == model_table[index];
+      if (index == written_index && cycle - written_cycle <= 1 && scan_data == written_old) right = 1'b1;
+      if (writes_due.size() > 0 && writes_due[0].index == index && scan_data == writes_due[0].data) right = 1'b1;
+      check(right, $sformatf("scan of entry %0d gave 0x%016h, the table holds 0x%016h", index, scan_data,
+                             model_table[index]));
+      if (right && cycle - scan_since > 1) begin
+        for (int user = 0; user < USERS; user++) if (users_alone[user]) waits_behind[user]++;
+      end
+      pass_entries++;
+    end
+
+    // Check that a pass asks for entry 0 after every restart, else for the next entry
+    new_request = scan_req && rst_n && (!scan_req_before || scan_valid_before);
+    if (!rst_n) begin
+      scan_since = -1;
+      first_request_due = 1'b1;
+    end else if (new_request) begin
+      int index;
+      index = int'(scan_index);
+      scan_since = cycle;
+      users_alone = '0;
+      users_last = $onehot(users_now) ? users_now : '0;
+      check(index == 0 || index == request_index + 1,
+            $sformatf("scan of entry %0d after entry %0d", index, request_index));
+      if (first_request_due) check(index == 0, $sformatf("first scan after a reset at entry %0d", index));
+      if (write_restart_cycle >= 0 && cycle > write_restart_cycle + 1) begin
+        check(index == 0, $sformatf("scan of entry %0d after a covered write", index));
+        write_restart_cycle = -1;
+      end
+      if (epoch_restart_cycle >= 0 && cycle > epoch_restart_cycle + 1) begin
+        check(index == 0 || zero_request_cycle >= epoch_restart_cycle - EPOCH_LATENCY,
+              $sformatf("scan of entry %0d after a restart request", index));
+        epoch_restart_cycle = -1;
+      end
+      if (index == 0) zero_request_cycle = cycle;
+      request_index = index;
+      first_request_due = 1'b0;
+    end else if (scan_req) begin
+      users_alone |= users_last;
+      users_last = $onehot(users_now) ? users_now : '0;
+    end
+
+    // Note resets in mid-pass, whose next result must come from a whole new pass
+    if (!rst_n && rst_before && hard_rst_n && pass_entries > 0 && !(msg_valid && !msg.write)) soft_mid_pass = 1'b1;
+    if (!hard_rst_n && hard_before && pass_entries > 0 && !(msg_valid && !msg.write)) hard_mid_pass = 1'b1;
+    if (!hard_rst_n) begin
+      soft_mid_pass = 1'b0;
+      writes_unreported = 0;
+      last_report_offered = cycle;
+    end
+
+    // Check that every write report follows a write
+    taken = hard_rst_n && msg_valid && msg_ready;
+    report_offered = hard_rst_n && msg_valid && msg.write &&
+        (!msg_valid_before || msg_ready_before || msg != msg_before);
+    if (report_offered) begin
+      check(last_write_cycle >= last_report_offered - REPORT_LAG,
+            $sformatf("write report with no write since the report offered %0d cycles before",
+                      cycle - last_report_offered));
+      if (writes_unreported > 1 && fill_left == 0) reports_merged++;
+      writes_unreported = 0;
+      last_report_offered = cycle;
+    end
+    if (taken && !msg.write) begin
+      if (flight_restart >= 0 && !(flight_offered && msg == flight_msg)) begin
+        check(offer_since > flight_restart && msg.epoch == flight_level,
+              $sformatf("first result after a restart request with epoch %0d, offered %0d cycles after it",
+                        msg.epoch, offer_since - flight_restart));
+        restart_in_flight++;
+        flight_restart = -1;
+      end
+      if (soft_mid_pass) sreset_mid_pass++;
+      if (hard_mid_pass) reset_mid_pass++;
+      soft_mid_pass = 1'b0;
+      hard_mid_pass = 1'b0;
+      last_result_taken = cycle;
+    end
+    if (taken) last_taken_result = !msg.write;
+
+    // Note restart requests with a result offered or just taken by the crossing
+    epoch_change = epoch_delay[EPOCH_LATENCY-1] != epoch_effective;
+    if (epoch_change && rst_n) begin
+      epoch_restart_cycle = cycle;
+      if ((msg_valid && !msg.write && !taken) ||
+          (last_taken_result && cycle - last_result_taken <= CROSSING_HOLD && !msg_ready)) begin
+        flight_restart = cycle;
+        flight_level = epoch_delay[EPOCH_LATENCY-1];
+        flight_offered = msg_valid && !msg.write && !taken;
+        flight_msg = msg;
+      end else if (flight_restart >= 0) begin
+        flight_level = epoch_delay[EPOCH_LATENCY-1];
+      end
+    end
+    if (!rst_n) flight_restart = -1;
+
+    // Keep writes, restarts and port users for the next edge
+    writes_unreported += int'(write_before);
+    write_before = (table_write || tp_write) && hard_rst_n;
+    if (write_before) last_write_cycle = cycle;
+    if ((table_write || tp_write) && rst_n) write_restart_cycle = cycle;
+    if (drop || table_write || tp_write) pass_entries = 0;
+    if (taken && !msg.write) pass_entries = 0;
+    if (mreq_valid) indirect_open = 1'b1;
+    if (mrsp_valid) indirect_open = 1'b0;
+    if (table_write && fill_left > 0) fill_left--;
+    channel_taken_before = channel_taken;
+    hard_before = hard_rst_n;
+  endfunction
+
+  // Pass from its start, after the hand-over or the restart, to the result offered
+  function automatic int pass_cycles();
+    return int'(offer_since - (last_handover > offer_restart ? last_handover : offer_restart));
+  endfunction
 
   always @(posedge clk) begin
     bit restart;
@@ -317,10 +510,15 @@ module tb_tabcrc #(
               $sformatf("result offered %0d cycles after the previous one was taken", offer_since - last_handover));
         if (measure) begin
           int interval;
-          interval = int'(offer_since - (last_handover > offer_restart ? last_handover : offer_restart));
+          interval = pass_cycles();
           if (interval > interval_max) interval_max = interval;
           if (interval < interval_min) interval_min = interval;
           check(interval <= PASS_LIMIT, $sformatf("idle pass of %0d core cycles, limit %0d", interval, PASS_LIMIT));
+          idle_passes++;
+        end
+        if (measure_load) begin
+          if (pass_cycles() > load_max) load_max = pass_cycles();
+          load_passes++;
         end
         last_handover = cycle;
         pass_floor = restart_while_offered >= 0 ? restart_while_offered : cycle;
@@ -345,12 +543,16 @@ module tb_tabcrc #(
     // Covered writes and epoch changes restart the pass
     restart = (table_write || tp_write) && rst_n;
     if (table_write || tp_write) report_owed = hard_rst_n;
+    finalize_write = table_write && finalize_left > 0;
     if (table_write) begin
       if (writes_due.size() == 0) begin
         fail("table write that the stimulus did not make");
       end else begin
         table_write_t write;
         write = writes_due.pop_front();
+        written_index = write.index;
+        written_old = model_table[write.index];
+        written_cycle = cycle;
         model_table[write.index] = write.data;
         model_changed = 1'b1;
         if (finalize_left > 0) begin
@@ -369,6 +571,7 @@ module tb_tabcrc #(
     end
     if (model_changed) model_crc = image_crc();
     model_changed = 1'b0;
+    note_table_events(drop);
 
     epoch_effective = epoch_delay[EPOCH_LATENCY-1];
     epoch_delay = {epoch_delay[EPOCH_LATENCY-2:0], epoch};
@@ -412,6 +615,8 @@ module tb_tabcrc #(
 
   core_ent_t source[$];
   int ready_percent = 100;
+  int valid_percent = 80;
+  bit load_on = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -420,7 +625,7 @@ module tb_tabcrc #(
       if (in_valid && in_ready) void'(source.pop_front());
       if (in_valid && !in_ready) begin
         in_valid <= 1'b1;
-      end else if (source.size() > 0 && $urandom_range(0, 99) < 80) begin
+      end else if (source.size() > 0 && $urandom_range(0, 99) < valid_percent) begin
         in_valid <= 1'b1;
         in_data  <= source[0];
       end else begin
@@ -523,6 +728,7 @@ module tb_tabcrc #(
     writes_due = {};
     for (int index = 0; index < ENTRIES; index++) writes_due.push_back('{index: index, data: 64'(PED_ENTRY_RESET)});
     for (int word = 0; word < TP_SCAN_WORDS; word++) model_tp[word] = tp_reset_word(word);
+    fill_left = ENTRIES;
     model_changed = 1'b1;
     source = {};
     hard_rst_n <= 1'b1;
@@ -605,6 +811,31 @@ module tb_tabcrc #(
       check(reports - reports_before == 1, $sformatf("%0d write reports between the offered result and the next",
                                                      reports - reports_before));
     end
+    $display("[%0d] writes: a write report held off until its pass has ended", cycle);
+    begin
+      int reports_before;
+      int results_before;
+      longint unblocked;
+      longint report_taken;
+      ready_always = 1'b1;
+      wait_results(1);
+      ready_blocked = 1'b1;
+      table_write_access($urandom_range(0, ENTRIES - 1), {$urandom, $urandom});
+      wait_cycles(PASS_LIMIT + 100);
+      check(msg_valid && msg.write, "write report not offered while the crossing is held off");
+      reports_before = reports;
+      results_before = results;
+      ready_blocked = 1'b0;
+      unblocked = cycle;
+      while (reports == reports_before && cycle < unblocked + 100) @(posedge clk);
+      report_taken = cycle;
+      while (results == results_before && cycle < report_taken + 100) @(posedge clk);
+      check(reports == reports_before + 1 && results == results_before + 1 &&
+                offer_since - report_taken <= REPORT_TO_RESULT,
+            $sformatf("result of the ended pass offered %0d cycles after its write report", offer_since - report_taken));
+      report_before_result++;
+    end
+
     ready_always = 1'b1;
     measure = 1'b1;
     wait_results(3);
@@ -625,6 +856,15 @@ module tb_tabcrc #(
       end
     end
     wait_results(3);
+
+    $display("[%0d] epoch: restart level changed while the crossing holds a result", cycle);
+    begin
+      int results_before;
+      results_before = results;
+      while (results == results_before) @(posedge clk);
+      epoch <= !epoch;
+    end
+    wait_results(2);
   endtask
 
   task automatic test_soft_reset();
@@ -700,6 +940,41 @@ module tb_tabcrc #(
     mask = chmask_t'({$urandom, $urandom}) & all_channels();
     mask[0] = 1'b1;
     base = 16 * $urandom_range(1, 100);
+    start_statistics(mask, base, resolution, 4);
+    for (int column = 0; column < 18; column++) push_column(mask, base);
+    wait_source();
+    wait_statistics();
+    wait_results(2);
+    for (int round = 0; round < 4; round++) table_read_access($urandom_range(0, CHANNELS - 1));
+
+    // Columns back to back, without the ramp time between them, are more than the chip can drain
+    $display("[%0d] traffic: statistics run of K 5 with the stream at its full rate", cycle);
+    ready_always = 1'b1;
+    ready_percent = 100;
+    valid_percent = 100;
+    base = 16 * $urandom_range(1, 100);
+    start_statistics(all_channels(), base, resolution, 5);
+    load_on = 1'b1;
+    fork
+      while (load_on) begin
+        if (source.size() < 2 * (CHANNELS + 2)) push_column(all_channels(), base);
+        @(posedge clk);
+      end
+    join_none
+    measure_load = 1'b1;
+    wait_statistics();
+    wait_results(2);
+    measure_load = 1'b0;
+    load_on = 1'b0;
+    wait_source();
+    valid_percent = 80;
+    for (int round = 0; round < 4; round++) table_read_access($urandom_range(0, CHANNELS - 1));
+    ready_percent = 100;
+  endtask
+
+  // Statistics run on the low gain, with the entries its finalization will write
+  task automatic start_statistics(chmask_t mask, int base, int resolution, int k);
+    ind_rsp_t answer;
     access(1'b1, IND_STATISTICS, STAT_MASK, 64'(mask), answer);
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (mask[channel]) begin
@@ -714,27 +989,25 @@ module tb_tabcrc #(
       end
     end
     finalize_from = -1;
-    access(1'b1, IND_STATISTICS, STAT_CONTROL, 64'h104, answer);
-    for (int column = 0; column < 18; column++) push_column(mask, base);
-    wait_source();
-    begin
-      logic [63:0] status;
-      int polls;
-      polls = 0;
-      do begin
-        wait_cycles(50);
-        access(1'b0, IND_STATISTICS, STAT_CONTROL, '0, answer);
-        status = answer.data;
-        polls++;
-      end while (status[0] && polls < 400);
-      check(!status[0] && status[1], $sformatf("statistics run not done, status 0x%0h", status));
-    end
+    access(1'b1, IND_STATISTICS, STAT_CONTROL, 64'(12'h100 | k), answer);
+  endtask
+
+  // Poll the statistics status until the run is done and finalized
+  task automatic wait_statistics();
+    ind_rsp_t answer;
+    logic [63:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      wait_cycles(50);
+      access(1'b0, IND_STATISTICS, STAT_CONTROL, '0, answer);
+      status = answer.data;
+      polls++;
+    end while (status[0] && polls < 400);
+    check(!status[0] && status[1], $sformatf("statistics run not done, status 0x%0h", status));
     wait_cycles(200);
     check(finalize_left == 0, $sformatf("finalization left %0d entries unwritten", finalize_left));
     finalize_from = -1;
-    wait_results(2);
-    for (int round = 0; round < 4; round++) table_read_access($urandom_range(0, CHANNELS - 1));
-    ready_percent = 100;
   endtask
 
   task automatic test_hard_reset();
@@ -745,6 +1018,13 @@ module tb_tabcrc #(
     $display("[%0d] hard_reset: i_rst_n with a write report pending, then the default fill", cycle);
     hard_reset();
     wait_results(3);
+
+    $display("[%0d] hard_reset: i_rst_n in mid-pass", cycle);
+    ready_always = 1'b1;
+    wait_results(1);
+    wait_cycles(PASS_LIMIT / 2);
+    hard_reset();
+    wait_results(2);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -768,6 +1048,21 @@ module tb_tabcrc #(
     if (tests == "all" || tests == "hard_reset") test_hard_reset();
     wait_cycles(20);
     check(writes_due.size() == 0, $sformatf("%0d table writes never seen", writes_due.size()));
+    $display("tb_tabcrc: figure table pass, port idle, %s build: %0d core cycles at most over %0d passes (specification: at most %0d)",
+             TRAIN ? "train" : "continuous", interval_max, idle_passes, PASS_LIMIT);
+    if (load_passes > 0) begin
+      $display("tb_tabcrc: figure table pass, stream at full rate and a statistics run, %s build: %0d core cycles at most over %0d passes",
+               TRAIN ? "train" : "continuous", load_max, load_passes);
+    end
+    $display("  cover tab_wait_stream: %0d", waits_behind[USER_STREAM]);
+    $display("  cover tab_wait_stats: %0d", waits_behind[USER_STATS]);
+    $display("  cover tab_wait_indirect: %0d", waits_behind[USER_INDIRECT]);
+    $display("  cover tab_wait_fill: %0d", waits_behind[USER_FILL]);
+    $display("  cover tab_sreset_mid_pass: %0d", sreset_mid_pass);
+    $display("  cover tab_reset_mid_pass: %0d", reset_mid_pass);
+    $display("  cover tab_restart_in_flight: %0d", restart_in_flight);
+    $display("  cover tab_report_before_result: %0d", report_before_result);
+    $display("  cover tab_reports_merged: %0d", reports_merged);
     $display("  cover tabcrc_results: %0d", results);
     $display("  cover tabcrc_reports: %0d", reports);
     $display("  cover tabcrc_restarts: %0d", restarts);
