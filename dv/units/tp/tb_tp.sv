@@ -47,6 +47,9 @@ module tb_tp;
   tp_slot_t res_slot;
   tp_entry_t res_data;
   logic cnt_lost;
+  logic [TP_SCAN_INDEX_W-1:0] scan_index;
+  logic [TP_SCAN_W-1:0] scan_data;
+  logic table_write;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the stimulus loops
   int channel_count = TP_CH;
@@ -113,7 +116,9 @@ module tb_tp;
       .i_mreq_data (mreq_data),
       .o_mrsp_valid(mrsp_valid),
       .o_mrsp_data (mrsp_data),
-      .i_scan_index('0),
+      .i_scan_index(scan_index),
+      .o_scan_data (scan_data),
+      .o_table_write(table_write),
       .o_res_valid (res_valid),
       .o_res_slot  (res_slot),
       .o_res_data  (res_data),
@@ -294,9 +299,60 @@ module tb_tp;
     if (stepped) steps_since_reset++;
     if (rst_n && rst_q) check_write_rule(stepped);
     if (mreq_valid && rst_n && edge_count == release_edge) first_cycle_accesses++;
+    check_scan();
     model.step(edge_count, rst_n, hard_rst_n, disc, ts, mask, mreq_valid, mreq_data);
     rst_q = rst_n;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings scan
+
+  logic [TP_SCAN_INDEX_W-1:0] scan_index_q;
+  logic [TP_SCAN_W-1:0] scan_expected;
+  int scan_follow_index;
+  longint scan_follow_until;
+  int scan_checks;
+  int scan_checks_at_write;
+  int table_writes;
+
+  // Scan data is the word of the previous edge's index as it stood before that
+  // edge, and o_table_write follows the edge at which a write loads
+  task automatic check_scan();
+    bit loaded;
+    loaded = model.loads.size() > 0;
+
+    // The scan register takes its first known value at the second edge in reset
+    if (edge_count > 2) begin
+      if (scan_data !== scan_expected) begin
+        $error("edge %0d: settings scan of index %0d gave %h, expected %h", edge_count, scan_index_q, scan_data,
+               scan_expected);
+        errors++;
+      end
+      if (table_write !== loaded) begin
+        $error("edge %0d: o_table_write %b, settings write loaded %b", edge_count, table_write, loaded);
+        errors++;
+      end
+      scan_checks++;
+      if (edge_count < scan_follow_until && int'(scan_index_q) == scan_follow_index) scan_checks_at_write++;
+    end
+    if (table_write) table_writes++;
+    if (loaded) begin
+      void'(model.loads.pop_front());
+      scan_follow_index = int'(model.write_request.index);
+      scan_follow_until = edge_count + 3;
+    end
+    scan_index_q = scan_index;
+    scan_expected = model.scan_word(int'(scan_index));
+  endtask
+
+  // Follow a waiting write and the edges after it loads, else step through the settings
+  function automatic logic [TP_SCAN_INDEX_W-1:0] next_scan_index();
+    if ((model.write_waiting || model.loads.size() > 0) && int'(model.write_request.index) < TP_SCAN_WORDS) begin
+      return TP_SCAN_INDEX_W'(model.write_request.index);
+    end
+    if (edge_count < scan_follow_until && scan_follow_index < TP_SCAN_WORDS) return TP_SCAN_INDEX_W'(scan_follow_index);
+    return TP_SCAN_INDEX_W'((edge_count * 5) % TP_SCAN_WORDS);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Main loop: sample and check at the edge, drive the synchronous inputs just
@@ -322,6 +378,7 @@ module tb_tp;
         ts <= ts + 1'b1;
         void'(steps.pop_front());
       end
+      scan_index <= next_scan_index();
       mreq_valid <= 1'b0;
       if (request_pending) begin
         mreq_valid <= 1'b1;
@@ -1001,6 +1058,13 @@ module tb_tp;
     mask = '0;
     mreq_valid = 1'b0;
     mreq_data = '0;
+    scan_index = '0;
+    scan_index_q = '0;
+    scan_follow_index = 0;
+    scan_follow_until = 0;
+    scan_checks = 0;
+    scan_checks_at_write = 0;
+    table_writes = 0;
     $display("tb_tp: test %s, %0d channels, %0d cells, ratio %0.2f", test_name, TP_CH, TP_CELLS,
              ratio);
 
@@ -1044,6 +1108,8 @@ module tb_tp;
 
     $display("%0d pulses, %0d closures, %0d kept, %0d lost, %0d entries checked, %0d accesses",
              pulses_sent, model.closures, model.kept, model.losses, writes_checked, accesses);
+    $display("%0d settings scans checked, %0d of them at a write, %0d settings writes", scan_checks,
+             scan_checks_at_write, table_writes);
     $display("least gap from the last add of a bunch to the step that finalizes it: %0d edges",
              model.least_margin);
     if (model.writes.size() != 0 && model.writes[0].cycle < edge_count) begin
@@ -1084,7 +1150,11 @@ module tb_tp;
       "compress": begin
         for (int e = 0; e <= 11; e++) require($sformatf("exponent %0d", e), model.exponent_seen[e]);
       end
-      "settings": require("ERROR answers", access_errors);
+      "settings": begin
+        require("ERROR answers", access_errors);
+        require("settings writes with o_table_write", table_writes);
+        require("settings scans at a write", scan_checks_at_write);
+      end
       "sreset": begin
         require("core soft resets", soft_resets);
         require("suppressed entries", model.suppressed);
@@ -1093,6 +1163,7 @@ module tb_tp;
         require("writes dropped by a soft reset", dropped_writes);
         require("i_rst_n in traffic", hard_resets);
         require("o_cnt_lost in a core soft reset", lost_in_reset);
+        require("settings writes with o_table_write", table_writes);
       end
       default: ;
     endcase

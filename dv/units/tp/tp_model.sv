@@ -77,6 +77,7 @@ package tp_model_pkg;
     tp_channel_cfg_t channel_cfg[TP_CH];
     tp_sum_t threshold[TP_CELLS];
     bit table_written;
+    longint loads[$];
     bit write_waiting;
     ind_req_t write_request;
 
@@ -223,6 +224,12 @@ package tp_model_pkg;
       return ts_history[cycle%HISTORY];
     endfunction
 
+    // Settings word as a target-3 read gives it
+    function logic [TP_SCAN_W-1:0] scan_word(int index);
+      if (index < TP_IND_THR_BASE) return TP_SCAN_W'(table_channel[index]);
+      return TP_SCAN_W'(table_threshold[index-TP_IND_THR_BASE]);
+    endfunction
+
     // Settings window: reads and errors answer at once, a write waits for the next step
     function void access (ind_req_t request, longint cycle);
       int index = int'(request.index);
@@ -247,6 +254,7 @@ package tp_model_pkg;
       int index = int'(write_request.index);
       write_waiting = 0;
       table_written = 1;
+      loads.push_back(cycle);
       if (index < TP_IND_THR_BASE) begin
         table_channel[index] = tp_channel_cfg_t'(write_request.data[$bits(tp_channel_cfg_t)-1:0]);
       end else begin
