@@ -501,7 +501,7 @@ gates:
 	  if [ $$code -eq 0 ] && grep -q PASS $$log && ! grep -q FAIL $$log; then \
 	    echo "  PASS  $$unit/$$name in $$seconds s"; \
 	  else \
-	    grep -E 'ERROR|FAIL' $$log | head -20; \
+	    { grep -E 'ERROR|FAIL|error' $$log || true; } | head -20; \
 	    echo "  FAIL  $$unit/$$name (exit $$code) in $$seconds s, see $$log"; status=1; \
 	  fi; \
 	done; \
