@@ -3271,7 +3271,8 @@ port of ``gr_ped``, which is served only in core cycles when the table port
 has no other user (the stream, a statistics finalization, an indirect
 access or the default fill), so the scan never delays them. In the
 continuous build it then reads the settings of ``gr_tp`` through a scan port
-into its flops. The statistics accumulators are working state and are not
+into its flops. That port is a registered read of the settings flops, which
+has no other user, so it never waits. The statistics accumulators are working state and are not
 in the image.
 
 .. list-table:: Table image
@@ -3315,7 +3316,8 @@ handshake, with the data held until acknowledged. A message is a write
 report or a result. A pending write report is sent before a result, so a
 result never reaches ``gr_cfg`` ahead of the report of a write that came
 before its pass. Reports of several writes that wait together are sent as
-one. Each result that reaches ``gr_cfg`` loads ``TAB_CRC`` and increments
+one. A report already offered to the crossing is held unchanged, so the
+writes made while it waits there are sent in the next report. Each result that reaches ``gr_cfg`` loads ``TAB_CRC`` and increments
 ``TAB_CRC_PASSES``, and the walker starts its next pass as soon as it has
 handed over the result. As for the register signature,
 ``TAB_CRC_PASSES`` advancing by two after the write has completed
