@@ -26,6 +26,9 @@ module tb_xdom;
   localparam int FINE_MSG_W = 15;
   localparam int TP_WRITE_AGE = 3;
   localparam int TP_READ_AGE = 8;
+  localparam int TAB_MSG_W = 34;
+  localparam int TAB_RATE = 20;
+  localparam longint TAB_LATENCY_LIMIT = 20;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -48,6 +51,7 @@ module tb_xdom;
     if (!$value$plusargs("soft_resets=%d", soft_resets)) soft_resets = 1;
     if (!$value$plusargs("hard_resets=%d", hard_resets)) hard_resets = 1;
     mb_race = $test$plusargs("mb_race");
+    tab_seed = bx_ps ^ (core_ps << 3) ^ (jitter_ps << 7) ^ cycles;
     max_cycles = 3 * cycles + 20000;
   end
 
@@ -165,6 +169,13 @@ module tb_xdom;
   logic fmsg_r_valid;
   logic fmsg_r_ready;
   logic [FINE_MSG_W-1:0] fmsg_r_data;
+  logic tab_w_valid;
+  logic tab_w_ready;
+  logic [TAB_MSG_W-1:0] tab_w_data;
+  logic tab_r_valid;
+  logic [TAB_MSG_W-1:0] tab_r_data;
+  logic tab_epoch;
+  logic tab_epoch_core;
 
   gr_xdom #(
       .STREAM_W      (STREAM_W),
@@ -184,7 +195,8 @@ module tb_xdom;
       .TP_SLOT_W     (TP_SLOT_W),
       .TP_ENTRY_W    (TP_ENTRY_W),
       .FINE_MSG      (1'b1),
-      .FINE_MSG_W    (FINE_MSG_W)
+      .FINE_MSG_W    (FINE_MSG_W),
+      .TAB_MSG_W     (TAB_MSG_W)
   ) dut (
       .i_clk_bx           (clk_bx),
       .i_clk_core         (clk_core),
@@ -258,9 +270,13 @@ module tb_xdom;
       .o_fmsg_r_valid     (fmsg_r_valid),
       .i_fmsg_r_ready     (fmsg_r_ready),
       .o_fmsg_r_data      (fmsg_r_data),
-      .i_tab_msg_valid    (1'b0),
-      .i_tab_msg          ('0),
-      .i_tab_epoch        (1'b0)
+      .i_tab_msg_valid    (tab_w_valid),
+      .o_tab_msg_ready    (tab_w_ready),
+      .i_tab_msg          (tab_w_data),
+      .o_tab_msg_valid    (tab_r_valid),
+      .o_tab_msg          (tab_r_data),
+      .i_tab_epoch        (tab_epoch),
+      .o_tab_epoch        (tab_epoch_core)
   );
 
   // Core clear, read by the scoreboards
@@ -1005,6 +1021,113 @@ module tb_xdom;
   end
 
   // ---------------------------------------------------------------------------
+  // Table-signature messages, core to bunch, one at a time. Soft resets and the
+  // core clear leave them alone, and only i_rst_n drops the one in flight.
+
+  logic [TAB_MSG_W-1:0] tab_expect[$];
+  logic [TAB_MSG_W-1:0] tab_r_last;
+  bit tab_r_known;
+  bit tab_bx_up;
+  bit tab_bx_released;
+  longint tab_taken_at;
+  bit tab_core_sreset_seen;
+  bit tab_bx_sreset_seen;
+  int tab_sent;
+  int tab_got;
+  int tab_dropped;
+  longint tab_latency_max;
+  int tab_across_core_sreset;
+  int tab_across_bx_sreset;
+  int tab_epoch_checks;
+  int tab_seed;
+
+  // Draw from a generator of their own, so that the other traffic keeps the
+  // sequence that its seed gives in every simulator
+  function automatic int tab_draw();
+    return $random(tab_seed) & 32'h7fff_ffff;
+  endfunction
+
+  always @(posedge clk_core) begin
+    bit taken;
+    taken = tab_w_valid && tab_w_ready;
+    // The bunch side acknowledges a message as it raises the pulse, so the next
+    // may be taken while the pulse of the previous one is still high
+    if (taken) begin
+      if (tab_expect.size() > 1 || (tab_expect.size() == 1 && !(tab_r_valid && tab_r_data === tab_expect[0]))) begin
+        error("table messages: a message taken while the previous one is in flight");
+      end
+      tab_expect.push_back(tab_w_data);
+      tab_taken_at = bx_cycle;
+      tab_core_sreset_seen = 1'b0;
+      tab_bx_sreset_seen = 1'b0;
+      tab_sent++;
+    end
+    if (tab_w_ready && !core_rst_n) error("table messages: ready in reset");
+    if (tab_expect.size() > 0 && !core_srst_n) tab_core_sreset_seen = 1'b1;
+
+    // Hold a message until it is taken, then draw the next
+    #DRIVE;
+    if (!core_rst_n) begin
+      tab_w_valid = 1'b0;
+    end else if (taken || !tab_w_valid) begin
+      tab_w_valid = traffic_on && tab_draw() % 100 < TAB_RATE;
+      tab_w_data  = TAB_MSG_W'({tab_draw(), tab_draw()});
+    end
+  end
+
+  // A pulse raised just before i_rst_n shows at the first bunch edge in reset,
+  // and the outputs mean nothing before the first release
+  always @(posedge clk_bx) begin
+    if (tab_r_valid && tab_bx_released) begin
+      tab_got++;
+      if (!tab_bx_up) error("table messages: pulse in reset");
+      if (tab_expect.size() == 0) begin
+        error($sformatf("table messages: message %h delivered, none in flight", tab_r_data));
+      end else begin
+        if (tab_r_data !== tab_expect[0]) begin
+          error($sformatf("table messages: delivered %h, expected %h", tab_r_data, tab_expect[0]));
+        end
+        if (bx_cycle - tab_taken_at > tab_latency_max) tab_latency_max = bx_cycle - tab_taken_at;
+        if (tab_core_sreset_seen) tab_across_core_sreset++;
+        if (tab_bx_sreset_seen) tab_across_bx_sreset++;
+        void'(tab_expect.pop_front());
+      end
+      tab_r_last  = tab_r_data;
+      tab_r_known = 1'b1;
+    end else if (tab_r_known && bx_rst_n && tab_r_data !== tab_r_last) begin
+      error($sformatf("table messages: data changed from %h to %h between messages", tab_r_last, tab_r_data));
+      tab_r_last = tab_r_data;
+    end
+    if (!bx_rst_n) begin
+      tab_dropped += tab_expect.size();
+      tab_expect.delete();
+      tab_r_known = 1'b0;
+    end
+    tab_bx_up = bx_rst_n;
+    if (bx_rst_n) tab_bx_released = 1'b1;
+    if (tab_expect.size() > 0 && !bx_srst_n) tab_bx_sreset_seen = 1'b1;
+    if (tab_expect.size() > 0 && bx_cycle - tab_taken_at == TAB_LATENCY_LIMIT + 1) begin
+      error($sformatf("table messages: %h not delivered within %0d bunch cycles", tab_expect[0], TAB_LATENCY_LIMIT));
+    end
+  end
+
+  // Restart level, bunch to core: the output follows a level held for three edges
+  logic [2:0] tab_epoch_seen;
+
+  always @(posedge clk_bx) begin
+    #DRIVE;
+    if (tab_draw() % 100 < 3) tab_epoch = !tab_epoch;
+  end
+
+  always @(posedge clk_core) begin
+    if (core_rst_n && &core_up_seen && tab_epoch_seen == {3{tab_epoch}}) begin
+      tab_epoch_checks++;
+      if (tab_epoch_core !== tab_epoch) error($sformatf("table restart level %b, expected %b", tab_epoch_core, tab_epoch));
+    end
+    tab_epoch_seen <= {tab_epoch_seen[1:0], tab_epoch};
+  end
+
+  // ---------------------------------------------------------------------------
   // Counts. Pulses come at least COUNT_GAP core cycles apart, as columns do,
   // in bursts and at random. Soft resets go on meanwhile and must neither add
   // nor drop a count; an external reset drops the counts in flight.
@@ -1286,6 +1409,12 @@ module tb_xdom;
     fmsg_w_valid = 1'b0;
     fmsg_r_ready = 1'b0;
     fmsg_ts = '0;
+    tab_w_valid = 1'b0;
+    tab_w_data = '0;
+    tab_epoch = 1'b0;
+    tab_r_known = 1'b0;
+    tab_bx_up = 1'b0;
+    tab_bx_released = 1'b0;
 
     // Assert the external reset before the first clock edge
     #1;
@@ -1335,6 +1464,7 @@ module tb_xdom;
     if (ret_expect.size() != 0) error($sformatf("return: %0d entries lost", ret_expect.size()));
     if (up_expect.size() != 0) error($sformatf("uplink: %0d entries lost", up_expect.size()));
     if (fmsg_expect.size() != 0) error($sformatf("column messages: %0d lost", fmsg_expect.size()));
+    if (tab_expect.size() != 0) error($sformatf("table messages: %0d lost", tab_expect.size()));
     if (mb_outstanding) error("mailbox: request left without an answer");
     foreach (count_sent_at[index]) begin
       if (count_sent_at[index].size() != 0)
@@ -1355,6 +1485,7 @@ module tb_xdom;
       error("a FIFO never ran full");
     if (stream_got < 100 || ret_got < 100 || up_got < 100 || fmsg_got < 100) error("too little traffic");
     if (mb_answers < 10) error("too few mailbox answers");
+    if (tab_got < 50 || tab_epoch_checks < 1000) error("too few table messages or restart level checks");
     if (soft_resets != 0) begin
       if (bx_done == 0 || core_done == 0 || both_at_once == 0)
         error("soft reset cases not covered");
@@ -1391,6 +1522,8 @@ module tb_xdom;
         "tb_xdom: first-cycle accesses bunch %0d/%0d, core %0d/%0d; external resets %0d (synchronizer checked %0d); level checks %0d; frames %0d",
         bx_first_writes, bx_first_reads, core_first_writes, core_first_reads, hard_count,
         sync_checks, level_checks, frames);
+    $display("tb_xdom: table messages %0d sent, %0d delivered, %0d dropped, longest %0d bunch cycles",
+             tab_sent, tab_got, tab_dropped, tab_latency_max);
     $display(
         "tb_xdom: bunch count %0d steps, %0d checks, largest lag %0d; array %0d reads, %0d tags checked",
         ts_steps, ts_checks, ts_lag_max, tp_reads, tp_tags);
@@ -1401,6 +1534,8 @@ module tb_xdom;
     $display("  cover fmsg_first_write_bx_sreset: %0d", fmsg_first_bx);
     $display("  cover fmsg_first_write_core_sreset: %0d", fmsg_first_core);
     $display("  cover fmsg_first_write_hard_reset: %0d", fmsg_first_hard);
+    $display("  cover tab_msg_across_core_sreset: %0d", tab_across_core_sreset);
+    $display("  cover tab_msg_across_bx_sreset: %0d", tab_across_bx_sreset);
 
     if (errors == 0) begin
       $display("PASS: tb_xdom");
