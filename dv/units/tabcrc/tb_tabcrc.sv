@@ -309,6 +309,8 @@ module tb_tabcrc #(
   longint scan_since = -1;
   logic [USERS-1:0] users_alone = '0;
   logic [USERS-1:0] users_last = '0;
+  bit port_busy_seen = 1'b0;
+  bit port_busy_last = 1'b0;
   int written_index = -1;
   logic [63:0] written_old;
   longint written_cycle = -1;
@@ -353,7 +355,8 @@ module tb_tabcrc #(
     users_now[USER_INDIRECT] = indirect_open;
     users_now[USER_FILL] = table_write && fill_left > 0;
 
-    // Check a served entry against the table, allowing either value of a write that lands now
+    // Check a served entry against the table, allowing either value of a write that lands
+    // now, and that the request waited only while another user had the port
     if (scan_valid && rst_n && scan_since >= 0) begin
       int index;
       bit right;
@@ -363,6 +366,8 @@ module tb_tabcrc #(
       if (writes_due.size() > 0 && writes_due[0].index == index && scan_data == writes_due[0].data) right = 1'b1;
       check(right, $sformatf("scan of entry %0d gave 0x%016h, the table holds 0x%016h", index, scan_data,
                              model_table[index]));
+      check(cycle - scan_since <= 1 || port_busy_seen,
+            $sformatf("scan of entry %0d waited %0d cycles with the table port free", index, cycle - scan_since - 1));
       if (right && cycle - scan_since > 1) begin
         for (int user = 0; user < USERS; user++) if (users_alone[user]) waits_behind[user]++;
       end
@@ -380,6 +385,8 @@ module tb_tabcrc #(
       scan_since = cycle;
       users_alone = '0;
       users_last = $onehot(users_now) ? users_now : '0;
+      port_busy_seen = 1'b0;
+      port_busy_last = users_now != 0;
       check(index == 0 || index == request_index + 1,
             $sformatf("scan of entry %0d after entry %0d", index, request_index));
       if (first_request_due) check(index == 0, $sformatf("first scan after a reset at entry %0d", index));
@@ -398,6 +405,8 @@ module tb_tabcrc #(
     end else if (scan_req) begin
       users_alone |= users_last;
       users_last = $onehot(users_now) ? users_now : '0;
+      port_busy_seen |= port_busy_last;
+      port_busy_last = users_now != 0;
     end
 
     // Note resets in mid-pass, whose next result must come from a whole new pass
