@@ -345,13 +345,13 @@ module tb_tp;
     scan_expected = model.scan_word(int'(scan_index));
   endtask
 
-  // Follow a waiting write and the edges after it loads, else step through the settings
+  // Follow a waiting write and the edges after it loads, else step through every index
   function automatic logic [TP_SCAN_INDEX_W-1:0] next_scan_index();
     if ((model.write_waiting || model.loads.size() > 0) && int'(model.write_request.index) < TP_SCAN_WORDS) begin
       return TP_SCAN_INDEX_W'(model.write_request.index);
     end
     if (edge_count < scan_follow_until && scan_follow_index < TP_SCAN_WORDS) return TP_SCAN_INDEX_W'(scan_follow_index);
-    return TP_SCAN_INDEX_W'((edge_count * 5) % TP_SCAN_WORDS);
+    return TP_SCAN_INDEX_W'(edge_count * 5);
   endfunction
 
   // ---------------------------------------------------------------------------

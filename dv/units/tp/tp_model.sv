@@ -224,8 +224,9 @@ package tp_model_pkg;
       return ts_history[cycle%HISTORY];
     endfunction
 
-    // Settings word as a target-3 read gives it
+    // Settings word as a target-3 read gives it, 0 for an index that it answers with ERROR
     function logic [TP_SCAN_W-1:0] scan_word(int index);
+      if (index >= TP_IND_COUNT) return '0;
       if (index < TP_IND_THR_BASE) return TP_SCAN_W'(table_channel[index]);
       return TP_SCAN_W'(table_threshold[index-TP_IND_THR_BASE]);
     endfunction
