@@ -219,6 +219,28 @@
   int sig_discards = 0;
   int sig_old_epoch_results = 0;
 
+  // Cover counts of what the reads and ports showed, each after its checks passed
+  int sig_reg_faults_read = 0;
+  int sig_tab_faults_read = 0;
+  int sig_shadow_faults_read = 0;
+  int sig_reg_single_bad = 0;
+  int sig_tab_single_bad = 0;
+  int sig_reg_discards_seen = 0;
+  int sig_reg_resumes = 0;
+  int sig_tab_resumes = 0;
+  int sig_tab_stale_results = 0;
+  int sig_saturated_reads[SIG_COUNTERS] = '{default: 0};
+  int sig_resets_mid_pass = 0;
+  localparam string SIG_SATURATION_COVER[SIG_COUNTERS] = '{
+      "sig_sat_seu_reg", "sig_sat_seu_shadow", "sig_sat_shadow_err", "sig_sat_reg_crc_err", "sig_sat_tab_crc_err"
+  };
+
+  // Counter events of the model since the start, deposits left out
+  longint unsigned sig_event_count[SIG_COUNTERS] = '{default: 0};
+
+  // Changes of o_tab_epoch while out of reset
+  int sig_epoch_edges = 0;
+
   function automatic void sig_reset_model();
     sig_walk_index = 0;
     sig_walk_state = SIG_CRC_INIT;
@@ -383,8 +405,10 @@
 
   function automatic void sig_model_edge();
     bit active;
+    longint unsigned base[SIG_COUNTERS];
     foreach (sig_steps[counter]) sig_steps[counter] += sig_deposit[counter];
     foreach (sig_deposit[counter]) sig_deposit[counter] = 0;
+    base = sig_steps;
     if (!sig_edge_rst_n) begin
       sig_reset_model();
       sig_byte_waiting = 1'b0;
@@ -409,6 +433,7 @@
       end
     end
     for (int group = 0; group < 2; group++) sig_seu_pending[cycle%8][group] = 1'b0;
+    foreach (sig_event_count[counter]) sig_event_count[counter] += sig_steps[counter] - base[counter];
     sig_oe_before = sda_oe;
   endfunction
 
@@ -514,6 +539,7 @@
   // A single upset never moves the restart level
   always @(tab_epoch) begin
     if (rst_n && test_name == "upset") fail("o_tab_epoch changed by a single upset");
+    if (rst_n) sig_epoch_edges++;
   end
 
   // ---------------------------------------------------------------------------
@@ -587,7 +613,57 @@
     longint fetch[$];
     sig_read(GR_REG_CRC_STATUS, 1, data, fetch);
     status = data[0][2:0];
+    sig_note_status(status);
   endtask
+
+  // Count the fault kinds a checked read of CRC_STATUS showed
+  function automatic void sig_note_status(logic [2:0] status);
+    if (status[CRC_STATUS_REG_CRC_ERR]) sig_reg_faults_read++;
+    if (status[CRC_STATUS_TAB_CRC_ERR]) sig_tab_faults_read++;
+    if (status[CRC_STATUS_SHADOW_ERR]) sig_shadow_faults_read++;
+  endfunction
+
+  // Wait for the next falling edge, and give the fetch of the first byte that
+  // sig_read reads when it starts there
+  task automatic sig_plan_fetch(output longint planned);
+    realtime fall8;
+    @(negedge clk);
+    #1;
+    fall8 = $realtime + 2.0 * T_HD_STA + T_LOW + T_SU_STA + 26.0 * (T_LOW + T_HIGH);
+    planned = cycle_at(fall8) + SIG_EDGE_DELAY;
+  endtask
+
+  // Read with the fetch planned by sig_plan_fetch
+  task automatic sig_read_planned(logic [7:0] register, int count, longint planned, output logic [7:0] data[$]);
+    longint fetch[$];
+    sig_read(register, count, data, fetch);
+    check(fetch[0] == planned, $sformatf("read at 0x%02h fetched at bunch clock %0d, planned for %0d", register,
+                                         fetch[0], planned));
+  endtask
+
+  // Wait for the falling edge after the given bunch clock edge
+  task automatic sig_wait_until(longint edge_count);
+    while (cycle < edge_count) @(negedge clk);
+  endtask
+
+  // Wait for a falling edge after which the walker reads the given byte next
+  task automatic sig_wait_walker(int index);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (sig_walk_held || sig_walk_index != index);
+  endtask
+
+  // Counter register of this feature, as the deposits reach it
+  function automatic logic [15:0] sig_counter_register(int counter);
+    case (counter)
+      0: return 16'(u_dut.u_counters.g_counter[21].value_r);
+      1: return 16'(u_dut.u_counters.g_counter[22].value_r);
+      2: return 16'(u_dut.u_counters.g_counter[23].value_r);
+      3: return 16'(u_dut.u_counters.g_counter[24].value_r);
+      default: return 16'(u_dut.u_counters.g_counter[25].value_r);
+    endcase
+  endfunction
 
   task automatic sig_read_counters(output logic [15:0] counts[SIG_COUNTERS]);
     logic [7:0] data[$];
@@ -612,6 +688,13 @@
   // Flip a bit in two copies of a register in one bunch clock, and in the models
   task automatic sig_double_upset(int target, int bit_index);
     @(negedge clk);
+    sig_flip_two_copies(target, bit_index);
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Flip a bit in two copies now, 0.1 ns apart
+  task automatic sig_flip_two_copies(int target, int bit_index);
     upset_target = target;
     upset_bit = bit_index;
     upset_copy = 0;
@@ -627,16 +710,16 @@
       addr = 8'(map[find(TARGET_NAME[target])].addr + bit_index / 8);
       rw_model[addr][bit_index%8] = !rw_model[addr][bit_index%8];
     end
-    @(posedge clk);
-    @(negedge clk);
   endtask
 
+  function automatic int sig_target_index(string name);
+    foreach (TARGET_NAME[index]) if (TARGET_NAME[index] == name) return index;
+    $fatal(1, "FAIL: no upset target %s", name);
+    return -1;
+  endfunction
+
   task automatic sig_register_upset(string name, int bit_index);
-    int target;
-    target = -1;
-    foreach (TARGET_NAME[index]) if (TARGET_NAME[index] == name) target = index;
-    if (target < 0) $fatal(1, "FAIL: no upset target %s", name);
-    sig_double_upset(target, bit_index);
+    sig_double_upset(sig_target_index(name), bit_index);
   endtask
 
   // Bit of the bunch shadow that holds bit 0 of the window field
@@ -678,6 +761,245 @@
     check(ack, "read address not acknowledged");
     u_master.read_byte(value, 1'b0);
     u_master.stop_condition();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Single wrong passes and the time to a declared fault
+
+  localparam int SIG_BC0_BYTE = 5;
+  localparam int SIG_FAULT_BOUND = 3 * SIG_PASS;
+  localparam int SIG_SHADOW_BOUND = 3;
+
+  // CRC of the image with one BC0_OFFSET bit flipped
+  function automatic logic [31:0] sig_image_crc_flipped(int bit_index);
+    logic [31:0] value;
+    logic [7:0] addr;
+    addr = 8'(GR_REG_BC0_OFFSET + bit_index / 8);
+    rw_model[addr][bit_index%8] = !rw_model[addr][bit_index%8];
+    value = sig_image_crc();
+    rw_model[addr][bit_index%8] = !rw_model[addr][bit_index%8];
+    return value;
+  endfunction
+
+  // One pass reads BC0_OFFSET changed, and REG_CRC is read while it holds
+  // that pass. The change lasts 19 bunch clocks around the read of its byte,
+  // so exactly one pass sees it even if the model is a few clocks off the walker.
+  task automatic sig_single_bad_pass();
+    logic [7:0] data[$];
+    logic [15:0] count;
+    logic [2:0] status;
+    logic [31:0] wrong;
+    longint planned;
+    longint pass_end;
+    longint byte_read;
+    int errors_before;
+    errors_before = errors;
+    $display("[%0t] sig_reg_compare: REG_CRC read while it holds the one pass that saw BC0_OFFSET bit 0 off",
+             $realtime);
+    count = sig_counter_register(SIG_COUNTER_REG_CRC_ERR);
+    wrong = sig_image_crc_flipped(0);
+
+    // Start the read so that a pass ends 20 bunch clocks before its fetch
+    do begin
+      sig_plan_fetch(planned);
+      pass_end = cycle + SIG_IMAGE_BYTES - sig_walk_index;
+    end while (sig_walk_held || (planned - pass_end) % SIG_PASS != 20);
+    byte_read = planned - 20 - (SIG_IMAGE_BYTES - 1 - SIG_BC0_BYTE);
+    fork
+      sig_read_planned(GR_REG_REG_CRC, 4, planned, data);
+      begin
+        sig_wait_until(byte_read - 11);
+        sig_register_upset("BC0_OFFSET", 0);
+        sig_wait_until(byte_read + 8);
+        sig_register_upset("BC0_OFFSET", 0);
+      end
+    join
+    check(sig_word(data, 0, 4) == wrong, $sformatf("REG_CRC 0x%08h after the pass that saw the change, expected 0x%08h",
+                                                   sig_word(data, 0, 4), wrong));
+    sig_read_status(status);
+    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after one wrong pass", status));
+    check(sig_counter_register(SIG_COUNTER_REG_CRC_ERR) == count, "CNT_REG_CRC_ERR counted one wrong pass");
+    if (errors == errors_before && sig_word(data, 0, 4) != sig_field32(GR_REG_REG_CRC_REF)) sig_reg_single_bad++;
+  endtask
+
+  // Edges from the fetch that sig_plan_fetch plans to the edge whose values
+  // a read returns. It is found with single upsets, which CNT_SEU_REG counts on
+  // a register the testbench watches. Every byte of a read is taken the same
+  // number of edges after its SCL fall, so the lag holds for CRC_STATUS too.
+  int sig_fetch_lag = -1;
+
+  task automatic sig_calibrate_fetch();
+    int count_delay;
+    longint upset_at;
+    logic [15:0] count;
+    if (sig_fetch_lag >= 0) return;
+
+    // Time a single upset to its count
+    @(negedge clk);
+    count = sig_counter_register(SIG_COUNTER_SEU_REG);
+    upset_at = cycle;
+    sig_single_upset();
+    while (sig_counter_register(SIG_COUNTER_SEU_REG) == count && cycle - upset_at <= 8) @(negedge clk);
+    count_delay = int'(cycle - upset_at);
+    check(count_delay <= SIG_SEU_DELAY, $sformatf("single upset counted %0d bunch clocks later", count_delay));
+
+    // Move the count past the planned fetch until the read returns it
+    for (int offset = -3; offset <= 3 && sig_fetch_lag < 0; offset++) begin
+      logic [7:0] data[$];
+      longint planned;
+      sig_plan_fetch(planned);
+      fork
+        sig_read_planned(GR_REG_CNT_SEU_REG, 2, planned, data);
+        begin
+          sig_wait_until(planned - offset - count_delay);
+          count = sig_counter_register(SIG_COUNTER_SEU_REG);
+          sig_single_upset();
+        end
+      join
+      if ({data[1], data[0]} != count) sig_fetch_lag = 1 - offset;
+    end
+    if (sig_fetch_lag < 0) fail("no read returned a count made near its planned fetch");
+    $display("[%0t] %s: reads return the values of %0d edges after the planned fetch", $realtime, test_name,
+             sig_fetch_lag);
+  endtask
+
+  // One copy of UPLINK_GAP bit 0 upset at this falling edge
+  task automatic sig_single_upset();
+    upset_target = sig_target_index("UPLINK_GAP");
+    upset_copy = $urandom_range(0, COPIES - 1);
+    upset_bit = 0;
+    ->upset_go;
+  endtask
+
+  // Planned fetch whose read shows what the registers held at an edge
+  function automatic longint sig_fetch_for(longint edge_count);
+    return edge_count + 1 - sig_fetch_lag;
+  endfunction
+
+  // Time from a double upset of BC0_OFFSET to the count of CNT_REG_CRC_ERR,
+  // watched on its register, for upsets at spread walker positions, and to
+  // REG_CRC_ERR in reads for the upset just behind the walker. The compare
+  // must be matching with the right reference on entry.
+  task automatic sig_figure_reg_fault();
+    int phases;
+    int latency[$];
+    int worst;
+    int total;
+    int status_latency;
+    phases = 8;
+    sig_calibrate_fetch();
+    $display("[%0t] sig_reg_compare: time to the declared fault, %0d walker positions", $realtime, phases);
+    for (int phase = 0; phase < phases; phase++) begin
+      int first_read;
+      longint upset_at;
+      logic [15:0] count;
+      first_read = (SIG_BC0_BYTE + 1 + phase * 5) % SIG_IMAGE_BYTES;
+      sig_wait_walker((first_read + SIG_IMAGE_BYTES - 1) % SIG_IMAGE_BYTES);
+      count = sig_counter_register(SIG_COUNTER_REG_CRC_ERR);
+      sig_register_upset("BC0_OFFSET", phase % 8);
+      upset_at = cycle - 1;
+      while (sig_counter_register(SIG_COUNTER_REG_CRC_ERR) == count && cycle - upset_at <= 2 * SIG_FAULT_BOUND) begin
+        @(negedge clk);
+      end
+      latency.push_back(int'(cycle - upset_at));
+      $display("[%0t] sig_reg_compare: upset before walker byte %0d, counted %0d bunch clocks later", $realtime,
+               first_read, latency[phase]);
+      check(sig_counter_register(SIG_COUNTER_REG_CRC_ERR) == count + 16'd1,
+            $sformatf("CNT_REG_CRC_ERR not counted within %0d bunch clocks of a double upset", 2 * SIG_FAULT_BOUND));
+      sig_register_upset("BC0_OFFSET", phase % 8);
+      wait_cycles(2 * SIG_PASS + 2);
+    end
+    worst = 0;
+    total = 0;
+    foreach (latency[index]) begin
+      if (latency[index] > worst) worst = latency[index];
+      total += latency[index];
+    end
+
+    // REG_CRC_ERR read just before and at the count, then at the bound
+    status_latency = 0;
+    for (int edges = latency[0] - 1; edges <= SIG_FAULT_BOUND + 1 && status_latency == 0; edges++) begin
+      logic [7:0] data[$];
+      longint planned;
+      longint upset_at;
+      if (edges > latency[0] + 1) edges = SIG_FAULT_BOUND;
+      reg_write(GR_REG_CRC_STATUS, '{8'h01});
+      do begin
+        sig_plan_fetch(planned);
+        upset_at = planned - 1 + sig_fetch_lag - edges;
+      end while (sig_walk_held || (sig_walk_index + upset_at - cycle) % SIG_PASS != SIG_BC0_BYTE + 1);
+      fork
+        sig_read_planned(GR_REG_CRC_STATUS, 1, planned, data);
+        begin
+          sig_wait_until(upset_at - 1);
+          sig_register_upset("BC0_OFFSET", 0);
+        end
+      join
+      sig_note_status(data[0][2:0]);
+      $display("[%0t] sig_reg_compare: REG_CRC_ERR reads %0d %0d bunch clocks after the upset", $realtime,
+               data[0][CRC_STATUS_REG_CRC_ERR], edges);
+      if (data[0][CRC_STATUS_REG_CRC_ERR]) status_latency = edges;
+      sig_register_upset("BC0_OFFSET", 0);
+      wait_cycles(2 * SIG_PASS + 2);
+    end
+    reg_write(GR_REG_CRC_STATUS, '{8'h01});
+    if (status_latency == 0) status_latency = SIG_FAULT_BOUND + 2;
+    $display("figure register fault after a double upset: worst %0d bunch clocks to REG_CRC_ERR; count of CNT_REG_CRC_ERR worst %0d, typical %0d over %0d walker positions (bound %0d)",
+             status_latency, worst, total / phases, phases, SIG_FAULT_BOUND);
+    check(worst <= SIG_FAULT_BOUND && status_latency <= SIG_FAULT_BOUND,
+          $sformatf("register fault %0d bunch clocks (REG_CRC_ERR) and %0d (count) after a double upset, bound %0d",
+                    status_latency, worst, SIG_FAULT_BOUND));
+  endtask
+
+  // Time from a double upset of a bunch shadow bit to SHADOW_ERR, from
+  // CRC_STATUS read for each edge after it in turn, at three points of the period
+  task automatic sig_figure_shadow();
+    realtime offsets[3];
+    int latency[$];
+    int worst;
+    int total;
+    offsets = '{1.0, PERIOD / 2.0 + 1.0, PERIOD - 2.0};
+    sig_calibrate_fetch();
+    $display("[%0t] sig_shadow: time to SHADOW_ERR, upsets %0.1f, %0.1f and %0.1f ns after a bunch clock edge",
+             $realtime, offsets[0], offsets[1], offsets[2]);
+    foreach (offsets[phase]) begin
+      int found;
+      found = 0;
+      for (int edges = 1; edges <= SIG_SHADOW_BOUND + 1 && found == 0; edges++) begin
+        logic [7:0] data[$];
+        longint planned;
+        pulse_boundary();
+        wait_cycles(4);
+        reg_write(GR_REG_CRC_STATUS, '{8'h04});
+        sig_plan_fetch(planned);
+        fork
+          sig_read_planned(GR_REG_CRC_STATUS, 1, planned, data);
+          begin
+            sig_wait_until(planned - 2 + sig_fetch_lag - edges);
+            #(PERIOD / 2.0 + offsets[phase]);
+            sig_flip_two_copies(BX_SHADOW, sig_window_bit());
+          end
+        join
+        sig_note_status(data[0][2:0]);
+        if (data[0][CRC_STATUS_SHADOW_ERR]) found = edges;
+      end
+      $display("[%0t] sig_shadow: upset %0.1f ns after an edge, SHADOW_ERR read from %0d bunch clocks on", $realtime,
+               offsets[phase], found);
+      latency.push_back(found == 0 ? SIG_SHADOW_BOUND + 2 : found);
+    end
+    pulse_boundary();
+    wait_cycles(4);
+    reg_write(GR_REG_CRC_STATUS, '{8'h04});
+    worst = 0;
+    total = 0;
+    foreach (latency[index]) begin
+      if (latency[index] > worst) worst = latency[index];
+      total += latency[index];
+    end
+    $display("figure shadow check after a double upset: worst %0d, typical %0d bunch clocks to SHADOW_ERR over %0d upset phases (bound %0d)",
+             worst, (total + latency.size() / 2) / latency.size(), latency.size(), SIG_SHADOW_BOUND);
+    check(worst <= SIG_SHADOW_BOUND, $sformatf("SHADOW_ERR read %0d bunch clocks after a double upset, bound %0d",
+                                               worst, SIG_SHADOW_BOUND));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -791,8 +1113,14 @@
     logic [7:0] first;
     longint fetch[$];
     longint first_fetch;
+    int rounds;
+    int passes;
+    longint span;
     test_name = "sig_passes";
-    for (int round = 0; round < 3; round++) begin
+    rounds = 3;
+    passes = 0;
+    span = 0;
+    for (int round = 0; round < rounds; round++) begin
       int idle;
       idle = $urandom_range(2000, 6000);
       sig_read(GR_REG_REG_CRC_PASSES, 1, data, fetch);
@@ -802,6 +1130,22 @@
       wait_cycles(idle);
       sig_read(GR_REG_REG_CRC_PASSES, 1, data, fetch);
       sig_check_passes("idle", first, data[0], fetch[0] - first_fetch);
+      passes += int'(8'(data[0] - first));
+      span += fetch[0] - first_fetch;
+    end
+
+    // Each span may hold one pass end more or less than its length gives, so
+    // the length lies between these two bounds
+    begin
+      real lowest;
+      real highest;
+      lowest = real'(span) / real'(passes + rounds);
+      highest = real'(span) / real'(passes - rounds);
+      $display("figure register pass: %0d bunch clocks (%0d passes in %0d bunch clocks, between %0.2f and %0.2f)",
+               int'(real'(span) / real'(passes)), passes, span, lowest, highest);
+      check(lowest <= real'(SIG_PASS) && highest >= real'(SIG_PASS) && int'(real'(span) / real'(passes)) == SIG_PASS,
+            $sformatf("register pass between %0.2f and %0.2f bunch clocks, the specification gives %0d", lowest,
+                      highest, SIG_PASS));
     end
   endtask
 
@@ -865,6 +1209,8 @@
     for (int round = 0; round < 3; round++) begin
       logic [7:0] value;
       logic [7:0] addr;
+      int errors_before;
+      errors_before = errors;
       addr = SIG_IMAGE_ADDR[$urandom_range(1, SIG_IMAGE_BYTES - 1)];
       value = random_byte();
       $display("[%0t] sig_discard: write 0x%02h to 0x%02h, then reads after repeated STARTs before the STOP",
@@ -894,6 +1240,7 @@
       sig_read(GR_REG_REG_CRC_PASSES, 1, data, fetch);
       sig_check_passes("after the STOP", held_passes, data[0], fetch[0] - stop_at);
       sig_expect_reg_crc("first passes after the STOP");
+      if (errors == errors_before) sig_reg_discards_seen++;
     end
 
     // Other writable and read-only addresses, the feature's own among them
@@ -959,6 +1306,8 @@
     end
     sig_read_status(status);
     check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after single wrong passes", status));
+    sig_single_bad_pass();
+    sig_figure_reg_fault();
 
     $display("[%0t] sig_reg_compare: BC0_OFFSET bit 0 off, read %0d bunch clocks later", $realtime, 3 * SIG_PASS + 6);
     sig_read_after(GR_REG_CRC_STATUS, 3 * SIG_PASS + 6, 1, value);
@@ -986,16 +1335,36 @@
     wait_cycles(3 * SIG_PASS);
 
     $display("[%0t] sig_reg_compare: settings changed with REG_CHECK on, reference written after", $realtime);
-    reg_write(GR_REG_CRC_STATUS, '{8'h07});
-    reg_write(GR_REG_UPLINK_GAP, '{random_byte()});
-    reg_write(GR_REG_RATE_LIMIT, '{random_byte(), random_byte()});
-    wait_cycles(4 * SIG_PASS);
-    sig_read_status(status);
-    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h while suspended", status));
-    sig_write32(GR_REG_REG_CRC_REF, sig_image_crc());
-    wait_cycles(4 * SIG_PASS);
-    sig_read_status(status);
-    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after the reference of the new image", status));
+    begin
+      logic [7:0] data[$];
+      longint fetch[$];
+      int errors_before;
+      errors_before = errors;
+      reg_write(GR_REG_CRC_STATUS, '{8'h07});
+      reg_write(GR_REG_UPLINK_GAP, '{8'(rw_model[GR_REG_UPLINK_GAP] + 8'($urandom_range(1, 255)))});
+      reg_write(GR_REG_RATE_LIMIT, '{random_byte(), random_byte()});
+      wait_cycles(4 * SIG_PASS);
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h while suspended", status));
+      sig_read(GR_REG_REG_CRC, 4, data, fetch);
+      check(sig_word(data, 0, 4) != sig_field32(GR_REG_REG_CRC_REF),
+            "REG_CRC still equal to the reference after UPLINK_GAP changed");
+      sig_write32(GR_REG_REG_CRC_REF, sig_image_crc());
+      wait_cycles(4 * SIG_PASS);
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after the reference of the new image", status));
+
+      // Show that the compare runs again
+      sig_register_upset("BC0_OFFSET", 3);
+      wait_cycles(SIG_FAULT_BOUND + 2);
+      sig_read_status(status);
+      check(status == 3'b001, $sformatf("CRC_STATUS 0x%0h after a double upset once the compare resumed, expected 0x1",
+                                        status));
+      sig_register_upset("BC0_OFFSET", 3);
+      wait_cycles(2 * SIG_PASS + 2);
+      reg_write(GR_REG_CRC_STATUS, '{8'h01});
+      if (errors == errors_before) sig_reg_resumes++;
+    end
 
     $display("[%0t] sig_reg_compare: a wrong reference, REG_CHECK cleared, then set again", $realtime);
     sig_write32(GR_REG_REG_CRC_REF, ~sig_image_crc());
@@ -1050,19 +1419,49 @@
     reg_read(GR_REG_TAB_CRC, 4, data);
 
     $display("[%0t] sig_tab_compare: reference and TAB_CHECK, with the restart level", $realtime);
-    sig_write32(GR_REG_TAB_CRC_REF, right);
-    reg_write(GR_REG_CRC_CTRL, '{8'h02});
-    wait_cycles(LIMIT + 2);
-    $display("[%0t] sig_tab_compare: results of the old epoch are not compared", $realtime);
-    repeat (3) sig_message(1'b0, !sig_epoch, wrong);
+    begin
+      longint fetch[$];
+      logic [7:0] passes;
+      int edges_before;
+      int errors_before;
+      bit stale;
+      errors_before = errors;
+      edges_before = sig_epoch_edges;
+      sig_write32(GR_REG_TAB_CRC_REF, right);
+      reg_write(GR_REG_CRC_CTRL, '{8'h02});
+      wait_cycles(LIMIT + 2);
+      check(sig_epoch_edges == edges_before + 2, $sformatf("o_tab_epoch changed %0d times for a reference write and TAB_CHECK set",
+                                                           sig_epoch_edges - edges_before));
+      $display("[%0t] sig_tab_compare: results of the old epoch are not compared", $realtime);
+      sig_read(GR_REG_TAB_CRC_PASSES, 1, data, fetch);
+      passes = data[0];
+      stale = !tab_epoch;
+      repeat (3) sig_message(1'b0, stale, wrong);
+      sig_read(GR_REG_TAB_CRC_PASSES, 7, data, fetch);
+      check(data[0] == 8'(passes + 3) && sig_word(data, 3, 4) == wrong,
+            $sformatf("TAB_CRC_PASSES %0d and TAB_CRC 0x%08h after three results of the old epoch, expected %0d and 0x%08h",
+                      data[0], sig_word(data, 3, 4), 8'(passes + 3), wrong));
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after equal results of the old epoch", status));
+      if (errors == errors_before && stale != tab_epoch) sig_tab_stale_results++;
+    end
     $display("[%0t] sig_tab_compare: one wrong result between right ones", $realtime);
-    sig_message(1'b0, sig_epoch, right);
-    sig_message(1'b0, sig_epoch, wrong);
-    sig_message(1'b0, sig_epoch, right);
-    sig_message(1'b0, sig_epoch, other);
-    sig_message(1'b0, sig_epoch, wrong);
-    sig_read_status(status);
-    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after single wrong results", status));
+    begin
+      longint fetch[$];
+      int errors_before;
+      errors_before = errors;
+      sig_message(1'b0, sig_epoch, right);
+      sig_message(1'b0, sig_epoch, wrong);
+      sig_read(GR_REG_TAB_CRC, 4, data, fetch);
+      check(sig_word(data, 0, 4) == wrong, $sformatf("TAB_CRC 0x%08h after a wrong result, expected 0x%08h",
+                                                     sig_word(data, 0, 4), wrong));
+      sig_message(1'b0, sig_epoch, right);
+      sig_message(1'b0, sig_epoch, other);
+      sig_message(1'b0, sig_epoch, wrong);
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after single wrong results", status));
+      if (errors == errors_before) sig_tab_single_bad++;
+    end
 
     $display("[%0t] sig_tab_compare: two equal wrong results, then more", $realtime);
     sig_message(1'b0, sig_epoch, wrong);
@@ -1080,18 +1479,27 @@
     sig_read_counters(counts);
 
     $display("[%0t] sig_tab_compare: a write report suspends until the reference is written", $realtime);
-    reg_write(GR_REG_CRC_STATUS, '{8'h02});
-    sig_message(1'b1, sig_epoch, $urandom);
-    repeat (3) sig_message(1'b0, sig_epoch, wrong);
-    sig_read_status(status);
-    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h while the table compare is suspended", status));
-    sig_write32(GR_REG_TAB_CRC_REF, wrong);
-    wait_cycles(LIMIT + 2);
-    $display("[%0t] sig_tab_compare: results in flight from before the restart", $realtime);
-    repeat (2) sig_message(1'b0, !sig_epoch, other);
-    repeat (3) sig_message(1'b0, sig_epoch, wrong);
-    sig_read_status(status);
-    check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after the new reference", status));
+    begin
+      int errors_before;
+      errors_before = errors;
+      reg_write(GR_REG_CRC_STATUS, '{8'h02});
+      sig_message(1'b1, sig_epoch, $urandom);
+      repeat (3) sig_message(1'b0, sig_epoch, wrong);
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h while the table compare is suspended", status));
+      sig_write32(GR_REG_TAB_CRC_REF, wrong);
+      wait_cycles(LIMIT + 2);
+      $display("[%0t] sig_tab_compare: results in flight from before the restart", $realtime);
+      repeat (2) sig_message(1'b0, !sig_epoch, other);
+      repeat (3) sig_message(1'b0, sig_epoch, wrong);
+      sig_read_status(status);
+      check(status == 3'b000, $sformatf("CRC_STATUS 0x%0h after the new reference", status));
+      $display("[%0t] sig_tab_compare: the resumed compare declares two equal wrong results", $realtime);
+      repeat (2) sig_message(1'b0, sig_epoch, other);
+      sig_read_status(status);
+      check(status == 3'b010, $sformatf("CRC_STATUS 0x%0h after two equal wrong results, expected 0x2", status));
+      if (errors == errors_before) sig_tab_resumes++;
+    end
 
     $display("[%0t] sig_tab_compare: TAB_CHECK cleared, then set again", $realtime);
     reg_write(GR_REG_CRC_CTRL, '{8'h00});
@@ -1176,6 +1584,7 @@
     sig_write32(GR_REG_REG_CRC_REF, sig_image_crc());
     reg_write(GR_REG_CRC_CTRL, '{8'h00});
     reg_write(GR_REG_CRC_STATUS, '{8'h07});
+    sig_figure_shadow();
   endtask
 
   // Several upsets in one bunch clock, in consecutive clocks and just before an edge
@@ -1281,6 +1690,8 @@
     logic [15:0] counts[SIG_COUNTERS];
     logic [7:0] data[$];
     logic [31:0] right;
+    logic [15:0] preloaded[SIG_COUNTERS];
+    longint unsigned events_before[SIG_COUNTERS];
     test_name = "sig_saturation";
     right = $urandom;
     $display("[%0t] sig_saturation: counters cleared and loaded with 0xFFFD", $realtime);
@@ -1289,6 +1700,12 @@
     reg_write(GR_REG_CNT_SEU_REG, data);
     for (int counter = 0; counter < SIG_COUNTERS; counter++) sig_deposit_counter(counter, 16'hFFFD);
     sig_read_counters(counts);
+    foreach (counts[counter]) begin
+      check(counts[counter] == 16'hFFFD, $sformatf("%s reads 0x%04h after the load", SIG_COUNTER_NAME[counter],
+                                                  counts[counter]));
+    end
+    preloaded = counts;
+    events_before = sig_event_count;
     sig_write32(GR_REG_TAB_CRC_REF, right);
     sig_write32(GR_REG_REG_CRC_REF, sig_image_crc());
     reg_write(GR_REG_CRC_CTRL, '{8'h03});
@@ -1314,8 +1731,15 @@
     end
     sig_read_counters(counts);
     foreach (counts[counter]) begin
+      longint unsigned events;
+      events = sig_event_count[counter] - events_before[counter];
       check(counts[counter] == 16'hFFFF, $sformatf("%s reads 0x%04h, not saturated", SIG_COUNTER_NAME[counter],
                                                   counts[counter]));
+      check(events >= 3, $sformatf("%s saw %0d events after the load, too few to pass 65,535",
+                                   SIG_COUNTER_NAME[counter], events));
+      $display("[%0t] sig_saturation: %s loaded with 0xFFFD, then %0d events, reads 0x%04h", $realtime,
+               SIG_COUNTER_NAME[counter], events, counts[counter]);
+      if (preloaded[counter] == 16'hFFFD && counts[counter] == 16'hFFFF && events >= 3) sig_saturated_reads[counter]++;
     end
     reg_write(GR_REG_CRC_CTRL, '{8'h00});
     reg_write(GR_REG_CRC_STATUS, '{8'h07});
@@ -1458,9 +1882,14 @@
       longint released;
       bit ack;
       logic [7:0] value;
+      int errors_before;
+      int walker_byte;
+      errors_before = errors;
       wait_cycles($urandom_range(1, 2 * SIG_PASS));
+      while (sig_walk_held || sig_walk_index == 0 || sig_walk_index >= SIG_IMAGE_BYTES - 1) @(negedge clk);
       $display("[%0t] sig_reset: i_rst_n low at walker byte %0d", $realtime, sig_walk_index);
       @(negedge clk);
+      walker_byte = sig_walk_index;
       rst_n = 1'b0;
       wait_cycles(3);
       reset_models();
@@ -1474,6 +1903,7 @@
       check(tab_epoch == 1'b0, "o_tab_epoch not 0 after i_rst_n");
       sig_read(GR_REG_CNT_SEU_REG, 8'h20, data, fetch);
       sig_expect_reg_crc("after i_rst_n");
+      if (errors == errors_before && walker_byte > 0) sig_resets_mid_pass++;
     end
     sig_read_counters(counts);
   endtask
@@ -1512,4 +1942,17 @@
     $display("  cover sig_old_epoch_results: %0d", sig_old_epoch_results);
     $display("  cover sig_upsets_register_file: %0d", sig_seu_upsets[0]);
     $display("  cover sig_upsets_shadows: %0d", sig_seu_upsets[1]);
+    $display("  cover sig_reg_fault: %0d", sig_reg_faults_read);
+    $display("  cover sig_tab_fault: %0d", sig_tab_faults_read);
+    $display("  cover sig_shadow_fault: %0d", sig_shadow_faults_read);
+    $display("  cover sig_reg_single_bad: %0d", sig_reg_single_bad);
+    $display("  cover sig_tab_single_bad: %0d", sig_tab_single_bad);
+    $display("  cover sig_reg_discard: %0d", sig_reg_discards_seen);
+    $display("  cover sig_reg_resume: %0d", sig_reg_resumes);
+    $display("  cover sig_tab_resume: %0d", sig_tab_resumes);
+    $display("  cover sig_tab_stale_epoch: %0d", sig_tab_stale_results);
+    foreach (sig_saturated_reads[counter]) begin
+      $display("  cover %s: %0d", SIG_SATURATION_COVER[counter], sig_saturated_reads[counter]);
+    end
+    $display("  cover sig_reset_mid_pass: %0d", sig_resets_mid_pass);
   endfunction
