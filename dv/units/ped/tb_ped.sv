@@ -31,6 +31,11 @@ module tb_ped #(
   logic evt_built;
   logic evt_truncated;
   logic cnt_stale;
+  logic scan_req;
+  logic [PED_INDEX_W-1:0] scan_index;
+  logic scan_valid;
+  logic [PED_ENTRY_W-1:0] scan_data;
+  logic table_write;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the stimulus loops
   int channel_count = CHANNELS;
@@ -137,11 +142,11 @@ module tb_ped #(
       .i_evt_built    (evt_built),
       .i_evt_truncated(evt_truncated),
       .o_cnt_stale    (cnt_stale),
-      .i_scan_req     (1'b0),
-      .i_scan_index   ('0),
-      .o_scan_valid   (),
-      .o_scan_data    (),
-      .o_table_write  ()
+      .i_scan_req     (scan_req),
+      .i_scan_index   (scan_index),
+      .o_scan_valid   (scan_valid),
+      .o_scan_data    (scan_data),
+      .o_table_write  (table_write)
   );
 
   // ---------------------------------------------------------------------------
@@ -213,6 +218,7 @@ module tb_ped #(
         entry.rms = PED_W'(rms);
         entry.thr = PED_W'(thr);
         model_table[index] = 64'(entry);
+        model_writes++;
       end
     end
     finalize_pending = 1'b0;
@@ -354,6 +360,7 @@ module tb_ped #(
           expect_error = 1'b1;
         end else if (request.write) begin
           model_table[index] = request.data;
+          model_writes++;
         end else begin
           expect_data = model_table[index];
         end
@@ -441,9 +448,67 @@ module tb_ped #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Table scan and writes
+
+  int model_writes;
+  int table_writes;
+  longint last_table_write;
+  bit scan_req_q;
+  bit rst_q;
+  bit hard_q;
+  logic [PED_INDEX_W-1:0] scan_index_q;
+  int scan_seed = 7;
+  int scans_served;
+  int scans_checked;
+
+  // Draw from a generator of its own, so that the stimulus keeps its sequence
+  function automatic int scan_draw(int limit);
+    return ($random(scan_seed) & 32'h7fff_ffff) % limit;
+  endfunction
+
+  // Check each answer against the table once the model and the unit have made
+  // the same writes, then hold a request until it is answered. The outputs seen
+  // at an edge come from the state after the edge before, and mean nothing
+  // before the first reset edge.
+  task automatic check_scan();
+    if (scan_valid && cycle > 1) begin
+      scans_served++;
+      if (!scan_req_q || !rst_q) begin
+        $error("scan answered without a request or in reset");
+        errors++;
+      end else if (model_writes == table_writes && !table_write && cycle - last_table_write > 2 && !mb_busy) begin
+        scans_checked++;
+        if (scan_data !== model_table[scan_index_q]) begin
+          $error("scan of entry %0d gave %h, expected %h", scan_index_q, scan_data, model_table[scan_index_q]);
+          errors++;
+        end
+      end
+    end
+    if (table_write) begin
+      table_writes++;
+      last_table_write = cycle;
+      if (!hard_q && cycle > 1) begin
+        $error("table write in reset");
+        errors++;
+      end
+    end
+    if (!rst_n) begin
+      scan_req <= 1'b0;
+    end else if (scan_valid || !scan_req) begin
+      scan_req   <= scan_draw(100) < 70;
+      scan_index <= PED_INDEX_W'(scan_draw(entry_count));
+    end
+    scan_req_q = scan_req;
+    scan_index_q = scan_index;
+    rst_q = rst_n;
+    hard_q = hard_rst_n;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Monitor: answers first, then accepted entries, then the output
 
   always @(posedge clk) begin
+    check_scan();
     if (hard_rst_n && rst_n) begin
       if (mreq_valid) begin
         mb_in_column   = model_in_column;
@@ -729,6 +794,8 @@ module tb_ped #(
     for (int index = 0; index < entry_count; index++) begin
       model_table[index] = 64'(PED_ENTRY_RESET);
     end
+    model_writes = entry_count;
+    table_writes = 0;
     for (int index = 0; index < counter_count; index++) begin
       model_counter[index] = 0;
       counter_slack[index] = 0;
@@ -1334,6 +1401,11 @@ module tb_ped #(
     last_was_channel = 1'b0;
     hard_rst_n = 1'b0;
     rst_n = 1'b0;
+    scan_req = 1'b0;
+    scan_index = '0;
+    scans_served = 0;
+    scans_checked = 0;
+    last_table_write = 0;
     config_mode = GAIN_MODE_EXTERNAL;
     stream_mode = GAIN_MODE_EXTERNAL;
     random_modes = $test$plusargs("random_modes");
@@ -1359,8 +1431,16 @@ module tb_ped #(
       default: test_stream(160);
     endcase
     wait_drained();
+    repeat (20) @(posedge clk);
+    if (model_writes != table_writes || scans_checked == 0) begin
+      $error("%0d table writes made, %0d pulses of o_table_write, %0d scans checked", model_writes, table_writes,
+             scans_checked);
+      errors++;
+    end
     $display("checked %0d output entries, %0d columns with a stale pedestal", checked,
              stale_columns);
+    $display("%0d scans answered, %0d checked against the table, %0d table writes", scans_served, scans_checked,
+             table_writes);
     $display("statistics samples by gain mode: %0d EXTERNAL, %0d AUTO, %0d HIGH, %0d LOW",
              samples_by_mode[0], samples_by_mode[1], samples_by_mode[2], samples_by_mode[3]);
     if (errors == 0 && checked > 0) begin
