@@ -843,20 +843,29 @@
     count_delay = int'(cycle - upset_at);
     check(count_delay <= SIG_SEU_DELAY, $sformatf("single upset counted %0d bunch clocks later", count_delay));
 
-    // Move the count past the planned fetch until the read returns it
-    for (int offset = -3; offset <= 3 && sig_fetch_lag < 0; offset++) begin
-      logic [7:0] data[$];
-      longint planned;
-      sig_plan_fetch(planned);
-      fork
-        sig_read_planned(GR_REG_CNT_SEU_REG, 2, planned, data);
-        begin
-          sig_wait_until(planned - offset - count_delay);
-          count = sig_counter_register(SIG_COUNTER_SEU_REG);
-          sig_single_upset();
-        end
-      join
-      if ({data[1], data[0]} != count) sig_fetch_lag = 1 - offset;
+    // Step the count across the planned fetch until the read changes from the
+    // old count to the new one, starting from the lag the bus delay suggests
+    begin
+      bit seen[int];
+      int offset;
+      offset = -2;
+      while (sig_fetch_lag < 0 && offset >= -6 && offset <= 4) begin
+        logic [7:0] data[$];
+        longint planned;
+        sig_plan_fetch(planned);
+        fork
+          sig_read_planned(GR_REG_CNT_SEU_REG, 2, planned, data);
+          begin
+            sig_wait_until(planned - offset - count_delay);
+            count = sig_counter_register(SIG_COUNTER_SEU_REG);
+            sig_single_upset();
+          end
+        join
+        seen[offset] = {data[1], data[0]} != count;
+        if (seen[offset] && seen.exists(offset - 1) && !seen[offset-1]) sig_fetch_lag = 1 - offset;
+        else if (!seen[offset] && seen.exists(offset + 1) && seen[offset+1]) sig_fetch_lag = -offset;
+        else offset += seen[offset] ? -1 : 1;
+      end
     end
     if (sig_fetch_lag < 0) fail("no read returned a count made near its planned fetch");
     $display("[%0t] %s: reads return the values of %0d edges after the planned fetch", $realtime, test_name,
@@ -944,8 +953,8 @@
     end
     reg_write(GR_REG_CRC_STATUS, '{8'h01});
     if (status_latency == 0) status_latency = SIG_FAULT_BOUND + 2;
-    $display("figure register fault after a double upset: worst %0d bunch clocks to REG_CRC_ERR; count of CNT_REG_CRC_ERR worst %0d, typical %0d over %0d walker positions (bound %0d)",
-             status_latency, worst, total / phases, phases, SIG_FAULT_BOUND);
+    $display("figure register fault after a double upset: worst %0d, typical %0d bunch clocks over %0d walker positions (CNT_REG_CRC_ERR counts, REG_CRC_ERR reads set %0d after the upset at the worst position, bound %0d)",
+             worst, total / phases, phases, status_latency, SIG_FAULT_BOUND);
     check(worst <= SIG_FAULT_BOUND && status_latency <= SIG_FAULT_BOUND,
           $sformatf("register fault %0d bunch clocks (REG_CRC_ERR) and %0d (count) after a double upset, bound %0d",
                     status_latency, worst, SIG_FAULT_BOUND));
