@@ -880,11 +880,6 @@
     ->upset_go;
   endtask
 
-  // Planned fetch whose read shows what the registers held at an edge
-  function automatic longint sig_fetch_for(longint edge_count);
-    return edge_count + 1 - sig_fetch_lag;
-  endfunction
-
   // Time from a double upset of BC0_OFFSET to the count of CNT_REG_CRC_ERR,
   // watched on its register, for upsets at spread walker positions, and to
   // REG_CRC_ERR in reads for the upset just behind the walker. The compare
