@@ -14,7 +14,7 @@ from gen_train_cases import (  # noqa: E402
     check_case,
 )
 from gr_model import PED_RESET  # noqa: E402
-from gr_sig_model import register_image, signature, table_image  # noqa: E402
+from gr_sig_model import REG_PASS, register_image, signature, table_image  # noqa: E402
 from gr_train_model import (  # noqa: E402
     BX_LATENCY_LSB,
     CHANNELS,
@@ -165,7 +165,7 @@ def check_sig_reads(model, scenario):
                 continue
             field = (value >> (8 * where)) & ((1 << (8 * size)) - 1)
             known = (mask >> (8 * where)) & ((1 << (8 * size)) - 1)
-            if name == "REG_CRC_PASSES":
+            if name in ("REG_CRC_PASSES", "TAB_CRC_PASSES"):
                 if not any(item[1] == start and item[2] == REG[name][0] for item in model.ranges):
                     problems.append(f"chip {chip} {name} at bunch {start} has no range")
             elif known != (1 << (8 * size)) - 1:
@@ -438,6 +438,60 @@ def case_train_sig_saturation(scenario):
     return {"records": 0}
 
 
+@case(seed=38)
+def case_train_sig_pass_times(scenario):
+    """Pass lengths with the table port idle and through a full train at 8 bits during a statistics run, and
+    register double upsets at three points of a pass."""
+    scenario.prologue()
+
+    # Both pass counts of an idle chip, read while the model's ranges are still narrow
+    scenario.cursor = 600
+    scenario.read(1, "REG_CRC_PASSES", 2, expect={"REG_CRC_PASSES": None, "TAB_CRC_PASSES": None})
+
+    # BC0_OFFSET byte 0 is image byte 5, read in the sixth bunch clock of a pass, and the passes start one to
+    # three bunch clocks after i_rst_n. Upsets just after that read and halfway through the pass give the
+    # longest and a middle time to REG_CRC_ERR.
+    for chip in (1, 2, 3):
+        scenario.enable_checks(chip, checks=1)
+    upsets = scenario.cursor + 100
+    upsets += (-upsets) % REG_PASS
+    for chip, phase in ((1, 7), (2, 9), (3, 25)):
+        scenario.upset(upsets + phase, chip, "BC0_OFFSET", 2, 5)
+
+    # Chip 0 at 8 bits, in force from the boundary of an empty train, so that the statistics run keeps its
+    # resolution through the full train
+    scenario.write(0, "RESOLUTION", 8)
+    bunch = scenario.train(scenario.cursor + 20, 60, [0, 0, 0, 0])
+    scenario.cursor = bunch + 20
+
+    # Statistics run of every channel's low gain over 1,024 samples, which one train cannot fill
+    mask = (1 << CHANNELS) - 1
+    scenario.write(0, REG["IND_ADDR"][0], (2 << 12) | 1 | (mask << 16) | (2 << 80), nbytes=11)
+    scenario.write(0, REG["IND_ADDR"][0], (2 << 12) | 0 | ((10 | 0 << 4 | 1 << 8) << 16) | (2 << 80), nbytes=11)
+
+    # Sixteen columns in chip 0, converted and read out
+    first, last = scenario.acquisition(scenario.cursor + 20, 120)
+    for index in range(16):
+        scenario.hit(first + 3 * index, 0, scenario.rng.sample(range(CHANNELS), 5))
+    bunch, _bound = scenario.conversion(last + 20, resolution=8)
+    bunch = scenario.readout(bunch)
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 8, "readouts": 2, "columns": 16, "statistics_running": [0],
+            "counters": {(1, "CNT_REG_CRC_ERR"): 1}}
+
+
+def check_statistics(model, chips):
+    """Each chip's statistics run must start and still be running at the end."""
+    problems = []
+    for chip in chips:
+        if not any(f"chip {chip} statistics run starts" in note for note in model.notes):
+            problems.append(f"chip {chip} statistics run never starts")
+        if any(f"chip {chip} statistics run ends" in note for note in model.notes):
+            problems.append(f"chip {chip} statistics run ends within the case")
+    return problems
+
+
 # Generation
 
 
@@ -456,9 +510,10 @@ def generate(name, out, model_out=None):
         scenario.predicted = predicted
         intent = function(scenario)
         intent.pop("table_from_model", None)
+    running = intent.pop("statistics_running", [])
     scenario.writer.save(path)
     model = run_model(path)
-    problems = check_case(name, model, intent) + check_sig_reads(model, scenario)
+    problems = check_case(name, model, intent) + check_sig_reads(model, scenario) + check_statistics(model, running)
     if model_out:
         write_outputs(os.path.join(model_out, name), path, model)
     print(f"  case {name}: {len(model.records)} records, {len(scenario.sig_reads)} reads, "
