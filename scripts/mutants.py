@@ -539,13 +539,16 @@ def run_one(row, timeout, make):
     return "survived", ""
 
 
-def baseline(folder, runs, make):
+def baseline(folder, runs, make, name):
     """Run the unit's tests that the mutants use on the unchanged tree; they must pass."""
     print(f"baseline: {folder} ({', '.join(runs) if runs else 'every run'})", flush=True)
     start = time.monotonic()
 
-    # Keep apart from the folder of make test, which may run at the same time
-    command = [make, "--no-print-directory", "test-unit", f"UNIT={folder}", f"BUILD={WORK / 'baseline'}"]
+    # Keep apart from make test and from the other units' mutant runs, which
+    # may run at the same time and use the same test folder (a row can name a
+    # run of another unit's testbench that holds its unit)
+    command = [make, "--no-print-directory", "test-unit", f"UNIT={folder}",
+               f"BUILD={WORK / 'baseline' / name}"]
     if runs:
         command.append(f"RUNS={','.join(runs)}")
     result = subprocess.run(command, capture_output=True, text=True)
@@ -598,7 +601,7 @@ def command_run(args):
     slots = Slots(args.jobs)
     timeouts = {}
     for folder, runs in baseline_runs(selected).items():
-        seconds = baseline(folder, runs, make)
+        seconds = baseline(folder, runs, make, unit_name(args.unit) if args.unit else "all")
         timeouts[folder] = max(args.min_timeout, math.ceil(seconds * 5))
 
     print(f"running {len(selected)} mutants of {' '.join(units)}", flush=True)
