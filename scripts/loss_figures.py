@@ -84,8 +84,8 @@ def signature_figures(text, run, failures):
         print(f"loss {run}: {name} read {len(seen)} times within the model's range, values "
               + " ".join(str(value) for value, *_rest in seen))
         for value, first, second, low, high, _bad in steps:
-            print(f"loss {run}: {name} advanced by {value} (modulo 256) from bunch {first} to bunch {second}, "
-                  f"model {low} to {high}")
+            print(f"loss {run}: {name} advanced by {value} from bunch {first} to bunch {second}, model {low} to "
+                  f"{high}, modulo 256")
         if not seen or not steps:
             failures.append(f"{name} read {len(seen)} times within a range, {len(steps)} advances checked")
         if any(bad for *_rest, bad in seen) or any(bad for *_rest, bad in steps):

@@ -2,6 +2,7 @@
 # Readback signature and upset stimulus cases
 
 import argparse
+import math
 import os
 import sys
 
@@ -11,6 +12,7 @@ import numpy  # noqa: E402
 from gen_cases import check, spaced_events, stats_control, stats_events, wait_quiet  # noqa: E402
 from gr_model import (  # noqa: E402
     CHANNELS,
+    CORE_PER_BUNCH,
     PED_RESET,
     REG,
     TARGET_PED,
@@ -45,6 +47,20 @@ FIRST_FETCH = TIMING.fetch(0, 0)[0]
 # Readout load: one event every LOAD_SPACING bunches, about the column period at 8 bits with 40 channels
 LOAD_BUNCHES = 12000
 LOAD_SPACING = 160
+
+# Pass timing: idle bunches before the load, then events every channel hit for LOAD_BUNCHES at 8 bits, one per
+# column period at the top (2 (RAMP_RESET + RAMP_SETTLE + 2^R + 2) + C + 4 core cycles), while a statistics run
+# that needs far more events than the load gives stays in progress
+IDLE_BUNCHES = 3000
+TIMES_RESOLUTION = 8
+COLUMN_PERIOD = math.ceil((2 * (40 + 40 + (1 << TIMES_RESOLUTION) + 2) + CHANNELS + 4) / CORE_PER_BUNCH)
+TIMES_STATS_K = 10
+
+# Charges at 12-bit weight just below full scale at 8 bits, so that every ramp runs almost to its end
+NEAR_FULL_SCALE = (3900, 4040)
+
+# Subtraction and suppression for both gains, so that the stream reads the table for every drained channel
+PED_EVERY_USE = 0xF
 
 # Single upsets: register fields with their widths, and shadow bits that stay clear of the unused copy bits
 REGISTER_TARGETS = ["CTRL", "LATENCY", "WINDOW", "DEPTH", "TRIG_CTRL", "BC0_OFFSET", "RATE_WINDOW", "RATE_LIMIT",
@@ -450,6 +466,40 @@ def case_sig_saturation(scenario):
     finish(scenario)
     return {"frames": 0, "final": {"CNT_SEU_REG": 0, "CNT_SEU_SHADOW": 65535, "CNT_SHADOW_ERR": 65535,
                                    "CNT_REG_CRC_ERR": 65535, "CNT_TAB_CRC_ERR": 65535, "CRC_STATUS": 7}}
+
+
+@case(seed=113)
+def case_sig_pass_times(scenario):
+    latency = 20
+    scenario.resolution = TIMES_RESOLUTION
+    scenario.prologue([("LATENCY", latency), ("RESOLUTION", TIMES_RESOLUTION), ("PED_CTRL", PED_EVERY_USE)])
+    enable_checks(scenario, register_signature(scenario.writer), table_signature())
+
+    # Idle passes, with the pass counts read once on the way
+    idle_end = scenario.cursor + IDLE_BUNCHES
+    read_passes(scenario)
+    scenario.cursor = max(scenario.cursor, idle_end)
+
+    # Statistics run on every channel, then every channel hit in every column period
+    scenario.indirect_write_at(TARGET_STATS, 1, (1 << CHANNELS) - 1)
+    scenario.indirect_write_at(TARGET_STATS, 0, stats_control(TIMES_STATS_K, 0, start=True))
+    first = scenario.cursor + 100
+    accepts = 0
+    for bunch in range(first, first + LOAD_BUNCHES, COLUMN_PERIOD):
+        charges = [scenario.rng.randint(*NEAR_FULL_SCALE) for _ in range(CHANNELS)]
+        scenario.hit(bunch, range(CHANNELS), charges=charges)
+        scenario.accept(bunch + latency)
+        accepts += 1
+    read_passes(scenario, first + 200)
+    read_passes(scenario, first + LOAD_BUNCHES // 2)
+
+    # Show the statistics run still in progress after the load
+    scenario.cursor = max(scenario.cursor, first + LOAD_BUNCHES)
+    scenario.indirect_read(TARGET_STATS, 0)
+    finish(scenario)
+    return {"frames": accepts, "final": {"CRC_STATUS": 0, "CNT_TAB_CRC_ERR": 0, "CNT_REG_CRC_ERR": 0,
+                                         "CNT_SHADOW_ERR": 0},
+            "reg_crc": register_signature(scenario.writer), "tab_crc": table_signature()}
 
 
 # Checks of each case against its intent

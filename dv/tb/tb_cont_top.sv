@@ -107,6 +107,7 @@ module tb_cont_top;
   int throttle_percent = 0;
   bit probe_sreset = 1'b0;
   bit probe_sig = 1'b0;
+  bit pass_figures = 1'b0;
   bit expect_overflow = 1'b0;
   real loss_target = -1.0;
   int watchdog_bunches = 0;
@@ -592,6 +593,40 @@ module tb_cont_top;
     copy_width[TP_SHADOW] = $bits(u_dut.u_core.u_cfg.u_regs.u_tp_ctrl.g_tp_ctrl.u_tp_shadow.g_copy[0].u_copy.copy_r);
   end
 
+`ifndef GR_GATES
+  // Signature timing
+  tb_sig_figures #(
+      .BUILD_NAME      ("cont"),
+      .TABLE_IDLE_LIMIT(1200)
+  ) u_sig_figures (
+      .clk_bx        (clk_bx),
+      .clk_core      (clk_core),
+      .enable        (pass_figures),
+      .sig_rst_n     (u_dut.u_core.u_cfg.u_sig.i_rst_n),
+      .image_write   (u_dut.u_core.u_cfg.u_sig.i_image_write),
+      .reg_crc_passes(u_dut.u_core.u_cfg.u_sig.o_reg_crc_passes),
+      .crc_status    (u_dut.u_core.u_cfg.u_sig.o_status),
+      .crc_ctrl      (u_dut.u_core.u_cfg.u_sig.i_crc_ctrl),
+      .tab_rst_n     (u_dut.u_core.u_tabcrc.i_rst_n),
+      .msg_valid     (u_dut.u_core.u_tabcrc.o_msg_valid),
+      .msg_ready     (u_dut.u_core.u_tabcrc.i_msg_ready),
+      .message       (u_dut.u_core.u_tabcrc.o_msg),
+      .epoch         (u_dut.u_core.u_tabcrc.i_epoch),
+      .table_write   (u_dut.u_core.u_tabcrc.i_ped_write || u_dut.u_core.u_tabcrc.i_tp_write),
+      .stream_valid  (u_dut.u_core.u_ped.i_c_valid),
+      .mailbox_valid (u_dut.u_core.u_ped.i_mreq_valid)
+  );
+`endif
+
+  // Bits of the register image among the upset targets
+  function automatic bit in_register_image(int target, int bit_index);
+    case (UPSET_NAME[target])
+      "IND_ADDR", "IND_DATA", "CRC_CTRL", "REG_CRC_REF", "TAB_CRC_REF": return 1'b0;
+      "GAIN_CTRL": return bit_index < 2 || bit_index > 3;
+      default: return target < BX_SHADOW;
+    endcase
+  endfunction
+
   function automatic int upset_index(string name);
     foreach (UPSET_NAME[index]) if (UPSET_NAME[index] == name) return index;
     return -1;
@@ -619,6 +654,11 @@ module tb_cont_top;
         upset_copies[target] = COPIES'(copies);
         upset_requests[target]++;
         upsets_applied++;
+`ifndef GR_GATES
+        if ($countones(copies) > 1)
+          u_sig_figures.time_double(name, bit_index, target >= BX_SHADOW, in_register_image(target, bit_index),
+                                    bunch);
+`endif
       end
     join_none
   endtask
@@ -1126,6 +1166,7 @@ module tb_cont_top;
     void'($value$plusargs("loss_target=%f", loss_target));
     probe_sreset = $test$plusargs("probe_sreset");
     probe_sig = $test$plusargs("probe_sig");
+    pass_figures = $test$plusargs("pass_figures");
     expect_overflow = $test$plusargs("expect_overflow");
 
     // Model outputs
@@ -1332,6 +1373,9 @@ module tb_cont_top;
     u_tp_rx.finish();
     finish_interpolator();
     loss_report();
+`ifndef GR_GATES
+    errors += u_sig_figures.report();
+`endif
     foreach (u_cmp.resolutions_seen[resolution])
       $display("tb_cont_top: %0d comparator runs at %0d bits from o_ramp_range", u_cmp.resolutions_seen[resolution],
                resolution);

@@ -11,5 +11,6 @@ dv/tb/tb_uplink_rx.sv
 dv/tb/tb_tp_rx.sv
 dv/units/fine/fine_write_probe.sv
 dv/tb/tb_fine.sv
+dv/tb/tb_sig_figures.sv
 dv/tb/tb_cont_top.sv
 dv/tb/tb_cover_cont.sv
