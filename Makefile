@@ -41,7 +41,7 @@ LINT_FILELISTS ?= $(wildcard $(foreach top,$(TOPS),rtl/$(top).f))
 LINT_TOPS ?= $(or $(ready_tops),$(strip $(foreach module,$(UNIT_MODULES),$(if $(call defines,$(module),$(unit_sources)),$(module)))))
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg dchain tp tplink fine
+MUTANT_UNITS ?= xdom fcmd trig colmgr l1m wilk ped evb uplink cfg dchain tp tplink fine tabcrc
 
 # ASAP7 slow corner with the RAM macros
 FLOW_HOME ?= /opt/orfs/flow
