@@ -1326,6 +1326,16 @@
     check(status[CRC_STATUS_REG_CRC_ERR], "REG_CRC_ERR not set again by the lasting fault");
     sig_read_counters(counts);
 
+    $display("[%0t] sig_reg_compare: REG_CHECK written again while set", $realtime);
+    begin
+      logic [15:0] count;
+      count = sig_counter_register(SIG_COUNTER_REG_CRC_ERR);
+      reg_write(GR_REG_CRC_CTRL, '{8'h01});
+      wait_cycles(3 * SIG_PASS);
+      check(sig_counter_register(SIG_COUNTER_REG_CRC_ERR) == count,
+            "CNT_REG_CRC_ERR counted the lasting fault again after REG_CHECK was written while set");
+    end
+
     $display("[%0t] sig_reg_compare: back to matching, then a second fault", $realtime);
     sig_register_upset("BC0_OFFSET", 0);
     wait_cycles(3 * SIG_PASS);
@@ -1512,6 +1522,20 @@
     wait_cycles(LIMIT + 2);
     repeat (2) sig_message(1'b0, !sig_epoch, other);
     repeat (2) sig_message(1'b0, sig_epoch, other);
+
+    $display("[%0t] sig_tab_compare: TAB_CHECK written again while set", $realtime);
+    begin
+      logic [15:0] count;
+      int edges_before;
+      count = sig_counter_register(SIG_COUNTER_TAB_CRC_ERR);
+      edges_before = sig_epoch_edges;
+      reg_write(GR_REG_CRC_CTRL, '{8'h02});
+      wait_cycles(LIMIT + 2);
+      check(sig_epoch_edges == edges_before, "o_tab_epoch changed when TAB_CHECK was written while set");
+      repeat (2) sig_message(1'b0, sig_epoch, other);
+      check(sig_counter_register(SIG_COUNTER_TAB_CRC_ERR) == count,
+            "CNT_TAB_CRC_ERR counted the lasting fault again after TAB_CHECK was written while set");
+    end
     sig_read_counters(counts);
     reg_read(GR_REG_TAB_CRC, 4, data);
     reg_read(GR_REG_TAB_CRC_PASSES, 1, data);
