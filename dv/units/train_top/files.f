@@ -8,4 +8,6 @@ dv/tb/tb_cmp.sv
 dv/tb/tb_i2c_master.sv
 dv/tb/tb_daq.sv
 dv/tb/tb_train_top.sv
+dv/tb/tb_sig_figures.sv
+dv/units/train_top/tb_train_sig_figures.sv
 dv/tb/tb_cover_train.sv
