@@ -448,15 +448,16 @@ def case_train_sig_pass_times(scenario):
     scenario.cursor = 600
     scenario.read(1, "REG_CRC_PASSES", 2, expect={"REG_CRC_PASSES": None, "TAB_CRC_PASSES": None})
 
-    # BC0_OFFSET byte 0 is image byte 5, read in the sixth bunch clock of a pass, and the passes start one to
-    # three bunch clocks after i_rst_n. Upsets just after that read and halfway through the pass give the
-    # longest and a middle time to REG_CRC_ERR.
+    # LATENCY is image byte 1 and BC0_OFFSET byte 0 is image byte 5, read in the second and sixth bunch clock
+    # of a pass, and the passes start one to three bunch clocks after i_rst_n. An upset just after its byte is
+    # read waits for two more passes, the longest time to REG_CRC_ERR, and one halfway through gives a middle
+    # time.
     for chip in (1, 2, 3):
         scenario.enable_checks(chip, checks=1)
     upsets = scenario.cursor + 100
     upsets += (-upsets) % REG_PASS
-    for chip, phase in ((1, 7), (2, 9), (3, 25)):
-        scenario.upset(upsets + phase, chip, "BC0_OFFSET", 2, 5)
+    for chip, target, phase in ((1, "BC0_OFFSET", 7), (2, "LATENCY", 3), (3, "BC0_OFFSET", 25)):
+        scenario.upset(upsets + phase, chip, target, 2, 5)
 
     # Chip 0 at 8 bits, in force from the boundary of an empty train, so that the statistics run keeps its
     # resolution through the full train
