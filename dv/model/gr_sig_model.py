@@ -601,9 +601,11 @@ class SigTimeline:
                     message = ("report", None, None)
                     pending_report = False
                 elif held is not None:
+                    # The walker starts again within the bunch clock of the handover, so the early run keeps the
+                    # cycles past the end of the pass
                     message = ("result", held[0], held[1])
                     held = None
-                    progress = 0.0
+                    progress = 0.0 if late else max(0.0, progress - pass_cycles)
                 if message is not None:
                     if flip_pending and message[1] is not None:
                         message = (message[0], message[1] ^ (1 << flip_pending.pop(0)), message[2])
