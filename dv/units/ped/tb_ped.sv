@@ -456,9 +456,14 @@ module tb_ped #(
   bit scan_req_q;
   bit rst_q;
   bit hard_q;
+  bit channel_q;
+  bit port_free_q;
+  bit scan_open_q;
+  longint statistics_seen;
   logic [PED_INDEX_W-1:0] scan_index_q;
   int scan_seed = 7;
   int scans_served;
+  int scans_due;
   int scans_checked;
 
   // Draw from a generator of its own, so that the stimulus keeps its sequence
@@ -471,6 +476,18 @@ module tb_ped #(
   // at an edge come from the state after the edge before, and mean nothing
   // before the first reset edge.
   task automatic check_scan();
+    bit channel_taken;
+    channel_taken = in_valid && in_ready && in_data.tag == CORE_CHANNEL;
+    if (run_active || finalize_pending) statistics_seen = cycle;
+
+    // Expect an answer to a request held through a cycle with the table port free
+    if (scan_open_q && port_free_q) begin
+      scans_due++;
+      if (!scan_valid) begin
+        $error("scan of entry %0d not answered after a cycle with the table port free", scan_index_q);
+        errors++;
+      end
+    end
     if (scan_valid && cycle > 1) begin
       scans_served++;
       if (!scan_req_q || !rst_q) begin
@@ -498,6 +515,13 @@ module tb_ped #(
       scan_req   <= scan_draw(100) < 70;
       scan_index <= PED_INDEX_W'(scan_draw(entry_count));
     end
+    // Take the port as busy for 6,000 cycles after a statistics run, whose
+    // finalization reads entries that it does not write, which the ports do not show
+    port_free_q = rst_n && hard_rst_n && !abort && !channel_taken && !channel_q && !mb_busy && !mreq_valid &&
+        !mrsp_valid && model_writes == table_writes && !table_write && cycle - last_table_write > 2 &&
+        cycle - statistics_seen > 6000 && cycle > 1;
+    scan_open_q = scan_req && rst_n && !(scan_valid && scan_req_q);
+    channel_q = channel_taken;
     scan_req_q = scan_req;
     scan_index_q = scan_index;
     rst_q = rst_n;
@@ -1404,6 +1428,7 @@ module tb_ped #(
     scan_req = 1'b0;
     scan_index = '0;
     scans_served = 0;
+    scans_due = 0;
     scans_checked = 0;
     last_table_write = 0;
     config_mode = GAIN_MODE_EXTERNAL;
@@ -1433,14 +1458,14 @@ module tb_ped #(
     wait_drained();
     repeat (20) @(posedge clk);
     if (model_writes != table_writes || scans_checked == 0) begin
-      $error("%0d table writes made, %0d pulses of o_table_write, %0d scans checked", model_writes, table_writes,
-             scans_checked);
+      $error("%0d table writes made, %0d pulses of o_table_write, %0d scans checked, %0d due at a free port",
+             model_writes, table_writes, scans_checked, scans_due);
       errors++;
     end
     $display("checked %0d output entries, %0d columns with a stale pedestal", checked,
              stale_columns);
-    $display("%0d scans answered, %0d checked against the table, %0d table writes", scans_served, scans_checked,
-             table_writes);
+    $display("%0d scans answered, %0d checked against the table, %0d due at a free port, %0d table writes",
+             scans_served, scans_checked, scans_due, table_writes);
     $display("statistics samples by gain mode: %0d EXTERNAL, %0d AUTO, %0d HIGH, %0d LOW",
              samples_by_mode[0], samples_by_mode[1], samples_by_mode[2], samples_by_mode[3]);
     if (errors == 0 && checked > 0) begin
