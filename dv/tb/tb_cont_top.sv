@@ -495,6 +495,7 @@ module tb_cont_top;
 `endif
   endfunction
 
+`ifndef GR_GATES
   // Upsets and flips
 
   localparam int COPIES = 3;
@@ -805,6 +806,28 @@ module tb_cont_top;
       end
     join_none
   endtask
+`else
+  int upsets_applied = 0;
+  int flips_applied = 0;
+
+  // Refuse the upsets and flips, because a netlist has none of their flops
+  task automatic injection_refused();
+    error($sformatf("%s:%0d: '%s' needs the RTL hierarchy and cannot run on a netlist", stimulus_path,
+                    line_number, chomp(line)));
+  endtask
+
+  task automatic upset_line();
+    injection_refused();
+  endtask
+
+  task automatic flip_line();
+    injection_refused();
+  endtask
+
+  task automatic signature_line();
+    injection_refused();
+  endtask
+`endif
 
   function automatic int total_errors();
     return errors + amem_errors + cmp_errors + i2c_errors + rx_errors + tp_errors + fine_errors;
