@@ -412,6 +412,7 @@ module tb_train_top;
       end
     endtask
 
+`ifndef GR_GATES
     for (genvar field = 0; field < REG_FIELDS; field++) begin : g_field_upset
       for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
         always @(upset_go) begin
@@ -479,6 +480,12 @@ module tb_train_top;
       $display("%0t bunch %0d: chip %0d table message bit %0d flipped in the crossing", $realtime, bunch, chip,
                message_bit);
     end
+`else
+    // Refuse the upsets, flips and deposits, because a netlist has none of their flops
+    always @(upset_go or pedestal_go or walk_go or message_go or deposit_go)
+      error($sformatf("chip %0d: an upset, flip or deposit needs the RTL hierarchy and cannot run on a netlist",
+                      chip));
+`endif
 
     always @(posedge restart_chips) u_amem.restart();
 
