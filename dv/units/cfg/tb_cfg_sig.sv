@@ -1247,6 +1247,37 @@
       if (errors == errors_before) sig_reg_discards_seen++;
     end
 
+    // ACKs one bunch clock before, in and after the last bunch clock of a
+    // pass. A first write gives the edges from its START to its ACK.
+    begin
+      int ack_offset;
+      ack_offset = 0;
+      for (int trial = -1; trial <= 2; trial++) begin
+        longint start_cycle;
+        logic [7:0] value;
+        value = random_byte();
+        do begin
+          @(negedge clk);
+          #1;
+        end while (trial >= 0 && (sig_walk_held || (ack_offset + sig_walk_index - trial + 1 + 2 * SIG_PASS) % SIG_PASS != 0));
+        if (trial >= 0) begin
+          $display("[%0t] sig_discard: ACK %0d bunch clocks from the end of a pass", $realtime, trial - 1);
+        end
+        start_cycle = cycle;
+        u_master.write_regs(target_address, GR_REG_UPLINK_GAP, '{value}, ack, 1'b1);
+        check(ack && sig_acks.size() == 1, "write to UPLINK_GAP not acknowledged");
+        if (trial < 0) ack_offset = int'(sig_acks[0] - start_cycle);
+        check(sig_acks[0] - start_cycle == ack_offset, $sformatf("ACK %0d bunch clocks after the START, expected %0d",
+                                                                sig_acks[0] - start_cycle, ack_offset));
+        wait_cycles(SIG_EDGE_DELAY + 2);
+        sig_read_inside(GR_REG_REG_CRC_PASSES, 1, data, at);
+        check(data[0] == sig_reg_passes, $sformatf("REG_CRC_PASSES %0d while the write is open, expected %0d", data[0],
+                                                   sig_reg_passes));
+        apply_write(GR_REG_UPLINK_GAP, '{value});
+        finish_transaction();
+      end
+    end
+
     // Other writable and read-only addresses, the feature's own among them
     begin
       logic [7:0] others[$] = '{GR_REG_IND_ADDR, GR_REG_CNT_SEU_SHADOW, GR_REG_CNT_SHADOW_ERR, GR_REG_CRC_STATUS,
