@@ -241,6 +241,9 @@
   // Changes of o_tab_epoch while out of reset
   int sig_epoch_edges = 0;
 
+  // Edge of the latest fault the model counted, for each counter
+  longint sig_model_counted[SIG_COUNTERS] = '{default: -1};
+
   function automatic void sig_reset_model();
     sig_walk_index = 0;
     sig_walk_state = SIG_CRC_INIT;
@@ -280,6 +283,7 @@
       sig_declared++;
       if (!state.faulty) begin
         sig_steps[counter]++;
+        sig_model_counted[counter] = cycle;
         $display("[%0t] model: %s counts, 0x%08h against the reference 0x%08h", $realtime, SIG_COUNTER_NAME[counter],
                  value, reference);
       end
@@ -664,6 +668,24 @@
       default: return 16'(u_dut.u_counters.g_counter[25].value_r);
     endcase
   endfunction
+
+  // A declared fault is counted at the edge at which the model declares it,
+  // or up to two edges later. The check runs after the model's falling edge.
+  logic [15:0] sig_fault_counts[SIG_COUNTERS];
+  always @(negedge clk) begin
+    #2;
+    for (int counter = SIG_COUNTER_REG_CRC_ERR; counter <= SIG_COUNTER_TAB_CRC_ERR; counter++) begin
+      logic [15:0] value;
+      value = sig_counter_register(counter);
+      if (rst_n && 17'(value) == 17'(sig_fault_counts[counter]) + 17'd1) begin
+        if (!checked(sig_model_counted[counter] >= 0 && cycle - sig_model_counted[counter] <= 2)) begin
+          fail($sformatf("%s counted at bunch clock %0d, the model declared the fault at %0d",
+                         SIG_COUNTER_NAME[counter], cycle, sig_model_counted[counter]));
+        end
+      end
+      sig_fault_counts[counter] = value;
+    end
+  end
 
   task automatic sig_read_counters(output logic [15:0] counts[SIG_COUNTERS]);
     logic [7:0] data[$];
