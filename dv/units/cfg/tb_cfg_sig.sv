@@ -241,8 +241,10 @@
   // Changes of o_tab_epoch while out of reset
   int sig_epoch_edges = 0;
 
-  // Edge of the latest fault the model counted, for each counter
+  // Edge of the latest count the model made, for each counter, and whether
+  // counts the model leaves to a later deposit may come now
   longint sig_model_counted[SIG_COUNTERS] = '{default: -1};
+  bit sig_counts_unmodelled = 1'b0;
 
   function automatic void sig_reset_model();
     sig_walk_index = 0;
@@ -283,7 +285,6 @@
       sig_declared++;
       if (!state.faulty) begin
         sig_steps[counter]++;
-        sig_model_counted[counter] = cycle;
         $display("[%0t] model: %s counts, 0x%08h against the reference 0x%08h", $realtime, SIG_COUNTER_NAME[counter],
                  value, reference);
       end
@@ -437,7 +438,10 @@
       end
     end
     for (int group = 0; group < 2; group++) sig_seu_pending[cycle%8][group] = 1'b0;
-    foreach (sig_event_count[counter]) sig_event_count[counter] += sig_steps[counter] - base[counter];
+    foreach (sig_event_count[counter]) begin
+      sig_event_count[counter] += sig_steps[counter] - base[counter];
+      if (sig_steps[counter] > base[counter]) sig_model_counted[counter] = cycle;
+    end
     sig_oe_before = sda_oe;
   endfunction
 
@@ -669,21 +673,26 @@
     endcase
   endfunction
 
-  // A declared fault is counted at the edge at which the model declares it,
-  // or up to two edges later. The check runs after the model's falling edge.
-  logic [15:0] sig_fault_counts[SIG_COUNTERS];
+  // Every count is made at the edge at which the model makes it. The model
+  // takes a shadow difference and a declared fault at the edge of the change,
+  // so those counts may come up to two edges later. The check runs after the
+  // model's falling edge.
+  localparam int SIG_COUNT_SLACK[SIG_COUNTERS] = '{0, 0, 2, 2, 2};
+  logic [15:0] sig_counts_seen[SIG_COUNTERS];
   always @(negedge clk) begin
     #2;
-    for (int counter = SIG_COUNTER_REG_CRC_ERR; counter <= SIG_COUNTER_TAB_CRC_ERR; counter++) begin
+    foreach (sig_counts_seen[counter]) begin
       logic [15:0] value;
       value = sig_counter_register(counter);
-      if (rst_n && 17'(value) == 17'(sig_fault_counts[counter]) + 17'd1) begin
-        if (!checked(sig_model_counted[counter] >= 0 && cycle - sig_model_counted[counter] <= 2)) begin
-          fail($sformatf("%s counted at bunch clock %0d, the model declared the fault at %0d",
-                         SIG_COUNTER_NAME[counter], cycle, sig_model_counted[counter]));
+      if (rst_n && !sig_counts_unmodelled && 17'(value) == 17'(sig_counts_seen[counter]) + 17'd1) begin
+        longint late;
+        late = cycle - sig_model_counted[counter];
+        if (!checked(sig_model_counted[counter] >= 0 && late >= 0 && late <= SIG_COUNT_SLACK[counter])) begin
+          fail($sformatf("%s counted at bunch clock %0d, the model counted at %0d", SIG_COUNTER_NAME[counter],
+                         cycle, sig_model_counted[counter]));
         end
       end
-      sig_fault_counts[counter] = value;
+      sig_counts_seen[counter] = value;
     end
   end
 
@@ -1722,10 +1731,12 @@
       upset_copy = $urandom_range(0, COPIES - 1);
       upset_bit = $urandom_range(0, copy_width[upset_target] - 1);
       sig_seu_untracked = 1'b1;
+      sig_counts_unmodelled = 1'b1;
       ->upset_go;
       #0.5;
       sig_seu_untracked = 1'b0;
       wait_cycles(6);
+      sig_counts_unmodelled = 1'b0;
       u_master.read_regs(target_address, GR_REG_CNT_SEU_REG, 2, data, ok, window_start, window_end);
       count_after = {data[1], data[0]};
       check(count_after - count_before <= 16'd1,
