@@ -471,7 +471,7 @@ tmr-check:
 # Gate-level runs of both synthesized netlists from unknown values (outside CI)
 GATES_DIR := $(BUILD)/gates
 GATE_RUNS ?= cont_top/smoke cont_top/fine_random cont_top/gain_random cont_top/sig_load train_top/smoke \
-  train_top/sig_train
+  train_top/sig_resets
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 $(BUILD)/synth/%.v: rtl/%.f syn/%.sdc $(RTL_SOURCES)
