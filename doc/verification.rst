@@ -1292,6 +1292,53 @@ reset and by a new epoch, a report before a result, and the epoch of each
 result. The runs are ``cont_all``, ``train_all``, ``cont_traffic``,
 ``train_traffic`` and ``cont_resets``.
 
+Every served scan entry must equal the table, a pass must ask for entry 0
+after every reset or restart and for the next entry otherwise, every write
+report must follow a write, and a scan request may wait only while another
+user holds the table port. A report already offered to the crossing is
+held, so a write made while it waits gives a second report after it, and
+the testbench accepts a report when a write came after the previous report
+was first offered. The runs also time each pass under the heaviest load
+the unit can see, columns back to back at one entry per cycle with no ramp
+time, a statistics run over every channel and its finalization. The
+longest such pass took 8,580 core cycles in the continuous build and 2,736
+in the train build, a load that the chip never reaches, because its stream
+leaves the port free for most of each column period. The cover points of
+the unit are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Counted when
+   * - ``tab_wait_stream``, ``tab_wait_stats``, ``tab_wait_indirect``,
+       ``tab_wait_fill``
+     - a scan request waits a cycle behind the stream, a statistics
+       finalization, an indirect access or the default fill
+   * - ``tab_sreset_mid_pass``, ``tab_reset_mid_pass``
+     - a core soft reset or ``i_rst_n`` falls in mid-pass
+   * - ``tab_restart_in_flight``
+     - a new epoch arrives while a result is offered to the crossing
+   * - ``tab_report_before_result``
+     - a write report waits when a pass ends, and goes first
+   * - ``tab_reports_merged``
+     - several writes wait together and give one report
+
+The settings scan of ``gr_tp`` is a registered read of its flops, so it
+never waits and has no cover point of its own. The ``tp`` runs check
+``o_scan_data`` at every index in every cycle against what a read of
+target 3 returns, and the ``o_table_write`` pulse at the edge after each
+write loads, with the cover points ``settings writes with o_table_write``
+and ``settings scans at a write``. The ``ped`` runs drive scan requests and
+check each answer against the table, no answer without a request or in
+reset, one write pulse per entry written and an answer after each cycle
+with the port free. The ``xdom`` runs check the table messages in order,
+one bunch pulse per message, the data held between messages, messages
+kept through both soft resets (``tab_msg_across_core_sreset`` and
+``tab_msg_across_bx_sreset``) and dropped only by ``i_rst_n``, and the
+restart level.
+
 Crossings unit
 --------------
 
@@ -1841,14 +1888,15 @@ rule), and header 0 bit 27, ``no_stamp`` and the counters of a short case.
 Loss target and conversion time
 -------------------------------
 
-``make loss`` runs the loss target of the continuous build three times: with
+``make loss`` runs the loss target of the continuous build four times: with
 the Wilkinson time, with the interpolator selected (``FINE_CTRL.TIME_SRC``
-written before the run starts), and in AUTO with the Wilkinson time
-(``GAIN_CTRL`` written before the run starts). Each run generates its own
+written before the run starts), in AUTO with the Wilkinson time
+(``GAIN_CTRL`` written before the run starts), and with the Wilkinson time
+and both signature compares enabled. Each run generates its own
 stimulus and model outputs with ``gen_loss.py`` into ``build/loss/<run>/``
 and writes its log there as ``loss.log``. The target fails if any run
-misses. To run one of them, give ``LOSS_RUNS=wilkinson``, ``LOSS_RUNS=interp``
-or ``LOSS_RUNS=auto``, and to shake out a change on a shorter run, give
+misses. To run one of them, give ``LOSS_RUNS=wilkinson``, ``LOSS_RUNS=interp``,
+``LOSS_RUNS=auto`` or ``LOSS_RUNS=checks``, and to shake out a change on a shorter run, give
 ``LOSS_BUNCHES`` as well.
 
 Both runs convert at 10 bits with latency 128 and put a hit on one or two
@@ -1884,6 +1932,16 @@ The AUTO run differs from the Wilkinson run in these points:
   allowed losses can take, up to the model's count.
 * The generator fails unless every column is converted in AUTO and both
   gains are picked.
+
+The run with both compares has the traffic of the Wilkinson run. After the
+settings it waits two passes, reads ``REG_CRC``, both pass counts and
+``TAB_CRC``, and writes ``REG_CRC_REF``, ``TAB_CRC_REF`` and ``CRC_CTRL``
+(both enable bits) in three transactions, the references computed by the
+model. During the traffic it reads both pass counts twice, 6,000 bunches
+apart, at 20, 40, 60 and 80 % of the run, and after the last frame every
+register of the feature. The model gives the range of each pass count's
+advance between two reads, modulo 256, and the testbench fails when a read
+falls outside it or a second read never comes.
 
 ``tb_cont_top`` splits ``o_up_data`` into frames a second time in the loss
 runs and counts every channel word of every frame with ``TIME_SRC`` set
@@ -1938,6 +1996,17 @@ the run when a line is missing.
    * - ``CNT_GAIN_LOW`` after the last frame
      - within the model's bounds, and not 0
      - AUTO
+   * - ``CRC_STATUS``, ``CNT_SEU_REG``, ``CNT_SEU_SHADOW``,
+       ``CNT_SHADOW_ERR``, ``CNT_REG_CRC_ERR`` and ``CNT_TAB_CRC_ERR`` after
+       the last frame
+     - 0
+     - both compares
+   * - ``REG_CRC`` and ``TAB_CRC`` after the last frame
+     - equal to their references
+     - both compares
+   * - advance of each pass count between two reads
+     - within the model's range
+     - both compares
 
 Conversion time
 ~~~~~~~~~~~~~~~
@@ -2150,6 +2219,18 @@ assertions fails on a deliberate bug.
        ``p_count``, with ``q_follow`` and ``q_hold``
      - unbounded (k-induction, length 1)
      - 3 s
+   * - ``formal_cfg_tmr``
+     - two ``gr_cfg_tmr`` of 3 bits with a model of the copy flop and of
+       the counting chain
+     - voted value, write of all copies, disagreement, count step
+     - unbounded (k-induction, depth 6)
+     - 1 s
+   * - ``formal_cfg_sig``
+     - ``gr_cfg_sig_compare``, 32 bits
+     - no fault from one wrong pass, a fault from two equal wrong passes,
+       a lasting fault counted once, a resume forgets the previous pass
+     - unbounded (k-induction, depth 6)
+     - 1 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
@@ -2157,7 +2238,9 @@ running. ``formal_tplink`` was timed alone the same way
 (``FORMAL_JOBS=dv/formal/formal_tplink.sby``), and so was ``formal_fine``,
 which took 288 s of processor time. ``formal_fine`` is
 the longest job. ``formal_wilk_drain`` was timed alone, at 3 s and 2.6 s of
-processor time. The target was not timed with all twelve jobs at once.
+processor time, and ``formal_cfg_tmr`` and ``formal_cfg_sig`` alone at about
+1.2 s of processor time each. The target was not timed with all fourteen
+jobs at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -2611,6 +2694,51 @@ the harness at 64 channels with random inputs for 20,000 cycles, copies the
 hold bank on its first edges, and fails if it saw no AUTO pick of either
 reason, no high pick in AUTO, no low gain in EXTERNAL, no low-gain count or
 no reset.
+
+Triplicated register and upset count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_cfg_tmr`` takes two ``gr_cfg_tmr`` registers of 3 bits with their
+write strobes and data free. The copy flop is replaced by a model with the
+ports of ``gr_cell_tmr`` and an extra upset input
+(``dv/formal/formal_cfg_cell.sv``), so that every bit of every copy can be
+flipped at any edge. The only assumption is that no bit is upset in two
+copies at the same edge, which covers a single upset, upsets at consecutive
+edges and several upsets of different bits in one edge. The harness ORs the
+two disagreement outputs into one flop, passes it through a second flop and
+steps a count, as ``gr_cfg`` does, and proves that:
+
+* the voted value always equals the value last written;
+* a write with no upset at its edge loads all three copies;
+* the disagreement of the group is set exactly in the bunch clock after an
+  edge with an upset;
+* the count steps exactly two flops later, once for each edge with an
+  upset, and a write alone never counts.
+
+The OR, the two flops and the counter are the harness's model of the chain,
+not the flops of ``gr_cfg``, so a fault there is left to the ``cfg`` runs.
+
+Signature compare
+~~~~~~~~~~~~~~~~~
+
+``formal_cfg_sig`` takes ``gr_cfg_sig_compare`` at 32 bits with every input
+free: the results and their valid strobes, the reference, the enable, the
+suspension and the resumption. It proves that a pass equal to the
+reference or a pass after a right pass never declares a fault, that two
+compared passes in a row with the same wrong value always declare, that
+nothing is declared while the compare is suspended or disabled or on the
+first pass after a resume, and that the count step equals a declaration
+while the compare is not already faulty, so a lasting fault counts once.
+The status bit of ``gr_cfg_sig`` and the counter of ``gr_cfg_counters``
+take the fault and count outputs and are not in the proof. A resume has
+priority over a suspension in the same bunch clock, and the proof states
+the rules with that order.
+
+Both jobs prove at induction depth 6 in about a second. Their simulator
+twins ``tb_formal_cfg_tmr`` and ``tb_formal_cfg_sig`` (runs ``cfg_tmr_1``
+and ``cfg_sig_1``) drive the same harnesses with random inputs for 20,000
+cycles. The twin of the register uses the real copy flop and flips a copy
+with a short force and release.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -3422,3 +3550,13 @@ Each run has its own seed in ``dv/units/cont_top/tests.txt``.
      - every counter deposited near 65,535 and driven past it by upsets,
        double upsets and flips that undo each other, then a write to the
        upper byte of ``CNT_SEU_REG``, which clears it
+   * - ``sig_pass_times``
+     - ``PED_CTRL`` set so that the stream reads the pedestals, a statistics
+       run of K = 10 started first and still in progress at the end, then
+       every channel hit once per column period at 8 bits with charges near
+       full scale. ``tb_sig_figures`` times every register pass (exactly 40
+       bunch clocks), every table pass with the port idle (at most 1,200
+       core cycles) and under the load, and every double upset of a
+       register or shadow bit in every run to ``REG_CRC_ERR`` (at most 120
+       bunch clocks) and ``SHADOW_ERR`` (at most 3) (``+pass_figures``
+       prints the pass figures)

@@ -769,12 +769,23 @@ after the event, and the event also lies before the model's window.
        group, a shadow bit upset twice in three changes of the difference,
        and a register bit and a table bit each changed, restored and changed
        again: all five read 65,535
+   * - ``sig_pass_times``
+     - chip 0 with a statistics run in progress through a full train of 16
+       columns converted at 8 bits and read out, with double upsets of
+       register bits at three points of a pass (``LATENCY`` just after its
+       byte is read, the longest wait). ``tb_sig_figures``, bound into each
+       chip, times every register pass (exactly 40 bunch clocks), every
+       table pass idle (at most 620 core cycles) and under the load, and
+       every double upset of every run to ``REG_CRC_ERR`` (at most 120
+       bunch clocks) and ``SHADOW_ERR`` (at most 3). Chip 1's pass counts
+       are read once early, while the model's range of ``TAB_CRC_PASSES``
+       still fits its 8 bits
 
 Limits
 ~~~~~~
 
-* ``TAB_CRC_PASSES`` is never compared, and ``REG_CRC_PASSES`` only before
-  the first ``wait`` line of a case.
+* ``TAB_CRC_PASSES`` is compared only once, early in ``sig_pass_times``,
+  and ``REG_CRC_PASSES`` only before the first ``wait`` line of a case.
 * Double upsets are made only of bits that the train build does not use,
   and never of ``CTRL_APPLIED``, whose reload the specification does not
   give.
