@@ -442,6 +442,7 @@
       sig_event_count[counter] += sig_steps[counter] - base[counter];
       if (sig_steps[counter] > base[counter]) sig_model_counted[counter] = cycle;
     end
+    sig_check_count_edges();
     sig_oe_before = sda_oe;
   endfunction
 
@@ -675,12 +676,11 @@
 
   // Every count is made at the edge at which the model makes it. The model
   // takes a shadow difference and a declared fault at the edge of the change,
-  // so those counts may come up to two edges later. The check runs after the
-  // model's falling edge.
+  // so those counts may come up to two edges later.
   localparam int SIG_COUNT_SLACK[SIG_COUNTERS] = '{0, 0, 2, 2, 2};
   logic [15:0] sig_counts_seen[SIG_COUNTERS];
-  always @(negedge clk) begin
-    #2;
+
+  function automatic void sig_check_count_edges();
     foreach (sig_counts_seen[counter]) begin
       logic [15:0] value;
       value = sig_counter_register(counter);
@@ -694,7 +694,7 @@
       end
       sig_counts_seen[counter] = value;
     end
-  end
+  endfunction
 
   task automatic sig_read_counters(output logic [15:0] counts[SIG_COUNTERS]);
     logic [7:0] data[$];
