@@ -1276,6 +1276,53 @@ The order of a status set and a clear in the same bunch clock cannot be
 told from the bus, so the runs show only that one bunch clock separates
 the two outcomes.
 
+The runs also check every step of the five counters against the model,
+the upset counts in exactly the third bunch clock after the upset and the
+other three within two edges, a pass discarded by an ACK one bunch clock
+before, in and after its last bunch clock, and that writing an enable bit
+that is already set neither resumes a compare nor restarts the table pass.
+Three figures are printed and checked against the specification's bounds
+in both builds:
+
+* the register pass, 40 bunch clocks as the only length that the pass
+  counts read over long spans allow (``*_sig_crc``);
+* a double upset of ``BC0_OFFSET`` at eight positions of the walker to
+  ``REG_CRC_ERR``, watched every bunch clock, 96 bunch clocks typical and
+  114 at worst against 120 (``*_sig_compare``);
+* a double upset of a shadow bit at three points of the bunch period to
+  ``SHADOW_ERR``, 2 bunch clocks against 3 (``*_sig_shadow``).
+
+A read takes its value two edges after the testbench's estimate, so the
+runs measure that lag from single upsets first and correct the figures by
+it. Each counter is driven into saturation from 0xFFFD, loaded by a force
+on its register, by 4 to 12 real events. The cover points of the unit are
+these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Counted when
+   * - ``sig_reg_fault``, ``sig_tab_fault``, ``sig_shadow_fault``
+     - a declared fault of each kind is read with its status bit and count
+   * - ``sig_reg_single_bad``, ``sig_tab_single_bad``
+     - a single wrong register pass or table result between right ones
+       declares nothing
+   * - ``sig_reg_discard``
+     - a written byte discards a register pass
+   * - ``sig_reg_resume``, ``sig_tab_resume``
+     - a compare suspended by a change resumes at the end of a reference
+       write
+   * - ``sig_tab_stale_epoch``
+     - a table result of the previous epoch arrives after a restart, loads
+       ``TAB_CRC`` and is not compared
+   * - ``sig_sat_seu_reg``, ``sig_sat_seu_shadow``, ``sig_sat_shadow_err``,
+       ``sig_sat_reg_crc_err``, ``sig_sat_tab_crc_err``
+     - each counter is driven past 65,535 and reads 65,535
+   * - ``sig_reset_mid_pass``
+     - ``i_rst_n`` falls in mid register pass
+
 Table signature unit
 --------------------
 
