@@ -21,11 +21,9 @@ all after the train and reads the map out over a daisy-chained single line.
 
 This is release 1.0 with the trigger-primitive link, the fine time stamps,
 automatic gain selection and the readback signatures added. Both tops were
-laid out at full size on ASAP7 with automatic gain selection, with every net
+laid out at full size on ASAP7 with the readback signatures, with every net
 routed, no router DRC violation and no negative setup or hold slack at the
-slow and fast corners, and each routed netlist proved equal to its RTL. The
-readback signatures are built, tested and synthesized, but not yet laid out
-or closed (see Known issues).
+slow and fast corners, and each routed netlist proved equal to its RTL.
 
 Continuous build (`gr_cont_top`):
 
@@ -196,12 +194,12 @@ sreset_core_accepts, ecr_sreset, tp_random, tp_drift, tp_mask,
 tp_sreset_bunch, tp_burst, fine_random, fine_burst, fine_clear_edge,
 fine_full_reg, fine_sreset_core, fine_reset, gain_suppression, resolution,
 gain_random, gain_sreset_core, fine_contention, gain_modes, gain_interp,
-gain_overflow, cmp_errors, gain_sreset_bunch and the 13 runs sig_*; of
+gain_overflow, cmp_errors, gain_sreset_bunch and the 14 runs sig_*; of
 `train_top`: smoke,
 full, stats_mask, cmp_faults, status, sreset_core, saturation, suppression,
 wrong_phase, no_map, sreset_bunch, sreset_acq, sreset_conv, reset_traffic,
 long, sreset_flag_bunch, sreset_flag_core, gain_sreset, aq_level,
-hold_limit, first_access, gain_full, resolution and the 11 runs sig_*. The
+hold_limit, first_access, gain_full, resolution and the 12 runs sig_*. The
 unit runs of `cfg` and `tabcrc` reach the lines of the readback signatures
 that the top-level signature runs reach. The model outputs of the
 top-level runs are written once into `build/models` and shared by both
@@ -234,7 +232,7 @@ checks above:
 |---|---|
 | `make synth` | synthesis of one top at the slow corner (`SYNTH_TOP=gr_train_top` for the train top) |
 | `make pnr` | synthesis, place and route under the stock OpenROAD-flow-scripts, the report check and the equivalence proof of the routed netlist, for both tops |
-| `make gates` | `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` on the synthesized netlists, started from unknown values |
+| `make gates` | `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load`, `train_top/smoke` and `train_top/sig_resets` on the synthesized netlists, started from unknown values (a case that upsets or flips state by its RTL name fails there) |
 | `make model` | the Murphi models (Debian package `rumur`) |
 | `make loss`, `make stats-k10`, `make train-full` | the long target runs |
 | `make conv-time`, `make fine-bounds` | the column period at the top for both time sources and in AUTO, and the bounds of the fine time stamps |
@@ -280,13 +278,20 @@ at present.
 | Pedestal mean, 1,024 events, rms 0.5 to 20 LSB | worst 0.031 LSB from NumPy | 1/16 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal rms, same runs | worst 0.062 LSB from NumPy | 1/8 LSB | `make test-unit UNIT=ped RUNS=precision_cont` |
 | Pedestal statistics over 1,024 events at the top, read back through I2C and the indirect window | every entry within the specification's bounds of NumPy | pass | `make stats-k10` (outside CI) |
-| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches, Wilkinson time | 0 of 4,978 | below 0.1 % | `make loss LOSS_RUNS=wilkinson` (outside CI; `make loss` makes the three runs of this table one after the other) |
+| Accepts losing data: 10-bit conversion, latency 128, one bunch in ten with a hit, 100 kHz Poisson accepts, 2,070,577 bunches, Wilkinson time | 0 of 4,978 | below 0.1 % | `make loss LOSS_RUNS=wilkinson` (outside CI; `make loss` makes the four runs of this table one after the other) |
 | Trigger-primitive link in the same run, a TOT on every hit, latency 40 | 0 closures lost, 0 of 2,070,561 words differing from the model (200,106 of them with sums) | 0 and 0 | `make loss` |
 | Same load with the interpolator selected, 2,084,217 bunches, a leading edge at sub-nanosecond resolution on every hit | 0 of 4,997 accepts lost; 6,468 of 6,468 hit channel words of converted columns stamped, none more than one unit from the model (all exact), none at 0x800; the fine counters read 0 as the model predicts | below 0.1 %, every hit stamped, within one unit | `make loss LOSS_RUNS=interp` |
 | Trigger-primitive link in the interpolator run | 0 closures lost, 0 of 2,084,201 words differing from the model | 0 and 0 | `make loss LOSS_RUNS=interp` |
 | Same load in AUTO, 2,084,837 bunches, both charge samples of every cell, a quarter of the hits past the high gain's full scale, `SWITCH` at 0xB40, Wilkinson time | 0 of 5,064 accepts lost; 3,017 of 324,096 converted channels picked low (`CNT_GAIN_LOW`, equal to the model's count); 0 of 349,416 words differing from the model, every frame compared | below 0.1 %, 0 words differing | `make loss LOSS_RUNS=auto` (105 minutes on the shared machine) |
 | Trigger-primitive link in the AUTO run | 0 closures lost, 0 of 2,084,821 words differing from the model (200,070 of them with sums) | 0 and 0 | `make loss LOSS_RUNS=auto` |
 | Captures of both comparator banks against the stored values in the AUTO run | 648,192 high-gain and 324,096 low-gain captures, none off by more than one LSB | within one LSB | `make loss LOSS_RUNS=auto` (checked in every top-level run) |
+| Same load as the Wilkinson run with both signature compares enabled after the references are written, 2,063,100 bunches | 0 of 4,978 accepts lost; no fault declared (`CRC_STATUS` 0, the five counters of the feature 0, `REG_CRC` and `TAB_CRC` equal to their references at the end); the pass counts advance in every one of 9 intervals as the model predicts, `REG_CRC_PASSES` by 150 and `TAB_CRC_PASSES` by 48 or 49 over 6,000 bunches | below 0.1 %, no fault, passes advancing | `make loss LOSS_RUNS=checks` (14 minutes on the shared machine) |
+| Trigger-primitive link in the run with both compares | 0 closures lost, 0 words differing from the model | 0 and 0 | `make loss LOSS_RUNS=checks` |
+| Register signature pass | 40 bunch clocks in each of 3,192 passes (`gr_cont_top`, 1 µs) and of 1,241 passes (`gr_train_top`, chip 0, 8 µs) | 40 bunch clocks (specification) | `make test-unit UNIT=cont_top RUNS=sig_pass_times`, `make test-unit UNIT=train_top RUNS=sig_pass_times` |
+| Table signature pass with the table port idle | worst 1,166 core cycles over 952 passes (`gr_cont_top`), 582 over 6,552 passes (`gr_train_top`) | at most 1,200 and 620 (specification) | same runs |
+| Table signature pass at full readout load with a statistics run in progress: every channel hit once per column period at 8 bits with the stream reading pedestals (`gr_cont_top`), and a full train of 16 columns converted at 8 bits (`gr_train_top`) | worst 1,167 core cycles over 101 passes (`gr_cont_top`), 583 over 21 passes (`gr_train_top`); the scan needs the port once for every 8 bytes, so the stream seldom delays it | a few column periods (specification) | same runs |
+| Double upset of a register bit to `REG_CRC_ERR`, both compares enabled | 108 bunch clocks (`gr_cont_top`, `BC0_OFFSET`); 118 bunch clocks for the worst byte phase at `gr_train_top` (`LATENCY` upset just after its byte is read), 96 to 114 for the others | within three passes, 120 bunch clocks (specification) | `make test-unit UNIT=cont_top RUNS=sig_double_reg`, `make test-unit UNIT=train_top RUNS=sig_pass_times` |
+| Double upset of a shadow bit to `SHADOW_ERR` | 2 bunch clocks in both builds | within three bunch clocks (specification) | `make test-unit UNIT=cont_top RUNS=sig_double_shadow`, `make test-unit UNIT=train_top RUNS=sig_double` |
 | Trigger-primitive latency from a hit's bunch to its word | equal to the programmed L in every `tp_*` run, across `i_rst_n` and both soft resets | equal to L | `make test-unit UNIT=cont_top` (in CI) |
 | Smallest legal trigger-primitive latency (F + 3) | 38 bunches (0.95 µs), 72,175 words at L = 38 across `i_rst_n` and both soft resets | at most 40 bunches (1 µs) | `make test-unit UNIT=cont_top RUNS=tp_min_latency` |
 | Burst of one closure from every channel in one bunch, default map | no closure lost in 6 bursts (`CNT_TP_LOST` reads 0) | none lost | `make test-unit UNIT=cont_top RUNS=tp_burst` |
@@ -310,18 +315,20 @@ at present.
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 28 of 28, in 48 s on a loaded machine | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size with automatic gain selection: cells without fill, area of cells and macros, utilization | 187,234 cells, 29,957.4 µm², 42.3 % (178,952 cells before the feature) | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 64,688 cells, 10,821.1 µm², 42.3 % (59,548 cells before the feature) | --- | `make pnr` |
-| Routed nets and router DRC violations of each top | every net routed (180,731 and 62,207), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +726.6 / +37.3 ps, +2,169.7 / +49.6 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +793.3 / +10.3 ps (write data of a derandomizer RAM), +2,399.1 / +7.6 ps (`o_tp_data[28]`) | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +1,142.0 / +47.2 ps, +2,298.7 / +52.9 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,360.0 / +8.5 ps (address of a train-map RAM), +2,458.9 / +19.0 ps | 0 or more | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,199 (3.3 % of the cells): 5,554 / 238 / 4 / 403 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,495 (3.9 % of the cells): 2,277 / 218 / 0 / 0 | --- | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 1,528 s and `gr_train_top` in 75 s (on a loaded machine) | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random` and `train_top/smoke` against the model, control, link and interpolator outputs known after the minimum reset | all four pass on the netlists with automatic gain selection | pass | `make gates` (outside CI) |
+| Formal proof of the triplicated register with its group's upset count, 2 registers of 3 bits, upsets of any bits at any edges but never of two copies of one bit at once: the voted value is always the written one, a write loads all three copies, the copies disagree exactly in the bunch clock after an upset, and the group counts once for each edge with upsets, in the third bunch clock (the OR, the two flops and the counter step are a model in the harness) | proved unbounded (k-induction), 1 s | proved | `make formal` |
+| Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 34 of 34, in 37 s on a loaded machine | all | `make formal-faults` (in CI) |
+| Layout of `gr_cont_top` at full size with the readback signatures: cells without fill, area of cells and macros, utilization | 196,159 cells, 30,989.3 µm², 42.4 % (187,234 cells before the feature) | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 72,973 cells, 11,715.7 µm², 42.3 % (64,688 cells before the feature) | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (190,953 and 70,558), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +675.0 / +44.8 ps, +2,174.2 / +51.8 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +767.6 / +13.5 ps (pipeline of the pedestal table read in `gr_ped`), +2,401.0 / +8.5 ps (`o_chip_sat`) | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +784.7 / +49.0 ps, +2,300.0 / +49.0 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,342.9 / +4.9 ps (write data of a train-map RAM), +2,461.1 / +17.7 ps | 0 or more | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,545 (3.3 % of the cells): 5,716 / 425 / 0 / 404 | --- | `make pnr` |
+| Hold buffers of `gr_train_top`, same figures | 2,549 (3.5 % of the cells): 2,325 / 224 / 0 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 395 s and `gr_train_top` in 159 s | proved | `make pnr` (`make equiv` alone) |
+| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists with the readback signatures | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
@@ -337,7 +344,7 @@ at present.
   analog memory, the comparators (driven by the ramp range output), the fast
   command source, the I2C master and the receivers of both links, and
   compares every frame and every trigger-primitive word with the Python
-  reference model (`dv/model`). Its 84 runs include throttle, fast command
+  reference model (`dv/model`). Its 85 runs include throttle, fast command
   errors, each soft reset alone in traffic and with an accept in every bunch
   of its handshake, ECRs around soft resets, `i_rst_n` in traffic, a random
   start state, an accept, a hit and an
@@ -354,7 +361,7 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 37 runs cover random
+  end-of-event word included. Its 38 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
   limit, wrong-phase edges, chips without a map, each soft reset alone in
@@ -416,11 +423,23 @@ at present.
   model predicts every new register at every read, with ranges for the
   pass counts, and the testbenches upset copies of triplicated registers,
   flip table words, `gr_tp` settings, the walker's state and a message in
-  the crossing, and set counters near saturation: 13 `sig_*` runs of
-  `cont_top` and 11 of `train_top` cover single and double upsets, flips,
+  the crossing, and set counters near saturation: 14 `sig_*` runs of
+  `cont_top` and 12 of `train_top` cover single and double upsets, flips,
   multi-byte writes between passes, the reference written after a change,
   a poll without gaps in the train build, a statistics run, full readout
-  load and each reset in mid-pass.
+  load and each reset in mid-pass. A monitor on the ports of the walkers
+  times every register and table pass and every double upset in each
+  top-level run against the specification's bounds, and the two runs
+  `sig_pass_times` measure the passes under full load with a statistics
+  run in progress. The `cfg` runs check every counter step against their
+  model and give the pass and fault figures in both builds, and the
+  `tabcrc`, `ped`, `tp` and `xdom` runs check the scan ports, the write
+  pulses and the table messages. Cover points count each declared fault,
+  a single bad pass or result not declared, a discarded pass, each compare
+  suspended and resumed, a result of an old epoch, the scan waiting behind
+  each user of the table port, each counter saturated and each reset in
+  mid-pass. `make loss LOSS_RUNS=checks` runs the loss load with both
+  compares enabled.
 - Cover points of the test plan (`dv/cover_points.txt`), among them each
   corner case of the requirements at the top of each build where it applies:
   a noise veto in the bunch of a new hit, saturation mid-train, a window
@@ -442,28 +461,39 @@ at present.
   column its bunch owns, only after the column's valid bits are cleared,
   never after its drain), and the conversion drain (the code of the bank
   that the gain bit names, the pick of each mode over every code and flag
-  value). The same properties run in the simulator as concurrent
+  value), the triplicated register (a voted value that no single upset of
+  a copy changes, one count per edge with upsets) and the signature
+  compare (no fault from one wrong pass, a fault from two equal wrong
+  passes, counted once). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 69 rows across every unit, nine of them in the
+- Mutants (`dv/mutants`): 87 rows across every unit, nine of them in the
   trigger-primitive units `gr_tp` and `gr_tplink`, twelve in the fine
   time stamps (seven in `gr_fine`, five on the lines that the feature added
-  to `gr_wilk`, `gr_xdom`, `gr_colmgr` and `gr_evb`) and eleven
+  to `gr_wilk`, `gr_xdom`, `gr_colmgr` and `gr_evb`), eleven
   on the lines that automatic gain selection added to `gr_wilk` and its
   split files, `gr_ped`, `gr_evb` and `gr_cfg`, all eleven killed by their
-  unit runs. Each row is killed by its recorded test, proved equivalent
+  unit runs, and fifteen of the readback signatures (four in `gr_tabcrc`,
+  six on the lines that they added to the files of `gr_cfg`, two each to
+  `gr_ped` and `gr_xdom` and one to `gr_tp`), thirteen killed by the
+  `cfg`, `tabcrc`, `ped` and `xdom` runs and two proved equivalent. Three
+  more rows were drawn from the whole of `gr_cfg` for those that the
+  readback signatures removed. Each row is killed by its recorded test, proved equivalent
   (`make mutants-eqy`) or, for two rows, waived with its reason. CI runs
   all of them.
 
 ## Known issues
 
-- The readback signatures and upset counters are built and tested but not
-  closed. Their figures (the register and table pass lengths in traffic,
-  the times from a double upset to the declared fault and to `SHADOW_ERR`,
-  and a `make loss` run with both checks on) are not yet measured, they
-  have no cover points of their own, no mutant rows and no formal proof,
-  and neither top has been placed and routed with them (`make pnr`,
-  `make gates`). `make synth` passes for both tops (see Measured results).
+- The proof of the triplicated register models the OR of the copy
+  disagreements, its two flops and the counter step in the harness, and
+  the proof of the signature compare ends at its fault and count outputs,
+  so the flops of `gr_cfg` and `gr_cfg_counters` between them and the
+  registers are checked only by the `cfg` runs and the assertion of the
+  two flops in `gr_cfg`.
+- The longest time from a double register upset to `REG_CRC_ERR` is 119
+  bunch clocks for an upset of `CTRL` just after its byte is read, by the
+  same count as the 118 measured for `LATENCY`. No run upsets `CTRL` twice,
+  because that changes how the chip runs.
 - The worst core path of `gr_cont_top` after synthesis, the placement flag
   in `gr_fine_hist`, moves between runs when unrelated logic changes. It
   gave +128.1 ps with the readback signatures, and -60.6 ps in one
@@ -472,10 +502,11 @@ at present.
   `gr_xdom` turns the result into a write report, which suspends the table
   compare until `TAB_CRC_REF` is next written, with no status bit. The
   runs flip only signature bits of a held result.
-- At the train top, `TAB_CRC_PASSES` is never compared with the model,
-  whose earliest and latest counts differ by more than its 8-bit range by
-  the time a read fetches it, `REG_CRC_PASSES` is compared only before the
-  first long wait of a case, and after `i_rst_n` in mid-run the case is
+- At the train top, `TAB_CRC_PASSES` is compared with the model only once,
+  early in `train_top/sig_pass_times`, because later the model's earliest
+  and latest counts differ by more than its 8-bit range, `REG_CRC_PASSES`
+  is compared only before the first long wait of a case, and after
+  `i_rst_n` in mid-run the case is
   replayed 20 bunch clocks after the release, so no access falls in the
   first bunch clock after that reset there. The `cfg` runs and
   `train_top/sig_poll` cover the first bunch clock after `i_rst_n`.
@@ -525,11 +556,12 @@ at present.
   lies half a core period after a core edge, so that run never places an
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
-- Hold at the fast corner of `gr_cont_top` passes by only 10.3 ps (write
-  data of a derandomizer RAM) and 7.6 ps (`o_tp_data[28]`), with the hold
-  repair margin of 10 ps (`make pnr`), and that of `gr_train_top` by 8.5 ps
-  (address of a train-map RAM). The layouts before automatic gain selection
-  passed by 5.8 and 6.9 ps, and by 14.1 ps. The router leaves about 14 ps
+- Hold at the fast corner of `gr_cont_top` passes by only 8.5 ps
+  (`o_chip_sat`) on the bunch clock, with the hold repair margin of 10 ps
+  (`make pnr`), and that of `gr_train_top` by 4.9 ps (write data of a
+  train-map RAM). The layouts before the readback signatures passed by 10.3
+  and 7.6 ps, and by 8.5 ps, and those before automatic gain selection by
+  5.8 and 6.9 ps, and by 14.1 ps. The router leaves about 14 ps
   after global routing, and the extracted figures after detailed routing
   come out lower. An earlier layout of this top, before the last change to the
   completion logic of `gr_fine`, missed by 1.8 ps on `o_tp_data[21]`, so
