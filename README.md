@@ -213,16 +213,14 @@ bounds the whole run. Each step writes its output to `build/ci/<step>.log`
 and prints a line when it starts and when it ends, with its result, wall
 time and processor seconds. A failed step does not stop the others, and at
 the end `make ci` prints the log of every failed step and fails. On this
-project's machine (eight cores, 23 GiB) `make ci` took 3,243 s and 23,678
+project's machine (eight cores, 23 GiB) `make ci` took 2,816 s and 20,210
 processor seconds on eight slots, run by `.ci/run` on a clean clone with
-an empty `HOME` and the readback signatures (coverage 13,303, test 8,004,
-formal 1,184, mutant proofs 633). That was before the 24 top-level
-signature runs were left to the simulator in the coverage step, which
-takes about 2,800 processor seconds of Verilator runs off it. `make ci
-JOBS=2` was started once on a fresh clone of commit 4fe6858, before the
-readback signatures, and was stopped before it ended, so no two-slot total
-is given. Both figures are over the processor-time limit (see Known
-issues). `make help` lists the
+an empty `HOME` with the readback signatures closed (coverage 9,975, test
+7,667, formal 1,295, mutant proofs 653), while other jobs ran on the
+machine. `make ci JOBS=2` was started once on a fresh clone of commit
+4fe6858, before the readback signatures, and was stopped before it ended,
+so no two-slot total is given. Both figures are over the processor-time
+limit (see Known issues). `make help` lists the
 other targets, and `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -306,9 +304,9 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,292.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 64,730 (15,800 registers, three fakeram7_256x34, two fakeram7_128x64); 58,050 and 14,972 before the readback signatures | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,815 of 3,815, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the data of the last whole CI run, counted again with the present exclusions and the present list of runs left to the simulator | 90 % | `make coverage` (in CI) |
+| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,815 of 3,815, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the last whole CI run | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,463 of 1,463) | 90 % | `make coverage` |
-| Cover points of the test plan, corner cases at both tops included | 268 of 268 reached, same data, among them one for every run case of the fine time stamps at the top and the gain selection points of both tops and of the conversion and configuration units | all | `make coverage` |
+| Cover points of the test plan, corner cases at both tops included | 296 of 296 reached, same data counted again with the 15 points of the configuration unit's signature runs added to the plan, among them one for every run case of the fine time stamps at the top, the gain selection points of both tops and of the conversion and configuration units, and 28 points of the readback signatures in the `cfg`, `tabcrc`, `tp` and `xdom` runs | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
 | Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
@@ -516,11 +514,11 @@ at present.
   (`make synth`).
 - `make ci` is far above its processor-time limit of 7,200 s, which a
   two-core machine needs to finish it within two hours. Its last whole run
-  took 23,678 processor seconds in 3,243 s on eight slots (`make ci` by
-  `.ci/run`, with the readback signatures and their 24 top-level runs in
-  the coverage step, since left to the simulator). The best figure before
-  the readback signatures was 14,780 processor seconds (`make ci`, eight
-  slots). Leaving 16 more top-level runs to the simulator in the coverage
+  took 20,210 processor seconds in 2,816 s on eight slots (`make ci` by
+  `.ci/run`, with the readback signatures closed), and the one before
+  23,678 with the 24 top-level signature runs still in the coverage step.
+  The best figure before the readback signatures was 14,780 processor
+  seconds (`make ci`, eight slots). Leaving 16 more top-level runs to the simulator in the coverage
   step took about 1,778 processor seconds off it, the readback signatures
   added 37 unit and top-level runs, and the per-run limit of the runner now
   counts processor time, so that a loaded machine stops no run. `make ci
