@@ -283,8 +283,8 @@ at present.
 | Same load in AUTO, 2,084,837 bunches, both charge samples of every cell, a quarter of the hits past the high gain's full scale, `SWITCH` at 0xB40, Wilkinson time | 0 of 5,064 accepts lost; 3,017 of 324,096 converted channels picked low (`CNT_GAIN_LOW`, equal to the model's count); 0 of 349,416 words differing from the model, every frame compared | below 0.1 %, 0 words differing | `make loss LOSS_RUNS=auto` (105 minutes on the shared machine) |
 | Trigger-primitive link in the AUTO run | 0 closures lost, 0 of 2,084,821 words differing from the model (200,070 of them with sums) | 0 and 0 | `make loss LOSS_RUNS=auto` |
 | Captures of both comparator banks against the stored values in the AUTO run | 648,192 high-gain and 324,096 low-gain captures, none off by more than one LSB | within one LSB | `make loss LOSS_RUNS=auto` (checked in every top-level run) |
-| Same load as the Wilkinson run with both signature compares enabled after the references are written, 2,063,100 bunches | 0 of 4,978 accepts lost; no fault declared (`CRC_STATUS` 0, the five counters of the feature 0, `REG_CRC` and `TAB_CRC` equal to their references at the end); the pass counts advance in every one of 9 intervals as the model predicts, `REG_CRC_PASSES` by 150 and `TAB_CRC_PASSES` by 48 or 49 over 6,000 bunches | below 0.1 %, no fault, passes advancing | `make loss LOSS_RUNS=checks` (14 minutes on the shared machine) |
-| Trigger-primitive link in the run with both compares | 0 closures lost, 0 words differing from the model | 0 and 0 | `make loss LOSS_RUNS=checks` |
+| Same load as the Wilkinson run with both signature compares enabled after the references are written, 2,137,437 bunches | 0 of 4,978 accepts lost; no fault declared (`CRC_STATUS` 0, the five counters of the feature 0, `REG_CRC` and `TAB_CRC` equal to their references at the end); the pass counts advance in every one of 9 intervals as the model predicts, `REG_CRC_PASSES` by 150 and `TAB_CRC_PASSES` by 48 or 49 over 6,000 bunches | below 0.1 %, no fault, passes advancing | `make loss LOSS_RUNS=checks` (14 minutes on the shared machine) |
+| Trigger-primitive link in the run with both compares | 0 closures lost, 0 of 2,123,637 words differing from the model | 0 and 0 | `make loss LOSS_RUNS=checks` |
 | Register signature pass | 40 bunch clocks in each of 3,192 passes (`gr_cont_top`, 1 µs) and of 1,241 passes (`gr_train_top`, chip 0, 8 µs) | 40 bunch clocks (specification) | `make test-unit UNIT=cont_top RUNS=sig_pass_times`, `make test-unit UNIT=train_top RUNS=sig_pass_times` |
 | Table signature pass with the table port idle | worst 1,166 core cycles over 952 passes (`gr_cont_top`), 582 over 6,552 passes (`gr_train_top`) | at most 1,200 and 620 (specification) | same runs |
 | Table signature pass at full readout load with a statistics run in progress: every channel hit once per column period at 8 bits with the stream reading pedestals (`gr_cont_top`), and a full train of 16 columns converted at 8 bits (`gr_train_top`) | worst 1,167 core cycles over 101 passes (`gr_cont_top`), 583 over 21 passes (`gr_train_top`); the scan needs the port once for every 8 bytes, so the stream seldom delays it | a few column periods (specification) | same runs |
@@ -484,10 +484,10 @@ at present.
 
 - The proof of the triplicated register models the OR of the copy
   disagreements, its two flops and the counter step in the harness, and
-  the proof of the signature compare ends at its fault and count outputs,
-  so the flops of `gr_cfg` and `gr_cfg_counters` between them and the
-  registers are checked only by the `cfg` runs and the assertion of the
-  two flops in `gr_cfg`.
+  the proof of the signature compare ends at its fault and count outputs.
+  The two flops of `gr_cfg`, the status bits and the counters of
+  `gr_cfg_counters` are therefore checked only by the `cfg` runs and by
+  the assertion of the two flops in `gr_cfg`.
 - The longest time from a double register upset to `REG_CRC_ERR` is 119
   bunch clocks for an upset of `CTRL` just after its byte is read, by the
   same count as the 118 measured for `LATENCY`. No run upsets `CTRL` twice,
