@@ -213,11 +213,12 @@ bounds the whole run. Each step writes its output to `build/ci/<step>.log`
 and prints a line when it starts and when it ends, with its result, wall
 time and processor seconds. A failed step does not stop the others, and at
 the end `make ci` prints the log of every failed step and fails. On this
-project's machine (eight cores, 23 GiB) `make ci` took 2,816 s and 20,210
+project's machine (eight cores, 23 GiB) `make ci` took 2,511 s and 19,039
 processor seconds on eight slots, run by `.ci/run` on a clean clone with
-an empty `HOME` with the readback signatures closed (coverage 9,975, test
-7,667, formal 1,295, mutant proofs 653), while other jobs ran on the
-machine. `make ci JOBS=2` was started once on a fresh clone of commit
+an empty `HOME` with the readback signatures closed (coverage 9,530, test
+7,263, formal 1,064, mutant proofs 579). A run of the commit before the
+last figures and documents were added took 2,816 s and 20,210 processor
+seconds while other jobs ran on the machine. `make ci JOBS=2` was started once on a fresh clone of commit
 4fe6858, before the readback signatures, and was stopped before it ended,
 so no two-slot total is given. Both figures are over the processor-time
 limit (see Known issues). `make help` lists the
@@ -514,9 +515,10 @@ at present.
   (`make synth`).
 - `make ci` is far above its processor-time limit of 7,200 s, which a
   two-core machine needs to finish it within two hours. Its last whole run
-  took 20,210 processor seconds in 2,816 s on eight slots (`make ci` by
-  `.ci/run`, with the readback signatures closed), and the one before
-  23,678 with the 24 top-level signature runs still in the coverage step.
+  took 19,039 processor seconds in 2,511 s on eight slots (`make ci` by
+  `.ci/run`, with the readback signatures closed), and one before the
+  feature's closure 23,678 with the 24 top-level signature runs still in
+  the coverage step.
   The best figure before the readback signatures was 14,780 processor
   seconds (`make ci`, eight slots). Leaving 16 more top-level runs to the simulator in the coverage
   step took about 1,778 processor seconds off it, the readback signatures
