@@ -111,14 +111,17 @@ acknowledges. This happens for a soft reset of either domain. The bunch domain t
 held by the core, both sides of every crossing are cleared together, and the
 target domain's units are held in reset. The request then drops, the core is
 released and acknowledges the release, and the bunch domain is released last.
-For a bunch soft reset the handshake starts only when ``gr_uplink`` is
-between frames, and no new frame starts meanwhile. No column is opened and
+For a bunch soft reset no frame starts from the fourth bunch clock after
+the one in which ``gr_cfg`` sees the STOP, and the handshake starts once
+``gr_uplink`` is between frames. No column is opened and
 no accept is matched while a handshake is in progress. Accepts that arrive
 meanwhile are numbered and lost. No FIFO pointer moves backwards outside the
-handshake. The handshake takes at most 12 bunch clocks plus the time to
-finish the frame in progress, counted from the bunch in which ``gr_cfg``
-sees the STOP (at most 8 bunch clocks after the STOP on the pins, for the
-synchronizers and the spike filter). ``STATUS.SRESET`` is high during it.
+handshake. The bunch clock in which the handshake ends comes at most 12
+bunch clocks after the one in which ``gr_cfg`` sees the STOP (at most 8
+bunch clocks after the STOP on the pins, for the synchronizers and the spike
+filter), or, when a frame is in progress then or starts in the next three
+bunch clocks, at most 12 bunch clocks after that frame's last word.
+``STATUS.SRESET`` is high during the handshake.
 
 The first stream entry after every soft reset and after ``i_rst_n`` is a
 CONFIG entry. After ``i_rst_n`` it holds the applied snapshot; after a soft
@@ -553,9 +556,10 @@ overall parity ``P`` of the eight bits, give: no error when ``s = 0`` and
 when ``s = 0``), which is corrected and counted in ``CNT_FCMD_SEC``; a
 double error when ``s != 0`` and ``P = 0``, in which case the command is
 dropped (taken as IDLE), counted in ``CNT_FCMD_DED``, and the next event
-accepted after the dropped command carries ``cmd_error`` (unless that event
-is an overflow record beyond the overflow FIFO, which carries only its own
-two flags).
+accepted after the dropped command carries ``cmd_error`` (an accept numbered
+and lost in a soft-reset handshake does not take it), unless that event is an
+overflow record beyond the overflow FIFO, which carries only its own two
+flags.
 
 The command sampled at the rising edge that starts bunch ``k`` belongs to
 bunch ``k``. The whole decoded stream (accept, BC0, resync, ECR) is delayed by the capture pipeline depth of two
@@ -652,7 +656,7 @@ falling edge. A veto sampled in bunch ``k + 1`` cancels bunch ``k``: its
 column is erased instead of committed. It never affects bunch ``k + 1``, so a
 veto in the same bunch as a new hit erases only the previous bunch's column,
 and the new hit is committed normally. Each sampled veto increments
-``CNT_VETO``.
+``CNT_VETO``, except while a bunch soft reset holds ``gr_colmgr`` in reset.
 
 Column select and erase
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -680,8 +684,12 @@ unmatched and when the core returns it after conversion. Several columns may
 be erased in the same bunch.
 
 A blind bunch whose hits turn out to include a valid hit, and which is not
-vetoed, is recorded for matching and counted in ``CNT_BLIND``. ``o_chip_sat`` is high while fewer
-than two columns within the active depth are free.
+vetoed, is recorded for matching and counted in ``CNT_BLIND``. A bunch in
+which no column is opened because a soft-reset handshake is in progress is
+not blind: it is neither counted (``CNT_BLIND``, ``CNT_DROPPED_HITS``) nor
+recorded, so an event whose window covers it carries no ``data_lost``.
+``o_chip_sat`` is high while fewer than two columns within the active depth
+are free.
 
 Conversion pins
 ~~~~~~~~~~~~~~~
@@ -700,6 +708,7 @@ in core cycles:
 
 ``o_rd_time`` is 0 during the charge run and 1 during the time run. It
 changes on the edge where ``o_ramp_reset`` rises and stays 1 between columns.
+``i_rst_n`` and a core soft reset set it to 0; a bunch soft reset keeps it.
 ``o_rd_col`` reads 0 while ``o_rd_col_en`` is low, and both ramp outputs are
 low when no column is converted.
 
@@ -847,10 +856,11 @@ number, leaves in order as an empty event with the ``overflow`` flag, and
 its matching columns are released at once. Overflow records are counted on
 the queue's last entry for ordering, and each record's event number, header
 BCID and flags are stored in an 8-entry overflow FIFO. When that FIFO is also
-full, the record is still counted and sent in order; its header carries the
-event number that follows its predecessor, BCID 0, and only the ``overflow``
-and ``bcid_unknown`` flags. Each overflow record increments ``CNT_OVERFLOW``. ``o_busy`` asserts
-when the accept queue holds ``AQ_HIGH_WATER`` or more entries, which leaves
+full, the record is still counted and sent in order. Its header carries BCID
+0, only the ``overflow`` and ``bcid_unknown`` flags, and the number one above
+that of the record queued before it, which differs from its accept's number
+when an ECR, or accepts lost in a soft-reset handshake, came between them.
+Each overflow record increments ``CNT_OVERFLOW``. ``o_busy`` asserts when the accept queue holds ``AQ_HIGH_WATER`` or more entries, which leaves
 room for the accepts the DAQ sends before it reacts.
 
 Phase boundaries
@@ -1793,8 +1803,9 @@ A core soft reset clears ``gr_fine``: the history, the queues, the valid
 bits and the owners, so every column is complete and holds no stamp. Columns
 of bunches before the reset that are converted after it (their accepts were
 queued in the bunch domain) therefore send 0x800 for their hit channels,
-counted and flagged. The cycle count restarts from 0. The synchronizers
-restart low, so with ``i_fine_lock`` high the synchronized lock rises at the
+counted and flagged. The cycle count restarts from 0. Both copies of the
+count read 0 while ``gr_fine`` is held in reset, the fall copy from half a
+cycle before the rise copy. The synchronizers restart low, so with ``i_fine_lock`` high the synchronized lock rises at the
 second rising edge after the reset ends, and the discard pass of `Lock`_
 runs from there. It discards every edge latched before the reset ended,
 because its latched counts may be too old to extend.
@@ -2123,11 +2134,12 @@ cleared.
 ``CTRL.PWR_FORCE`` keeps the three power enables high. ``FE_SETTLE``,
 ``ADC_SETTLE`` and ``HOLD_LIMIT`` are shadow registers loaded at the rise of
 ``i_start_acq``. They are in force from the second bunch after the rise
-(after the STOP when an I2C transaction is open then). Every bunch compares
-its count of bunches since the rise with the value in force, so the first two
-bunches of a train still compare with the previous ``FE_SETTLE``.
-``ADC_SETTLE`` counts from the accepted fall of ``i_start_conv_n`` in the
-same way, and 0 starts the conversion in the bunch of that fall. The
+(after the STOP when an I2C transaction is open then). Acquisition starts in
+the first bunch whose count since the rise is at least the ``FE_SETTLE`` in
+force, so the first two bunches of a train still compare with the previous
+``FE_SETTLE``. The conversion starts in the first bunch whose count since
+the accepted fall of ``i_start_conv_n`` is at least the ``ADC_SETTLE`` in
+force, and 0 starts it in the bunch of that fall. The
 conversion also waits until the last acquired bunch has been decided, which
 is two bunches after acquisition ends, so that no column is committed after
 the train event has been counted. With an ``ADC_SETTLE`` below 2 it can
@@ -2145,7 +2157,10 @@ instead and its hits are dropped. The choice is made at the edge that decides
 the bunch (the edge that starts bunch ``k + 2``), and a column counts as
 committed while it is pending or with the core. A vetoed bunch is counted in
 neither. The noise veto erases its bunch's column as in the continuous build.
-The train is *saturated* when ``o_chip_sat`` rose during acquisition.
+The train is *saturated* when ``o_chip_sat`` rose during acquisition. A
+column opened at the edge that samples the fall of ``i_start_conv_n`` still
+counts as opened during acquisition, for ``o_chip_sat`` and for the saturated
+flag.
 
 As in the continuous build, the column of a bunch is opened with the
 acquisition level of two bunches earlier. The first column of a train is
@@ -2167,9 +2182,9 @@ The EVENT entry carries BCID 0 and the ``data_lost`` flag when the train is
 saturated. It carries ``soft_reset`` when it is the first train event sent
 to the core after a soft reset, and no other flag. Each COLUMN entry carries the
 column's BCID, wrap count, hit and gain bits, bunch offset 0, and ``last`` on
-the last column. The event holds every column committed up to the bunch of
-the conversion start, so the conversion start must come at least two bunches
-after acquisition ends. A soft reset during the stream follows the rules of
+the last column. The event holds every column of the train, the one of the
+second bunch after acquisition ends included, because the conversion waits
+until that column has been decided. A soft reset during the stream follows the rules of
 `Column ownership`_: the columns not yet sent are erased and freed. A soft
 reset completed in CONVERSION loses the train event whether or not its EVENT
 entry has been sent (see `Train phases`_), and no entry of that event reaches
@@ -2259,7 +2274,12 @@ The end-of-event word of a map record is the one of the map, with the
 truncated bit set when fewer map words were sent than the header's column
 count announces. If the chip closes the record before it has read that word
 from the map, it sends hit count 0, saturated 0, conversion fault 0, stale
-pedestal 0 and the current train number instead.
+pedestal 0 and the current train number instead. The chip reads that word
+before it sends the first map word, so a record with a map word always ends
+with the map's word, and one closed before its first map word can end with
+either. The current train number is the number of the last train whose fall
+of ``i_start_conv_n`` was accepted (0 before the first), which an ECR does
+not change.
 
 A chip answers the token in every phase. A chip without a converted map (a
 train not converted, a map already read out, or a map lost to a soft reset)
@@ -2282,8 +2302,9 @@ started changes nothing. A bunch soft reset waits until the chip has passed
 the token, so the record is complete on the line before the unit is reset.
 A token that arrives while a soft-reset handshake of either domain is in
 progress is kept, and the chip takes it one bunch clock after the handshake ends
-(two after a handshake that resets both domains). It then finds the map lost and sends a no-map record with the
-soft-reset bit. Each soft reset requested meanwhile delays the token by one
+(two after a handshake that resets both domains). It then sends a no-map
+record, with the soft-reset bit when the handshake lost the map (see `Train
+phases`_). Each soft reset requested meanwhile delays the token by one
 handshake (at most 12 bunch clocks), and the hold limit counts from the edge
 at which the chip takes the token. The token is lost only to ``i_rst_n``.
 
@@ -2604,8 +2625,8 @@ phase boundary; *config* at a phase boundary into a CONFIG entry;
      - RO
      - ---
      - bit 0 RUNNING, bit 1 BUSY, bit 2 SRESET, bit 3 CORE_RESET, bit 4
-       TRAIN_PHASE, bit 5 FINE_LOCK (interpolator locked and in use; 0 in
-       the train build)
+       TRAIN_PHASE, bit 5 FINE_LOCK (synchronized lock high and no discard
+       pass running, whatever ``TIME_SRC``; 0 in the train build)
    * - 0x48
      - FREE_COLUMNS
      - 5:0
