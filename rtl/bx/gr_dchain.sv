@@ -106,6 +106,8 @@ module gr_dchain
   logic trunc_nxt;
   logic drop_r;
   logic drop_nxt;
+  logic drop_head_r;
+  logic drop_head_nxt;
   logic dout_r;
   logic dout_nxt;
   logic oe_r;
@@ -127,6 +129,7 @@ module gr_dchain
   chain_header_t header;
   chain_eoe_t eoe_word;
   logic trunc_now;
+  logic late_head;
 
   // ---------------------------------------------------------------------------
   // Token
@@ -169,6 +172,9 @@ module gr_dchain
 
   assign header = '{marker: CHAIN_START_MARKER, ncol: '0, chip_id: i_chip_id};
 
+  // A header read while the cut map's own header is still to come is that late header
+  assign late_head = drop_r && !drop_head_r;
+
   // Truncated when map words of a map record stay unsent
   assign trunc_now = !nomap_r && (!head_r || sent_nxt < total_r);
 
@@ -207,6 +213,7 @@ module gr_dchain
     soft_nxt = soft_r;
     trunc_nxt = trunc_r;
     drop_nxt = drop_r;
+    drop_head_nxt = drop_head_r;
     dout_nxt = 1'b0;
     oe_nxt = 1'b0;
     pop = 1'b0;
@@ -241,7 +248,7 @@ module gr_dchain
           trunc_nxt = 1'b0;
           dout_nxt = header.marker[2];
           oe_nxt = 1'b1;
-          if (i_map_valid && i_u_valid && i_u_data.sof) begin
+          if (i_map_valid && i_u_valid && i_u_data.sof && !late_head) begin
             pop = 1'b1;
             head_nxt = 1'b1;
             total_nxt = columns_words;
@@ -260,7 +267,8 @@ module gr_dchain
 
         // The header word may arrive until its column count goes out
         if (!nomap_r && take) begin
-          if (state_r == ST_HEAD && !head_r && bit_r > NCOL_LSB + BIT_W'(4) && i_u_data.sof) begin
+          if (state_r == ST_HEAD && !head_r && !late_head && bit_r > NCOL_LSB + BIT_W'(4) &&
+              i_u_data.sof) begin
             pop = 1'b1;
             head_nxt = 1'b1;
             total_nxt = columns_words;
@@ -304,11 +312,16 @@ module gr_dchain
         end
       end
 
-      // Release the line after the last bit
+      // Release the line after the last bit and start dropping a cut map.
+      // A drop still in progress goes on, because a record that starts during
+      // it never reads the cut map.
       ST_RELEASE: begin
         elapsed_nxt = elapsed_r + ELAPSED_W'(1);
         state_nxt = ST_PASS;
-        drop_nxt = !nomap_r && !eof_r && !i_cut;
+        if (!drop_r) begin
+          drop_nxt = !nomap_r && !eof_r && !i_cut;
+          drop_head_nxt = head_r;
+        end
       end
 
       // Pass the token one cycle after the release
@@ -328,14 +341,14 @@ module gr_dchain
 
     // Drop the rest of a cut record up to its end of event, with its header
     // if that came too late; a second header belongs to the next map
-    if (drop_r && !pop && i_u_valid && !i_cut && !(head_r && i_u_data.sof)) begin
+    if (drop_r && !pop && i_u_valid && !i_cut && !(drop_head_r && i_u_data.sof)) begin
       pop = 1'b1;
-      head_nxt = head_r || i_u_data.sof;
+      drop_head_nxt = drop_head_r || i_u_data.sof;
       if (i_u_data.eof) begin
         drop_nxt = 1'b0;
       end
     end
-    if (drop_r && (i_cut || (i_u_valid && head_r && i_u_data.sof))) begin
+    if (drop_r && (i_cut || (i_u_valid && drop_head_r && i_u_data.sof))) begin
       drop_nxt = 1'b0;
     end
   end
@@ -357,6 +370,7 @@ module gr_dchain
       soft_r <= 1'b0;
       trunc_r <= 1'b0;
       drop_r <= 1'b0;
+      drop_head_r <= 1'b0;
       dout_r <= 1'b0;
       oe_r <= 1'b0;
       end_r <= 1'b0;
@@ -376,6 +390,7 @@ module gr_dchain
       soft_r <= soft_nxt;
       trunc_r <= trunc_nxt;
       drop_r <= drop_nxt;
+      drop_head_r <= drop_head_nxt;
       dout_r <= dout_nxt;
       oe_r <= oe_nxt;
       end_r <= state_r == ST_PASS;
@@ -472,9 +487,22 @@ module gr_dchain
   ) && nomap_r && soft_r)
   else $error("gr_dchain: lost-map count outside the release of a no-map record");
 
-  a_map_not_dropping :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_token && i_map_valid) |-> !drop_r)
-  else $error("gr_dchain: map record while a cut record is still dropped");
+  a_late_head_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_u_ready && late_head && i_u_data.sof) |-> drop_head_nxt && !head_nxt)
+  else $error("gr_dchain: late header of a cut map taken for the next map");
+
+  // The core writes a map only after the previous one has entered the FIFO, so
+  // a drop still in progress at a map token ends within that record.
+  a_one_map_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_RELEASE && !nomap_r && !eof_r && !i_cut) |-> !drop_r)
+  else $error("gr_dchain: map record cut while the previous map is still dropped");
+
+  a_drop_to_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_r && !drop_nxt) |->
+      i_cut || (o_u_ready && i_u_data.eof) || (i_u_valid && drop_head_r && i_u_data.sof))
+  else $error("gr_dchain: drop of a cut map ended before its end of event");
 `endif
 
 endmodule

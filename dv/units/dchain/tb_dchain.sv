@@ -584,6 +584,116 @@ module tb_dchain;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tokens while the rest of a cut map is dropped
+
+  // Map record closed by the hold limit, which leaves most of the map to drop
+  task automatic cut_map(string what, int ncol, int limit);
+    int total;
+    int sent;
+    total = ncol * WORDS_PER_COLUMN;
+    hold_limit = 16'(limit);
+    load_map(ncol, 0);
+    give_token();
+    wait_end(LIMIT_4MS + 100);
+    sent = fit_words(limit, total);
+    expect_record(1'b0, 1'b1, sent, 1'b1, 1'b0);
+    compare(what);
+    if (sent >= total) fail($sformatf("%s: the hold limit leaves the map whole", what));
+  endtask
+
+  // Check that words of the cut map are still to be read, as the case needs
+  task automatic check_dropping(string what);
+    if (produced >= map_words.size())
+      fail($sformatf("%s: the cut map is no longer dropped", what));
+  endtask
+
+  // No-map record of a chip without a converted map
+  task automatic no_map_token(string what, bit lost);
+    check_dropping(what);
+    map_present = 1'b0;
+    map_lost = lost;
+    give_token();
+    wait_end(200);
+    expect_record(1'b1, 1'b0, 0, 1'b0, lost);
+    compare(what);
+  endtask
+
+  // No-map record of a token kept through a soft-reset handshake, which
+  // empties the FIFO and ends the drop
+  task automatic kept_token(string what, bit bunch);
+    check_dropping(what);
+    map_present = 1'b0;
+    map_lost = 1'b0;
+    fork
+      give_token();
+      soft_reset(bunch, 1'b0);
+    join
+    wait_end(400);
+    expect_record(1'b1, 1'b0, 0, 1'b0, 1'b0);
+    compare(what);
+  endtask
+
+  // Write the next map behind the previous one, which the core must have
+  // written whole first
+  task automatic queue_map(string what, int ncol);
+    int waited = 0;
+    while (producing && produced < map_words.size() && waited < map_words.size() + 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (producing && produced < map_words.size()) begin
+      fail($sformatf("%s: the core could not finish writing the cut map (%0d of %0d words, %0d in the FIFO)",
+                     what, produced, map_words.size(), fifo.size()));
+      fifo.delete();
+      fifo_time.delete();
+    end
+    hold_limit = 16'(LIMIT_4MS);
+    make_map(ncol);
+    producing = 1'b1;
+    produce_from = cycle;
+    map_present = 1'b1;
+    map_lost = 1'b0;
+  endtask
+
+  // Number of words ahead of the next map's header in the FIFO
+  function automatic int words_ahead();
+    foreach (fifo[index]) if (fifo[index].sof) return index;
+    return fifo.size();
+  endfunction
+
+  // Token once the next map's header is at the read side; the map goes out whole
+  task automatic whole_map(string what);
+    int waited = 0;
+    hold_limit = 16'(LIMIT_4MS);
+    while (!(visible_count() > 0 && fifo[0].sof) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(visible_count() > 0 && fifo[0].sof))
+      fail($sformatf("%s: the header never reached the read side (%0d words ahead of it)", what,
+                     words_ahead()));
+    give_token();
+    wait_end(LIMIT_4MS + 100);
+    expect_record(1'b0, 1'b1, map_ncol * WORDS_PER_COLUMN, 1'b1, 1'b0);
+    compare(what);
+    check_drained(what);
+  endtask
+
+  // Token for the next map while the tail of the cut one is still ahead of
+  // its header. At most one word is read per bunch clock, so the header comes
+  // too late and the map is closed with column count 0 and then dropped.
+  task automatic map_behind_drop(string what);
+    int ahead;
+    ahead = words_ahead();
+    if (ahead < 8) fail($sformatf("%s: only %0d words ahead of the header", what, ahead));
+    give_token();
+    wait_end(400);
+    expect_record(1'b0, 1'b0, 0, 1'b0, 1'b0);
+    compare(what);
+    check_drained(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
 
   int watchdog;
@@ -664,6 +774,37 @@ module tb_dchain;
         late_case("header one bunch clock late", 1, 1'b1);
         late_case("header two bunch clocks late", 2, 1'b1);
         late_case("header three bunch clocks late", 3, 1'b0);
+      end
+      "drop_no_map": begin
+        cut_map("map cut by the hold limit", 8, 532);
+        repeat (3) @(negedge clk);
+        no_map_token("token in DONE while dropping", 1'b0);
+        queue_map("next map after a token in DONE", 3);
+        whole_map("next map after a token in DONE");
+        cut_map("second map cut by the hold limit", 8, 532);
+        no_map_token("two tokens in DONE while dropping", 1'b0);
+        no_map_token("token in ACQUISITION while dropping", 1'b0);
+        no_map_token("token in CONVERSION while dropping", 1'b0);
+        no_map_token("token after a lost map while dropping", 1'b1);
+        queue_map("next map after four tokens", 2);
+        whole_map("next map after four tokens");
+      end
+      "drop_map": begin
+        cut_map("map cut by the hold limit", 8, 532);
+        queue_map("map behind a drop", 3);
+        map_behind_drop("map behind a drop");
+        queue_map("map after a dropped map", 1);
+        whole_map("map after a dropped map");
+      end
+      "drop_reset": begin
+        cut_map("map cut before a core reset", 8, 532);
+        kept_token("token kept through a core reset while dropping", 1'b0);
+        load_map(3, 0);
+        whole_map("map after a core reset");
+        cut_map("map cut before a bunch reset", 8, 532);
+        kept_token("token kept through a bunch reset while dropping", 1'b1);
+        load_map(3, 0);
+        whole_map("map after a bunch reset");
       end
       default: fail($sformatf("unknown case %s", test));
     endcase
