@@ -642,8 +642,9 @@ module tb_dchain;
       waited++;
     end
     if (producing && produced < map_words.size()) begin
-      fail($sformatf("%s: the core could not finish writing the cut map (%0d of %0d words, %0d in the FIFO)",
-                     what, produced, map_words.size(), fifo.size()));
+      fail($sformatf(
+           "%s: the core could not finish writing the cut map (%0d of %0d words, %0d in the FIFO)",
+           what, produced, map_words.size(), fifo.size()));
       fifo.delete();
       fifo_time.delete();
     end
