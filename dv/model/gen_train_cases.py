@@ -573,6 +573,31 @@ def case_train_no_map(scenario):
     return {"records": 20}
 
 
+@case(seed=40)
+def case_train_drop_token(scenario):
+    """A token in DONE while chips 0 and 3 still drop the rest of their cut maps, then a train that each of them
+    must convert and read out whole."""
+    scenario.prologue()
+    scenario.write(0, "RESOLUTION", 8)
+    scenario.write(0, "HOLD_LIMIT", 532)
+    scenario.write(3, "HOLD_LIMIT", 50)
+
+    # Cut chip 0's record after 30 of its 584 map words and chip 3's after its header
+    bunch = scenario.train(scenario.cursor + 20, 200, [8, 0, 0, 8])
+
+    # Pass the next token as soon as the chain is free, while both chips still drop the rest of their maps
+    bunch = scenario.readout(bunch)
+
+    # Convert three columns in each and read them at the default hold limit
+    scenario.cursor = bunch + 20
+    scenario.write(0, "HOLD_LIMIT", REG["HOLD_LIMIT"][3])
+    scenario.write(3, "HOLD_LIMIT", REG["HOLD_LIMIT"][3])
+    bunch = scenario.train(scenario.cursor + 20, 200, [3, 0, 0, 3])
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 12, "readouts": 3, "columns": 22, "cut": [0, 3]}
+
+
 def sreset_case(scenario, value):
     scenario.prologue()
     # Chip 2 is reset while chip 0 holds the token: its map is lost
