@@ -38,6 +38,7 @@ module gr_l1m
     input  logic            i_sreset_done,
     input  logic            i_conv_start,
     input  logic            i_train_sat,
+    input  logic            i_map_lost,
     output logic            o_s_valid,
     input  logic            i_s_ready,
     output stream_t         o_s_data,
@@ -131,6 +132,7 @@ module gr_l1m
   // Train event
   logic train_push;
   logic train_lost;
+  logic train_drop;
   flags_t train_flags;
   col_t list_col;
   ncol_t list_count;
@@ -217,7 +219,7 @@ module gr_l1m
       .i_push       (i_commit_valid),
       .i_push_col   (i_commit_col),
       .i_pop        (list_pop),
-      .i_flush      (TRAIN && (cut || train_lost)),
+      .i_flush      (TRAIN && (cut || train_lost || train_drop)),
       .o_take_count (take_count),
       .o_take_col   (take_cols),
       .o_take_offset(take_offsets),
@@ -284,6 +286,12 @@ module gr_l1m
   // handshake ends in CONVERSION and loses the map.
   assign train_lost = TRAIN && i_conv_start && (i_quiesce || i_sreset_done);
   assign train_push = TRAIN && i_conv_start && !train_lost;
+
+  // Release the columns of a train whose map a handshake lost before the
+  // conversion start. The columns of its last bunches are decided up to two
+  // bunches later, so the list is released again in every bunch clock while
+  // the map is lost.
+  assign train_drop = TRAIN && i_map_lost && (list_count != '0);
 
   always_comb begin
     train_flags = '0;
@@ -389,8 +397,8 @@ module gr_l1m
       .o_release     (cut_mask)
   );
 
-  // Release expired columns, those of an overflow record and those of a cut event
-  assign drop_mask = cut_mask | (train_lost ? list_members : '0);
+  // Release expired columns, those of an overflow record, a cut event or a lost train
+  assign drop_mask = cut_mask | ((train_lost || train_drop) ? list_members : '0);
   assign o_release = expire_mask | (overflow ? take_mask : '0) | drop_mask;
 
   always_ff @(posedge i_clk) begin
@@ -465,7 +473,7 @@ module gr_l1m
         expect_evnum_q.push_back(i_evnum);
         expect_gap_q.push_back(lost_since);
         lost_since = 1'b0;
-      end else if (accept || train_lost) begin
+      end else if (accept || train_lost || train_drop) begin
         lost_since = 1'b1;
       end
     end
@@ -525,12 +533,21 @@ module gr_l1m
     else $error("gr_l1m: column committed after the train event was queued");
 
     a_train_release_at_cut :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_release != '0) |-> cut || train_lost)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_release != '0) |-> cut || train_lost || train_drop)
     else $error("gr_l1m: column released in the train build outside a cut");
 
     a_train_lost_no_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) train_lost |-> !i_commit_valid && !train_open_r)
     else $error("gr_l1m: conversion start lost with a column committed or a train event queued");
+
+    a_train_drop_unqueued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) train_drop |-> !train_open_r && !i_conv_start)
+    else $error("gr_l1m: columns of a lost train released while its event is queued or starts");
+
+    a_lost_train_released :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_map_lost |=> !i_map_lost || list_count == ncol_t'($past(i_commit_valid)))
+    else $error("gr_l1m: column of a lost train still pending after the handshake");
 
     a_train_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)

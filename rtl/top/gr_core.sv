@@ -691,7 +691,8 @@ module gr_core
       .o_cnt_overflow  (cnt_overflow),
       .o_aq_level      (aq_level),
       .i_conv_start    (conv_start),
-      .i_train_sat     (train_sat)
+      .i_train_sat     (train_sat),
+      .i_map_lost      (map_lost)
   );
 
   // Busy
