@@ -746,6 +746,66 @@ def case_train_sreset_conv(scenario):
             "counters": {(1, "CNT_SRESET_LOST"): 2, (2, "CNT_SRESET_LOST"): 2, (1, "CNT_CONV_TIMEOUT"): 1}}
 
 
+@case(seed=41)
+def case_train_sreset_settle(scenario):
+    """Core soft resets while the train waits for ADC_SETTLE free the lost train's columns, so FREE_COLUMNS reads
+    DEPTH and the next train holds only its own columns."""
+    scenario.prologue()
+
+    # Set the ADC wait, longer in chip 3, whose reset comes third on the bus
+    settle = {1: 2000, 2: 2000, 3: 3000}
+    for chip, value in settle.items():
+        scenario.write(chip, "ADC_SETTLE", value)
+
+    # Commit nine columns in chips 1 to 3 at DEPTH 16, chip 2's last two in the bunches after acquisition
+    start = scenario.cursor + 20
+    length = i2c_write_stop(1) + 40
+    fall = start + length
+    first, last = scenario.acquisition(start, length)
+    scenario.random_hits(0, first, last, 1)
+    scenario.random_hits(1, first, last, 9)
+    scenario.random_hits(2, first, last - 6, 7)
+    scenario.hit(fall, 2, [5, 6])
+    scenario.hit(fall + 1, 2, [7])
+    scenario.random_hits(3, first, last, 9)
+    conv = fall + 4
+    scenario.add(conv, "conv 0")
+    scenario.add(conv + 4, "conv 1")
+
+    # Reset chip 2's core with its STOP in the bunch after the fall of start-conversion, two bunches after its
+    # last column is decided
+    after = scenario.soft_reset(2, "core", at=conv + 1 - i2c_write_stop(1))
+
+    # Reset chip 1's core in mid-wait, then both domains of chip 3, each at the first START the bus allows
+    after = scenario.soft_reset(1, "core", at=after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES)
+    write = after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    scenario.write(3, "SOFT_RESET", 3, at=write)
+    after = write + i2c_write_stop(1) + SRESET_BUNCHES + 1
+
+    # Send the token and read FREE_COLUMNS of chip 1 together. The chain ends before the read, and no wait
+    # line is given because the read would span it.
+    bunch = after - SRESET_BUNCHES - 1 + I2C_BUS_FREE_BUNCHES
+    scenario.add(bunch - 2, "wait conv")
+    scenario.add(bunch, "token")
+    scenario.read(1, "FREE_COLUMNS", 1, at=bunch)
+
+    # Run a second train of one column per chip, converted after the longest wait
+    first, last = scenario.acquisition(scenario.cursor + 20, 100)
+    for chip in range(CHIPS):
+        scenario.random_hits(chip, first, last, 1)
+    conv = last + 16
+    scenario.add(conv, "conv 0")
+    scenario.add(conv + 4, "conv 1")
+    scenario.add(conv + max(settle.values()) + 3, "wait conv")
+    scenario.cursor = conv + max(settle.values()) + 10
+    bunch = scenario.readout(scenario.cursor)
+    scenario.cursor = bunch + 20
+    scenario.end()
+    return {"records": 8, "readouts": 2, "columns": 5,
+            "soft_reset_records": {0: [], 1: [0, 1], 2: [0, 1], 3: [0, 1]},
+            "reads": {(1, "FREE_COLUMNS"): 16}}
+
+
 @case(seed=18)
 def case_train_status(scenario):
     """FREE_COLUMNS, AQ_LEVEL and TRAIN_PHASE read in every phase, with depth 8 in chip 1."""
