@@ -11,6 +11,7 @@ module gr_l1m
 ) (
     input  logic            i_clk,
     input  logic            i_rst_n,
+    input  logic            i_hard_rst_n,
     input  ts_t             i_ts,
     input  bcid_t           i_bcid,
     input  fcmd_dec_t       i_dec,
@@ -269,8 +270,11 @@ module gr_l1m
     accept_flags.config_change = accept_change;
   end
 
+  // Keep the flag through a bunch soft reset, which drops no command. A
+  // double error inside the handshake still sets it, and the accepts lost
+  // there leave it for the first accept taken.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_hard_rst_n) begin
       cmd_error_r <= 1'b0;
     end else if (accept_taken) begin
       cmd_error_r <= 1'b0;
@@ -505,6 +509,10 @@ module gr_l1m
   a_quiet_when_quiesced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s_valid && i_quiesce))
   else $error("gr_l1m: stream write while quiesced");
+
+  a_reset_quiesced :
+  assert property (@(posedge i_clk) (i_hard_rst_n && !i_rst_n) |-> i_quiesce)
+  else $error("gr_l1m: soft reset outside a handshake");
 
   a_no_match_when_quiesced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quiesce |-> !match && !overflow)

@@ -656,6 +656,7 @@ module gr_core
   ) u_l1m (
       .i_clk           (i_clk_bx),
       .i_rst_n         (bx_srst_n),
+      .i_hard_rst_n    (bx_rst_n),
       .i_ts            (ts),
       .i_bcid          (bcid),
       .i_dec           (dec),
