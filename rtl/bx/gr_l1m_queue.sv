@@ -45,6 +45,7 @@ module gr_l1m_queue
   localparam int COUNT_W = $clog2(AQ_SLOTS + 1);
   localparam int OVF_PTR_W = $clog2(OVF_SLOTS);
   localparam int OVF_COUNT_W = $clog2(OVF_SLOTS + 1);
+  localparam int SKIP_W = EVNUM_W;
   localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
   localparam int INFO_W = (CORE_CFG_W > EVENT_INFO_W) ? CORE_CFG_W : EVENT_INFO_W;
 
@@ -57,6 +58,7 @@ module gr_l1m_queue
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [OVF_PTR_W-1:0] ovf_ptr_t;
   typedef logic [OVF_COUNT_W-1:0] ovf_count_t;
+  typedef logic [SKIP_W-1:0] skip_t;
   typedef logic [NCOL_BITS-1:0] take_t;
   typedef logic [INFO_W-1:0] info_t;
 
@@ -72,14 +74,20 @@ module gr_l1m_queue
   ptr_t tail_r;
   count_t count_r;
 
-  // Overflow FIFO and the records beyond it
+  // Overflow FIFO and the records beyond it. Each stored record holds the
+  // count of records beyond the FIFO that leave before it, and the records
+  // beyond the FIFO behind the last stored one are counted apart.
   evnum_t rec_evnum_r[OVF_SLOTS];
   bcid_t rec_bcid_r[OVF_SLOTS];
   flags_t rec_flags_r[OVF_SLOTS];
+  skip_t rec_skip_r[OVF_SLOTS];
   ovf_ptr_t rec_head_r;
   ovf_ptr_t rec_tail_r;
   ovf_count_t rec_count_r;
-  evnum_t unknown_r;
+  skip_t unknown_r;
+  logic skip_pop;
+  logic tail_pop;
+  skip_t unknown_left;
 
   // Push decisions
   ptr_t last;
@@ -114,9 +122,8 @@ module gr_l1m_queue
     event_flags.overflow = overflow;
   end
 
-  // Store the record in the overflow FIFO only behind stored records, so
-  // that the FIFO head always belongs to the next record sent
-  assign store = overflow && (rec_count_r < ovf_count_t'(OVF_SLOTS)) && (unknown_r == '0);
+  // Store the record while the overflow FIFO has room
+  assign store = overflow && (rec_count_r < ovf_count_t'(OVF_SLOTS));
 
   // Update the queue pointers
   always_ff @(posedge i_clk) begin
@@ -161,6 +168,12 @@ module gr_l1m_queue
     end
   end
 
+  // Take a record beyond the FIFO from the count of the oldest stored
+  // record, or from those behind the last one when the FIFO is empty
+  assign skip_pop = i_unknown_pop && (rec_count_r != '0);
+  assign tail_pop = i_unknown_pop && (rec_count_r == '0);
+  assign unknown_left = unknown_r - skip_t'(tail_pop);
+
   // Keep the overflow FIFO and the count of records beyond it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,10 +185,17 @@ module gr_l1m_queue
       rec_head_r  <= rec_head_r + ovf_ptr_t'(i_ovf_pop);
       rec_tail_r  <= rec_tail_r + ovf_ptr_t'(store);
       rec_count_r <= rec_count_r + ovf_count_t'(store) - ovf_count_t'(i_ovf_pop);
-      unknown_r   <= unknown_r + evnum_t'(overflow && !store) - evnum_t'(i_unknown_pop);
+      if (store) begin
+        unknown_r <= '0;
+      end else begin
+        unknown_r <= unknown_left + skip_t'(overflow);
+      end
     end
   end
 
+  // Write a stored record with the records beyond the FIFO ahead of it.
+  // A store never meets a count step in one slot, because the FIFO is then
+  // either empty or full.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < OVF_SLOTS; slot++) begin
       if (i_flag_clear) begin
@@ -186,6 +206,10 @@ module gr_l1m_queue
       rec_evnum_r[rec_tail_r] <= i_evnum;
       rec_bcid_r[rec_tail_r]  <= i_bcid;
       rec_flags_r[rec_tail_r] <= event_flags;
+      rec_skip_r[rec_tail_r]  <= unknown_left;
+    end
+    if (skip_pop) begin
+      rec_skip_r[rec_head_r] <= rec_skip_r[rec_head_r] - 1'b1;
     end
   end
 
@@ -201,7 +225,7 @@ module gr_l1m_queue
   assign o_head_cols = cols_r[head_r];
   assign o_head_offsets = offsets_r[head_r];
   assign o_head_ovf = ovf_r[head_r];
-  assign o_ovf_valid = rec_count_r != '0;
+  assign o_ovf_valid = (rec_count_r != '0) && (rec_skip_r[rec_head_r] == '0);
   assign o_ovf_evnum = rec_evnum_r[rec_head_r];
   assign o_ovf_bcid = rec_bcid_r[rec_head_r];
   assign o_ovf_flags = rec_flags_r[rec_head_r];
@@ -234,9 +258,21 @@ module gr_l1m_queue
 
   a_record_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_ovf_pop && i_unknown_pop) && (!i_ovf_pop || rec_count_r != '0)
-          && (!i_unknown_pop || (rec_count_r == '0 && unknown_r != '0)))
+      !(i_ovf_pop && i_unknown_pop) && (!i_ovf_pop || o_ovf_valid)
+          && (!i_unknown_pop || (!o_ovf_valid && (rec_count_r != '0 || unknown_r != '0))))
   else $error("gr_l1m_queue: overflow record taken out of order");
+
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beyond |-> rec_count_r == ovf_count_t'(OVF_SLOTS))
+  else $error("gr_l1m_queue: record beyond the overflow FIFO while it has room");
+
+  a_record_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_count_r <= ovf_count_t'(OVF_SLOTS))
+  else $error("gr_l1m_queue: overflow FIFO count out of range");
+
+  a_skip_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beyond |-> unknown_r != '1)
+  else $error("gr_l1m_queue: count of records beyond the overflow FIFO wraps");
 
   a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (overflow && !cfg_new) |-> ovf_r[last] != '1)
