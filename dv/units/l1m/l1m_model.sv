@@ -56,6 +56,7 @@ package l1m_model_pkg;
   } entry_t;
 
   typedef struct {
+    bit     stored;
     evnum_t evnum;
     bcid_t  bcid;
     flags_t flags;
@@ -79,10 +80,11 @@ package l1m_model_pkg;
     bit boundary_prev;
     bit cmd_error;
 
-    // Accept queue and overflow records
+    // Accept queue, and every overflow record owed in stream order. A record
+    // is stored in the overflow FIFO when fewer than OVF_DEPTH stored records
+    // wait, and goes beyond it otherwise.
     entry_t queue[$];
     record_t records[$];
-    int unknown;
 
     // Stream writer position
     position_e position;
@@ -110,6 +112,7 @@ package l1m_model_pkg;
     // Events of the cycle, for coverage
     bit ev_overflow;
     bit ev_unknown;
+    bit ev_store_behind;
     bit ev_replace;
     bit ev_resend;
     bit ev_drop;
@@ -145,7 +148,6 @@ package l1m_model_pkg;
       cmd_error = 0;
       queue.delete();
       records.delete();
-      unknown = 0;
       position = AT_HEAD;
       index = 0;
       left = 0;
@@ -158,8 +160,27 @@ package l1m_model_pkg;
       cnt_overflow = 0;
     endfunction
 
+    // Hold the unit in reset for one bunch. A bunch soft reset keeps a
+    // dropped command, and one dropped meanwhile, for the next accept taken.
+    function void hold(int latency, int window, bit hard, bit dropped);
+      bit kept = !hard && (cmd_error || dropped);
+      reset(latency, window);
+      cmd_error = kept;
+    endfunction
+
     function int level();
       return queue.size();
+    endfunction
+
+    // Count the overflow records waiting in the FIFO and those beyond it
+    function int stored_count();
+      int count = 0;
+      foreach (records[i]) count += int'(records[i].stored);
+      return count;
+    endfunction
+
+    function int beyond_count();
+      return records.size() - stored_count();
     endfunction
 
     function stream_t config_entry(core_cfg_t cfg);
@@ -199,8 +220,7 @@ package l1m_model_pkg;
       int latency = (in.latency == 0) ? 1 : in.latency;
       int window = in.window;
       int start_level = queue.size();
-      int start_records = records.size();
-      int start_unknown = unknown;
+      int start_stored = stored_count();
       bit pop = 0;
       bit record_pop = 0;
       bit unknown_pop = 0;
@@ -233,6 +253,7 @@ package l1m_model_pkg;
       s_data = '0;
       ev_overflow = 0;
       ev_unknown = 0;
+      ev_store_behind = 0;
       ev_replace = 0;
       ev_resend = 0;
       ev_drop = 0;
@@ -288,7 +309,7 @@ package l1m_model_pkg;
           AT_COLUMN: s_data = column_entry(cm, queue[0], index);
           default: begin
             flags_t f;
-            if (records.size() != 0) begin
+            if (records.size() != 0 && records[0].stored) begin
               f = records[0].flags;
               stored_flag = f.soft_reset;
               f.soft_reset = stored_flag || sr_now;
@@ -350,7 +371,7 @@ package l1m_model_pkg;
               else index++;
             end
             default: begin
-              if (records.size() != 0) record_pop = 1;
+              if (records.size() != 0 && records[0].stored) record_pop = 1;
               else begin
                 unknown_pop = 1;
                 ev_unknown  = 1;
@@ -458,13 +479,14 @@ package l1m_model_pkg;
           flags.overflow = 1;
           queue[$].ovf++;
           foreach (taken_cols[i]) release_mask |= col_bit(taken_cols[i]);
-          if (start_records < OVF_DEPTH && start_unknown == 0) begin
-            records.push_back('{evnum: in.evnum, bcid: header_bcid, flags: flags});
+          ev_store_behind = start_stored < OVF_DEPTH && beyond_count() != 0;
+          if (start_stored < OVF_DEPTH) begin
+            records.push_back('{stored: 1, evnum: in.evnum, bcid: header_bcid, flags: flags});
             ev_flag_record = flag_owed;
             flag_queued |= flag_owed;
             flag_owed = 0;
           end else begin
-            unknown++;
+            records.push_back('{stored: 0, evnum: in.evnum, bcid: '0, flags: '0});
           end
         end
       end
@@ -500,8 +522,7 @@ package l1m_model_pkg;
 
       // Take the writer's pops
       if (pop) void'(queue.pop_front());
-      if (record_pop) void'(records.pop_front());
-      if (unknown_pop) unknown--;
+      if (record_pop || unknown_pop) void'(records.pop_front());
 
       // Append the committed column and record a blind bunch
       if (in.commit_valid) pending.push_back('{col: in.commit_col, ts: in.ts});

@@ -48,9 +48,14 @@ module tb_l1m_env
   int acq_hi;
   int empty_pct;
   int hit_every;
+  int accept_gap_lo;
+  int accept_gap_hi;
+  bit error_at_sreset;
+  int again_pct;
 
   // Clock, reset and the handshake levels
   bit clk;
+  bit hard_rst_n;
   bit rst_n;
   bit quiesce;
   bit free_core_cols;
@@ -176,6 +181,7 @@ module tb_l1m_env
   ) u_l1m (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_hard_rst_n    (hard_rst_n),
       .i_ts            (ts),
       .i_bcid          (bcid),
       .i_dec           (dec),
@@ -222,7 +228,9 @@ module tb_l1m_env
   int cycle;
 
   // Levels taken over at the next drive
+  bit hard_rst_n_set;
   bit rst_n_set;
+  bit error_set;
   bit quiesce_set;
   bit free_core_set;
   bit done_set;
@@ -236,6 +244,7 @@ module tb_l1m_env
   int load_at;
   bcid_t bc0_offset;
   int stall_left;
+  int accept_wait;
 
   // Stream position seen at the crossing, and the soft-reset schedule
   int columns_left;
@@ -290,6 +299,11 @@ module tb_l1m_env
   int n_hard_reset;
   int n_depth_change;
   int n_cmd_error;
+  int n_error_before;
+  int n_error_inside;
+  int n_error_kept;
+  bit error_held;
+  int n_store_behind;
   int n_busy;
   int last_accept_ts;
   bit last_accept_valid;
@@ -402,15 +416,22 @@ module tb_l1m_env
 
     dec = '0;
     cmd_error = 0;
-    if (first_set && running) dec.accept = 1;
-    else if (chance(accept_pct)) dec.accept = 1;
+    if (error_set) cmd_error = 1;
+    else if (first_set && running) dec.accept = 1;
+    else if (accept_gap_hi != 0) begin
+      if (accept_wait > 0) accept_wait--;
+      else begin
+        dec.accept = 1;
+        accept_wait = $urandom_range(accept_gap_hi, accept_gap_lo) - 1;
+      end
+    end else if (chance(accept_pct)) dec.accept = 1;
     jump = 0;
-    if (cycle - last_jump_cycle > JUMP_GAP) begin
+    if (!cmd_error && cycle - last_jump_cycle > JUMP_GAP) begin
       if (!dec.accept && chance(resync_pct)) dec.resync = 1;
       else if (chance(bc0_pct)) dec.bc0 = 1;
       jump = dec.resync || dec.bc0;
     end
-    if (dec == '0 && chance(ecr_pct)) dec.ecr = 1;
+    if (dec == '0 && !cmd_error && chance(ecr_pct)) dec.ecr = 1;
     if (dec == '0 && chance(cmd_error_pct)) cmd_error = 1;
 
     ts = ts + 1'b1;
@@ -486,6 +507,7 @@ module tb_l1m_env
 
   // Drive everything for the next bunch
   task automatic drive();
+    hard_rst_n = hard_rst_n_set;
     rst_n = rst_n_set;
     quiesce = quiesce_set;
     free_core_cols = free_core_set;
@@ -510,7 +532,7 @@ module tb_l1m_env
     model.bcid_of_ts[ts] = bcid;
     if (!rst_n) begin
       cm.reset();
-      model.reset(latency, window);
+      model.hold(latency, window, !hard_rst_n, cmd_error);
       return;
     end
 
@@ -626,6 +648,11 @@ module tb_l1m_env
     if (cm.waiting() >= 0 && veto_sample && hit_any) n_veto_new_hit++;
     if (model.ev_overflow) n_overflow++;
     if (model.ev_unknown) n_unknown++;
+    if (model.ev_store_behind) n_store_behind++;
+    if (model.ev_taken && error_held) begin
+      n_error_kept++;
+      error_held = 0;
+    end
     if (model.ev_change) n_change++;
     if (model.ev_kept) n_kept++;
     if (model.ev_kept && model.ev_taken_cols != 0) n_kept_taken++;
@@ -709,10 +736,17 @@ module tb_l1m_env
     returns.delete();
   endtask
 
-  // Run a soft-reset handshake as the crossing unit does
+  // Run a soft-reset handshake as the crossing unit does. A dropped command
+  // can come just before it or while the unit is held in reset.
   task automatic soft_reset(bit bunch_target);
     if (bunch_target) n_sreset_bunch++;
     else n_sreset_core++;
+    if (error_at_sreset && chance(60)) begin
+      if (bunch_target) n_error_before++;
+      error_set = 1;
+      bunch();
+      error_set = 0;
+    end
     quiesce_set = 1;
     repeat ($urandom_range(6, 2)) bunch();
     free_core_set = 1;
@@ -720,8 +754,14 @@ module tb_l1m_env
     bunch();
     clear_core();
     free_core_set = 0;
-    repeat ($urandom_range(5, 2)) bunch();
+    repeat ($urandom_range(5, 2)) begin
+      error_set = error_at_sreset && chance(30);
+      if (error_set && bunch_target) n_error_inside++;
+      bunch();
+    end
+    error_set = 0;
     clear_core();
+    error_held = bunch_target && model.cmd_error;
     quiesce_set = 0;
     rst_n_set = 1;
     done_set = 1;
@@ -733,9 +773,11 @@ module tb_l1m_env
 
   task automatic hard_reset();
     n_hard_reset++;
+    hard_rst_n_set = 0;
     rst_n_set = 0;
     repeat ($urandom_range(6, 4)) bunch();
     clear_core();
+    hard_rst_n_set = 1;
     rst_n_set = 1;
     first_set = 1;
     bunch();
@@ -772,6 +814,10 @@ module tb_l1m_env
     acq_hi = 150;
     empty_pct = 10;
     hit_every = 0;
+    accept_gap_lo = 0;
+    accept_gap_hi = 0;
+    error_at_sreset = 0;
+    again_pct = 0;
     case (test_name)
       "lat1": begin
         latency_choices = '{1};
@@ -861,8 +907,30 @@ module tb_l1m_env
         ready_pct = 60;
         return_hi = 100;
       end
+      "overflow_drain": begin
+        cycles = 6000;
+        latency_choices = '{4};
+        window_choices = '{0};
+        accept_gap_lo = 4;
+        accept_gap_hi = 20;
+        hit_pct = 70;
+        ready_pct = 12;
+        stall_pm = 3;
+        stall_lo = 20;
+        stall_hi = 80;
+      end
+      "sreset_cmd_error": begin
+        sreset_gap = 300;
+        accept_pct = 5;
+        hit_pct = 30;
+        latency_choices = '{4, 40};
+        cmd_error_pct = 1;
+        error_at_sreset = 1;
+        ready_pct = 70;
+      end
       "sreset_overflow": begin
         sreset_gap = 500;
+        again_pct = 1;
         accept_pct = 20;
         stall_pm = 4;
         stall_lo = 150;
@@ -965,11 +1033,13 @@ module tb_l1m_env
     load_at = -1;
 
     // Fill the BCID history before the run starts
+    hard_rst_n_set = 0;
     rst_n_set = 0;
     running = 0;
     repeat (600) bunch();
     running   = !train_mode;
     train_go  = 1;
+    hard_rst_n_set = 1;
     rst_n_set = 1;
     first_set = 1;
     bunch();
@@ -979,9 +1049,13 @@ module tb_l1m_env
     // entries are not, and, once overflow records beyond the FIFO have been
     // seen, hold another one for a core reset inside a run of them. A reset at
     // a random bunch can miss either window for a whole run.
+    // Where asked, also run a core soft reset while a soft_reset flag is
+    // queued, so that a second handshake can move it again.
     steer_until = -1;
     while (cycle < cycles) begin
-      if (steer_until >= 0 && steer_ready()) begin
+      if (again_pct != 0 && steer_until < 0 && model.flag_queued && chance(again_pct)) begin
+        soft_reset(1'b0);
+      end else if (steer_until >= 0 && steer_ready()) begin
         steer_until = -1;
         soft_reset(steer_records ? 1'b0 : 1'($urandom_range(1)));
       end else if (sreset_gap != 0 && cycle % sreset_gap == sreset_gap / 2) begin
@@ -1051,6 +1125,17 @@ module tb_l1m_env
         require("overflow records", n_overflow);
         require("records beyond the FIFO", n_unknown);
         require("busy", n_busy);
+      end
+      "overflow_drain": begin
+        require("overflow records", n_overflow);
+        require("records beyond the FIFO", n_unknown);
+        require("records stored while records beyond the FIFO wait", n_store_behind);
+      end
+      "sreset_cmd_error": begin
+        require("bunch soft resets", n_sreset_bunch);
+        require("dropped commands before a bunch soft reset", n_error_before);
+        require("dropped commands inside a bunch soft reset", n_error_inside);
+        require("cmd_error kept through a bunch soft reset", n_error_kept);
       end
       "blind": begin
         require("blind bunches", n_blind);
