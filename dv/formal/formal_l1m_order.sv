@@ -133,6 +133,7 @@ module formal_l1m_order
   ) u_l1m (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_hard_rst_n    (hard_rst_n),
       .i_ts            (ts_r),
       .i_bcid          ('0),
       .i_dec           (dec),
@@ -250,7 +251,8 @@ module formal_l1m_order
   // Place the events that the unit still owes in stream order. Each queue
   // entry gives its EVENT entry, unless the stream writer has sent it, and
   // then its overflow records. The records are stored in the overflow FIFO in
-  // that order, and those beyond the FIFO come last.
+  // that order, each behind the records beyond the FIFO that it counts, and
+  // the records beyond the FIFO behind the last stored one come last.
   localparam int SLOT_W = $clog2(AQ_SLOTS);
   localparam int RECORD_W = $clog2(OVF_SLOTS);
   localparam int EVENT_INFO_W = EVNUM_W + BCID_W + FLAGS_W;
@@ -284,6 +286,8 @@ module formal_l1m_order
   total_t entry_records[AQ_SLOTS];
   evnum_t record_evnum[OVF_SLOTS];
   flags_t record_flags[OVF_SLOTS];
+  total_t record_place[OVF_SLOTS];
+  total_t skipped;
   total_t stored;
   total_t owed;
   total_t records;
@@ -313,12 +317,11 @@ module formal_l1m_order
         start = start + 1'b1;
       end
       if (place >= start && place - start < entry_records[entry]) begin
-        if (record + (place - start) < stored)
-          place_of = '{
-              kind: PLACE_NUMBERED,
-              evnum: record_evnum[record_t'(record+(place-start))]
-          };
-        else place_of = '{kind: PLACE_UNKNOWN, evnum: '0};
+        place_of = '{kind: PLACE_UNKNOWN, evnum: '0};
+        for (int index = 0; index < OVF_SLOTS; index++) begin
+          if (total_t'(index) < stored && record_place[index] == record + (place - start))
+            place_of = '{kind: PLACE_NUMBERED, evnum: record_evnum[index]};
+        end
       end
       start  = start + entry_records[entry];
       record = record + entry_records[entry];
@@ -351,10 +354,13 @@ module formal_l1m_order
       owed = owed + total_t'(entry_event[entry]) + entry_records[entry];
       records = records + entry_records[entry];
     end
+    skipped = '0;
     for (int index = 0; index < OVF_SLOTS; index++) begin
       record = record_t'(u_l1m.u_queue.rec_head_r + record_t'(index));
       record_evnum[index] = u_l1m.u_queue.rec_evnum_r[record];
       record_flags[index] = u_l1m.u_queue.rec_flags_r[record];
+      if (total_t'(index) < stored) skipped = skipped + total_t'(u_l1m.u_queue.rec_skip_r[record]);
+      record_place[index] = skipped + total_t'(index);
     end
   end
 
@@ -380,7 +386,7 @@ module formal_l1m_order
   always_comb begin
     records_ok = u_l1m.u_queue.rec_count_r <= OVF_SLOTS
         && u_l1m.u_queue.rec_tail_r == record_t'(u_l1m.u_queue.rec_head_r + record_t'(u_l1m.u_queue.rec_count_r))
-        && records == stored + total_t'(u_l1m.u_queue.unknown_r);
+        && records == stored + skipped + total_t'(u_l1m.u_queue.unknown_r);
     for (int index = 0; index < OVF_SLOTS; index++) begin
       if (total_t'(index) < stored && record_flags[index].bcid_unknown) records_ok = 1'b0;
     end
@@ -419,10 +425,13 @@ module formal_l1m_order
         start = start + 1'b1;
       end
       place = (total_t'(older_r) > start) ? total_t'(older_r) : start;
-      if (!later_found && place - start < entry_records[entry]
-          && record + (place - start) < stored) begin
-        later_found = 1'b1;
-        later_flag  = record_flags[record_t'(record+(place-start))].soft_reset;
+      for (int index = 0; index < OVF_SLOTS; index++) begin
+        if (!later_found && total_t'(index) < stored && place - start < entry_records[entry]
+            && record_place[index] >= record + (place - start)
+            && record_place[index] < record + entry_records[entry]) begin
+          later_found = 1'b1;
+          later_flag  = record_flags[index].soft_reset;
+        end
       end
       start  = start + entry_records[entry];
       record = record + entry_records[entry];
