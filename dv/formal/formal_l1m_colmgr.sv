@@ -127,6 +127,7 @@ module formal_l1m_colmgr
   ) u_l1m (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_hard_rst_n    (hard_rst_n),
       .i_ts            (ts_r),
       .i_bcid          ('0),
       .i_dec           (dec),

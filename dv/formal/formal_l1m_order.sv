@@ -161,6 +161,7 @@ module formal_l1m_order
       .i_sreset_done   (sreset_done),
       .i_conv_start    (1'b0),
       .i_train_sat     (1'b0),
+      .i_map_lost      (1'b0),
       .o_s_valid       (s_valid),
       .i_s_ready       (i_s_ready),
       .o_s_data        (s_data),

@@ -209,6 +209,7 @@ module tb_l1m_env
       .i_sreset_done   (sreset_done),
       .i_conv_start    (conv_start),
       .i_train_sat     (train_sat),
+      .i_map_lost      (1'b0),
       .o_s_valid       (s_valid),
       .i_s_ready       (s_ready),
       .o_s_data        (s_data),

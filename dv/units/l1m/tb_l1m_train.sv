@@ -10,10 +10,6 @@ module tb_l1m_train;
       .COLUMNS (gr_pkg::TRAIN_COLUMNS)
   ) u_env ();
 
-  // Hold the map-lost input low, because the trains of the environment never
-  // lose their map
-  initial force u_env.u_l1m.i_map_lost = 1'b0;
-
 endmodule
 
 // Train map lost to a soft reset before the conversion start
@@ -147,6 +143,7 @@ module tb_l1m_train_lost;
   ) u_l1m (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_hard_rst_n    (rst_n),
       .i_ts            (ts),
       .i_bcid          (bcid),
       .i_dec           ('0),
