@@ -306,6 +306,49 @@ def case_fcmd_errors(scenario):
     }
 
 
+# Bunches from the STOP of a bunch soft reset to a double error in its handshake. A double error from 17 on
+# reaches gr_l1m after its release, so the last offsets here arrive while it is held in reset.
+HANDSHAKE_ERROR_OFFSETS = (5, 11, 12, 13, 14, 15, 16)
+
+
+@case(seed=114)
+def case_fcmd_error_sreset(scenario):
+    latency = 3
+    resolution = 8
+    scenario.resolution = resolution
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", resolution)])
+    writer = scenario.writer
+
+    # Event 0, sent long before the first reset
+    scenario.hit(start, [scenario.rng.randrange(64)])
+    scenario.accept(start + latency)
+    bunch = start + 200
+
+    # A dropped accept before the write of each reset, then inside the handshake of a bunch soft reset
+    plans = [(bits, None) for bits in (1, 3, 2)] + [(1, offset) for offset in HANDSHAKE_ERROR_OFFSETS]
+    for bits, offset in plans:
+        stop = bunch + 50 + i2c_write_stop(1)
+        if offset is None:
+            scenario.accept(bunch, columns=0, flips=(1, 6))
+        else:
+            writer.command(stop + offset, "ACCEPT", flips=(2, 4))
+        tight_soft_reset(scenario, bunch + 50, bits)
+
+        # Nothing accepted until the latest end of the handshake
+        first = stop + STOP_DETECT_BUNCHES + HANDSHAKE_BUNCHES + 20
+        scenario.hit(first, [scenario.rng.randrange(64)])
+        scenario.accept(first + latency)
+        bunch = first + 200
+    scenario.epilogue()
+    flagged = list(range(1, len(plans) + 1))
+    return {
+        "frames": len(plans) + 1,
+        "columns": len(plans) + 1,
+        "counters": {"CNT_FCMD_DED": len(plans)},
+        "flag_events": {"cmd_error": flagged, "soft_reset": flagged},
+    }
+
+
 @case(seed=13)
 def case_cmp_errors(scenario):
     latency = 5
