@@ -380,6 +380,32 @@ class ResetTest(unittest.TestCase):
         self.assertTrue(model.events[1].flags & FLAG["soft_reset"])
         self.assertIn("CNT_SRESET_LOST", model.unknown_counters)
 
+    def test_command_error_kept_through_bunch_soft_reset(self):
+        print("test: a double error before a bunch soft reset or inside its handshake flags the next event kept")
+        scenario = Scenario("command error", "test_model.py", 1)
+        start = scenario.prologue([("LATENCY", 4)])
+        scenario.accept(start, columns=0)
+        scenario.accept(start + 100, columns=0, flips=(1, 6))
+        stop = scenario.writer.write(start + 200, "SOFT_RESET", 1)
+        scenario.accept(stop + 100, columns=0)
+
+        # The accept numbered in the handshake is lost and leaves the flag to the next one
+        stop = scenario.writer.write(stop + 200, "SOFT_RESET", 1)
+        scenario.writer.command(stop + 3, "ACCEPT", flips=(2, 4))
+        scenario.accept(stop + 6, columns=0)
+        scenario.accept(stop + 100, columns=0)
+        scenario.writer.end(stop + 300, 10)
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "case.stim")
+            scenario.writer.save(path)
+            ideal, estimate, _comparison = gr_model.run_model(path)
+        self.assertEqual(ideal.counters["CNT_FCMD_DED"], 2)
+        self.assertEqual([event.evnum for event in estimate.events], [0, 1, 3])
+        for model in (ideal, estimate):
+            flagged = [event.evnum for event in model.events if event.flags & FLAG["cmd_error"]]
+            self.assertEqual(flagged[0], 1)
+        self.assertEqual([event.flags & FLAG["cmd_error"] != 0 for event in estimate.events], [False, True, True])
+
     def test_number_below_expected_adds_itself(self):
         print("test: after an ECR the frame that ends a soft reset adds its own number to CNT_SRESET_LOST")
         scenario = Scenario("ecr", "test_model.py", 1)
