@@ -677,6 +677,11 @@ class Event:
         self.fine_items = []
 
 
+def stored_overflow(kind, event):
+    # Only records that keep their BCID take an overflow FIFO entry
+    return kind == "overflow" and not event.flags & FLAG["bcid_unknown"]
+
+
 class Timing:
     """Estimate of the accept queue, the stream, the core and the uplink in bunch steps."""
 
@@ -704,7 +709,7 @@ class Timing:
             return
         entries = 1 + len(event.columns)
         self.queue.append([kind, entries, event])
-        if kind == "overflow":
+        if stored_overflow(kind, event):
             self.ovf_fifo += 1
 
     def level(self):
@@ -798,7 +803,7 @@ class Timing:
             head[1] -= 1
             if head[1] == 0:
                 self.queue.popleft()
-                if kind == "overflow":
+                if stored_overflow(kind, event):
                     self.ovf_fifo -= 1
 
 

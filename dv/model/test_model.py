@@ -271,6 +271,24 @@ class StatusTest(unittest.TestCase):
         self.assertEqual([entry[0] for entry in timing.queue], ["overflow", "overflow", "config"])
         self.assertEqual(timing.level(), 2)
 
+    def test_overflow_fifo_holds_stored_records(self):
+        print("test: the overflow FIFO holds only the records that keep their BCID")
+        timing = gr_model.Timing(4)
+        timing.push("event", gr_model.Event(0, 0, 0, 0, 0, [], {}))
+        stored = FLAG["overflow"]
+        beyond = FLAG["overflow"] | FLAG["bcid_unknown"]
+        for flags in (stored, beyond, stored, beyond):
+            timing.push("overflow", gr_model.Event(0, 0, 0, 0, flags, [], {}))
+        self.assertEqual(timing.ovf_fifo, 2)
+
+        # Step past the event and the first stored record, then past the rest
+        for _ in range(2):
+            timing.step(0, 1, 1, None)
+        self.assertEqual(timing.ovf_fifo, 1)
+        for _ in range(3):
+            timing.step(0, 1, 1, None)
+        self.assertEqual(timing.ovf_fifo, 0)
+
 
 class IndirectTest(unittest.TestCase):
     def statistics_scenario(self, events, gains=None):
