@@ -1349,6 +1349,107 @@ module tb_cont_top;
              loss_other_no_stamp);
   endfunction
 
+  // Overflow FIFO rule of the lossy runs
+
+  localparam int OVERFLOW_FIFO_DEPTH = 8;
+  localparam int FLAG_CMD_ERROR = 12;
+  localparam int FLAG_CONFIG_CHANGE = 16;
+
+  // A stored record has left the overflow FIFO at the latest when its frame starts, so a record may go beyond
+  // the FIFO only while eight stored records accepted before it have not started. Each start is the bunch in
+  // which header 0 is seen and each accept the bunch of its command on the pins, both later than inside the
+  // chip, so the count can only be too high and the check never fails a chip that keeps the rule.
+  int overflow_stored_starts[$];
+  int overflow_stored = 0;
+  int overflow_beyond = 0;
+  int overflow_beyond_early = 0;
+  int overflow_flag_errors = 0;
+  int overflow_frame_start = 0;
+  logic [31:0] overflow_words[$];
+
+  // Sort one overflow record, indexed as the receiver has just numbered it
+  task automatic overflow_check_frame(logic [31:0] words[$], int start);
+    int frame;
+    int waiting = 0;
+    int accept;
+    logic [31:0] want;
+    logic [31:0] seen;
+    logic [31:0] flags = '0;
+    #1ps;
+    frame = frames - 1;
+    if (frame < 0 || frame >= u_rx.expected_frames || words.size() != 4 || !words[1][FLAG_OVERFLOW]) return;
+    want = u_rx.expected_words[u_rx.frame_first_word[frame]+1];
+    seen = words[1];
+    accept = u_rx.frame_accept[frame];
+
+    // Stored records keep their BCID and the flags taken at the accept
+    if (!seen[FLAG_BCID_UNKNOWN]) begin
+      seen[FLAG_SOFT_RESET] = 1'b0;
+      overflow_stored++;
+      overflow_stored_starts.push_back(start);
+      flags[FLAG_OVERFLOW] = 1'b1;
+      flags[FLAG_CMD_ERROR] = want[FLAG_CMD_ERROR];
+      flags[FLAG_CONFIG_CHANGE] = want[FLAG_CONFIG_CHANGE];
+      flags[FLAG_DATA_LOST] = want[FLAG_DATA_LOST] | seen[FLAG_DATA_LOST];
+      if (seen[31:9] !== {want[31:20], flags[19:9]}) begin
+        overflow_flag_errors++;
+        error($sformatf("frame %0d event %0d: stored overflow record with BCID %0d and flags %03x, expected %0d %03x",
+                        frame, words[0][23:0], seen[31:20], seen[19:9], want[31:20], flags[19:9]));
+      end
+      return;
+    end
+
+    // Records beyond the FIFO carry BCID 0 and two flags only
+    overflow_beyond++;
+    if (seen[31:9] !== {12'd0, 11'h202}) begin
+      overflow_flag_errors++;
+      error($sformatf("frame %0d event %0d: overflow record beyond the FIFO with BCID %0d and flags %03x", frame,
+                      words[0][23:0], seen[31:20], seen[19:9]));
+    end
+    for (int index = overflow_stored_starts.size() - 1; index >= 0; index--) begin
+      if (overflow_stored_starts[index] < accept) break;
+      waiting++;
+    end
+    if (waiting < OVERFLOW_FIFO_DEPTH) begin
+      overflow_beyond_early++;
+      if (overflow_beyond_early <= 5)
+        $display("%0t bunch %0d: frame %0d event %0d, accepted at bunch %0d with %0d stored records waiting, %s",
+                 $realtime, bunch, frame, words[0][23:0], accept, waiting, "went beyond the overflow FIFO");
+    end
+  endtask
+
+  // Split o_up_data into frames as the receiver does
+  always @(negedge clk_bx) begin
+    logic [31:0] word;
+    word = up_data;
+    if (!rst_n) overflow_stored_starts.delete();
+    if (!u_rx.lossy || !rst_n || $isunknown(word)) begin
+      overflow_words.delete();
+    end else if (overflow_words.size() == 0) begin
+      if (word[31:28] == 4'hA) begin
+        overflow_words.push_back(word);
+        overflow_frame_start = bunch;
+      end
+    end else begin
+      overflow_words.push_back(word);
+      if (overflow_words.size() == 2 && word[8:0] < 4) overflow_words.delete();
+      else if (overflow_words.size() > 2 && overflow_words.size() == int'(overflow_words[1][8:0])) begin
+        overflow_check_frame(overflow_words, overflow_frame_start);
+        overflow_words.delete();
+      end
+    end
+  end
+
+  function automatic void overflow_report();
+    if (!u_rx.lossy) return;
+    $display("tb_cont_top: %0d overflow records stored, %0d beyond the overflow FIFO, %0d of them %s %0d waiting",
+             overflow_stored, overflow_beyond, overflow_beyond_early, "accepted with fewer stored records than",
+             OVERFLOW_FIFO_DEPTH);
+    if (overflow_beyond_early > 0)
+      error($sformatf("%0d overflow records went beyond the overflow FIFO while fewer than %0d stored records waited",
+                      overflow_beyond_early, OVERFLOW_FIFO_DEPTH));
+  endfunction
+
   // Column starts of the conversion time run
 
   bit conv_time = 1'b0;
@@ -1396,6 +1497,7 @@ module tb_cont_top;
     u_tp_rx.finish();
     finish_interpolator();
     loss_report();
+    overflow_report();
 `ifndef GR_GATES
     errors += u_sig_figures.report();
 `endif
