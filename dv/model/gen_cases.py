@@ -271,6 +271,48 @@ def case_overflow(scenario):
     }
 
 
+@case(seed=115)
+def case_overflow_drain(scenario):
+    latency = 4
+    scenario.resolution = 8
+    start = scenario.prologue([("LATENCY", latency), ("RESOLUTION", 8)], mode="lossy")
+    rng = scenario.rng
+    writer = scenario.writer
+    stop = start + 3000
+
+    # Accepts faster than 8-bit columns convert, most of them with one hit, and now and then a dropped IDLE
+    # that puts cmd_error on the next event
+    target = start + 10
+    accepts = 0
+    dropped = 0
+    while target + latency < stop:
+        if rng.random() < 0.7:
+            scenario.hit(target, [rng.randrange(64)])
+        scenario.accept(target + latency, columns=0)
+        accepts += 1
+        spacing = rng.randint(4, 20)
+        if rng.random() < 0.15 and target + spacing + latency < stop:
+            writer.command(target + latency + 2, "IDLE", flips=(0, 5))
+            dropped += 1
+        target += spacing
+
+    # Short throttle bursts
+    bunch = start + rng.randint(100, 400)
+    while bunch < stop:
+        length = rng.randint(10, 40)
+        writer.throttle(bunch, 1)
+        writer.throttle(bunch + length, 0)
+        bunch += length + rng.randint(150, 500)
+
+    scenario.epilogue()
+    return {
+        "frames": accepts,
+        "lossy": True,
+        "estimate_overflow": True,
+        "flag_count": {"overflow": 0, "bcid_unknown": 0, "cmd_error": dropped},
+    }
+
+
 @case(seed=12)
 def case_fcmd_errors(scenario):
     latency = 5
