@@ -68,7 +68,8 @@ Each domain can also be reset alone through the self-clearing bits of
        overflow records), ``gr_uplink`` (after the frame in progress),
        ``gr_dchain``, ``gr_tplink`` (BCID history)
      - ``gr_cfg`` and its registers, counters and shadows; ``gr_fcmd``
-       (BCID, orbit, TS, event counter); the core settings snapshot; the
+       (BCID, orbit, TS, event counter); a pending ``cmd_error``; the core
+       settings snapshot; the
        core; the trigger-primitive bunch count and result array
      - ``o_col_erase`` for every column not free; events accepted before and
        during the handshake are lost and numbered, so the next frame's event
@@ -2192,7 +2193,10 @@ the core after the handshake. A train event still waiting in ``gr_l1m`` when
 the handshake starts is dropped before its EVENT entry, and a conversion start
 during a handshake or in the bunch clock in which it ends queues no event.
 Both erase and free the train's columns, and the ``soft_reset`` flag goes to
-the next train.
+the next train. A handshake that loses the map before the conversion start
+erases and frees the train's columns within two bunch clocks after it ends,
+and each column of the train's last bunches within two bunch clocks after
+it is decided.
 
 Train map
 ~~~~~~~~~

@@ -413,7 +413,12 @@ BCID or BCID 0 with ``bcid_unknown``. A frame may also carry ``data_lost``
 that the model did not expect and miss some of the expected columns. Such
 frames are counted as lost. Every other frame must match, and the lost count
 must not exceed ``max_lost``. In the overflow case at least one overflow
-record must arrive. In a lossy case the reads are compared only in
+record must arrive. In every lossy case a record with ``bcid_unknown`` is a
+fault when, at the bunch of its accept, fewer than eight earlier records that
+kept their BCID had not started on the uplink, because a stored record
+leaves the overflow FIFO at the latest when its frame starts. A stored
+record must carry the model's BCID and its ``cmd_error``, ``config_change``
+and ``data_lost`` flags. In a lossy case the reads are compared only in
 ``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE``, and the counters are not
 compared.
 
@@ -621,6 +626,9 @@ Where the specification leaves a choice, the model takes the following one,
 and the cases avoid the situations in which it matters.
 
 * ``cmd_error`` goes to the next event accepted after the dropped command.
+  The cases accept nothing in a soft-reset handshake that follows a dropped
+  command, because the specification then gives the flag to the next kept
+  event.
 * ``data_lost`` goes to every event whose window covers a blind bunch with a
   valid hit.
 * A column's hit bits are its valid hits. An external trigger is taken as a
@@ -744,9 +752,22 @@ timing estimate and the ideal run disagree in an exact case.
        entry (lossy)
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
+   * - ``overflow_drain``
+     - an accept every 4 to 20 bunches at 8 bits and latency 4 for 3,000
+       bunches, 70 % with a hit, throttle bursts and dropped IDLE codes, so
+       that the overflow FIFO is used again while records beyond it wait
+       (lossy)
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
    * - ``fcmd_errors``
      - single errors in every bit of ACCEPT and in BC0, a reserved command,
        double errors on IDLE and on ACCEPT, ``cmd_error``
+     - ``gen_cases.py``
+     - passes, ``make test-unit UNIT=cont_top``
+   * - ``fcmd_error_sreset``
+     - a dropped ACCEPT before a bunch soft reset, a reset of both domains
+       and a core soft reset, and dropped codes at seven points of bunch
+       soft-reset handshakes: ``cmd_error`` on the first event after each
      - ``gen_cases.py``
      - passes, ``make test-unit UNIT=cont_top``
    * - ``cmp_errors``

@@ -341,6 +341,11 @@ including its conversion fault and stale-pedestal bits.
      - a token before any train, a token after the maps were read out, and a
        token that passes every chip while its conversion waits for
        ``ADC_SETTLE``, after which the next token reads the maps
+   * - ``drop_token``
+     - maps of eight columns cut by the hold limit after 30 map words and
+       after the header, a second token in DONE while the rest of each map
+       is dropped, then a train of three columns per chip that converts
+       within its bound and is read out whole
    * - ``sreset_bunch``
      - a bunch soft reset of chip 2 while chip 0 holds the token, and of
        chip 1 while it holds the token; the next train carries the soft-reset
@@ -366,6 +371,12 @@ including its conversion fault and stale-pedestal bits.
        high, no-map records with the soft-reset bit for two tokens, counted
        in ``CNT_SRESET_LOST``, and the bit on the next train; a comparator of
        the waiting chip that never fires is counted only in that next train
+   * - ``sreset_settle``
+     - core soft resets while the conversion waits for ``ADC_SETTLE``, one
+       in mid-wait and one just after the fall of start-conversion, and a
+       reset of both domains: no-map records with the soft-reset bit,
+       ``FREE_COLUMNS`` 16, and a next train that holds only its own
+       columns
    * - ``status``
      - ``FREE_COLUMNS``, ``AQ_LEVEL`` and ``TRAIN_PHASE`` read in IDLE, in a
        3,000-bunch ACQUISITION with three columns committed in a chip of

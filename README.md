@@ -343,9 +343,10 @@ at present.
   analog memory, the comparators (driven by the ramp range output), the fast
   command source, the I2C master and the receivers of both links, and
   compares every frame and every trigger-primitive word with the Python
-  reference model (`dv/model`). Its 85 runs include throttle, fast command
-  errors, each soft reset alone in traffic and with an accept in every bunch
-  of its handshake, ECRs around soft resets, `i_rst_n` in traffic, a random
+  reference model (`dv/model`). Its 87 runs include throttle, fast command
+  errors, double errors before and inside each soft reset's handshake, a
+  sustained overload that refills the overflow FIFO, each soft reset alone
+  in traffic and with an accept in every bunch of its handshake, ECRs around soft resets, `i_rst_n` in traffic, a random
   start state, an accept, a hit and an
   I2C START in the first bunch after each reset, vetoes, BCID wraps and
   resyncs in the window, resolution changes in flight, comparator faults,
@@ -360,11 +361,12 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 38 runs cover random
+  end-of-event word included. Its 40 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
-  limit, wrong-phase edges, chips without a map, each soft reset alone in
-  every phase and while a chip holds the token, `i_rst_n` in a train, a random
+  limit, a token while the rest of a cut map is dropped, wrong-phase edges,
+  chips without a map, each soft reset alone in every phase (also while the
+  conversion waits for `ADC_SETTLE`) and while a chip holds the token, `i_rst_n` in a train, a random
   start state, first-bunch accesses, a 5,000-bunch train across the BCID
   wrap, the status registers read in every train phase, and the statistics
   mask above the 36 channels. The fault counters and the lost-train count
