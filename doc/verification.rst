@@ -2393,8 +2393,9 @@ The induction holds because the harness, built with ``INDUCTION`` set, also
 asserts the invariants below. They lay out the events that the unit owes in
 stream order. Each queue entry gives its EVENT entry, unless the stream
 writer has already sent it, and then its overflow records. Of all the
-records counted on the entries, the stored ones come first, in the order of
-the overflow FIFO, and the records beyond the FIFO come last.
+records counted on the entries, each stored record follows the records
+beyond the FIFO that it counts, in the order of the overflow FIFO, and the
+records beyond the FIFO behind the last stored one come last.
 
 .. list-table:: Accept order invariants
    :header-rows: 1
@@ -2409,8 +2410,9 @@ the overflow FIFO, and the records beyond the FIFO come last.
    * - ``q_records``
      - The count of the overflow FIFO is at most its size, its tail is its
        head plus its count, no stored record carries ``bcid_unknown``, and
-       the records counted on the queue entries are the stored records plus
-       those beyond the FIFO.
+       the records counted on the queue entries are the stored records, the
+       records beyond the FIFO that each of them counts, and those behind
+       the last one.
    * - ``q_stream``
      - The stream writer is in a column phase only on an event with a column
        left, and in an overflow phase only with 1 to the entry's count of

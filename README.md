@@ -21,8 +21,7 @@ all after the train and reads the map out over a daisy-chained single line.
 
 This is release 1.0 with the trigger-primitive link, the fine time stamps,
 automatic gain selection and the readback signatures added. Both tops were
-laid out at full size on ASAP7 with the readback signatures, with every net
-routed, no router DRC violation and no negative setup or hold slack at the
+laid out at full size on ASAP7 from the present RTL, with every net routed, no router DRC violation and no negative setup or hold slack at the
 slow and fast corners, and each routed netlist proved equal to its RTL.
 
 Continuous build (`gr_cont_top`):
@@ -298,12 +297,12 @@ at present.
 | Train readout of a full map, token to `o_end_readout` | 18,736-bit record, 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full`, `make test-unit UNIT=dchain RUNS=full_map` |
 | Train conversion of a full memory in AUTO, charges spanning both gains, same measure | 135,524 core cycles (worst of four chips) | at most 139,000 | `make train-full` (also `train_top/gain_full` in CI) |
 | Train readout of the full map converted in AUTO | 18,738 bunch clocks (3.75 ms at 5 MHz) | within 4 ms (20,000 bunch clocks) | `make train-full` |
-| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros, with the readback signatures | +128.1 ps (placement flag in `gr_fine_hist`); +72.8 ps with automatic gain selection before them | 0 or more | `make synth` (outside CI) |
-| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,181.5 ps | 0 or more | `make synth` |
-| Cells of `gr_cont_top` after synthesis | 174,737 (38,563 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39); 165,677 and 37,709 before the readback signatures | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +464.3 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,292.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 64,730 (15,800 registers, three fakeram7_256x34, two fakeram7_128x64); 58,050 and 14,972 before the readback signatures | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +15.4 ps (placement flag in `gr_fine_hist`) | 0 or more | `make synth` (outside CI) |
+| Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,215.1 ps | 0 or more | `make synth` |
+| Cells of `gr_cont_top` after synthesis | 175,997 (38,764 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +387.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.0 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 64,172 (15,995 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,815 of 3,815, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the last whole CI run | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,463 of 1,463) | 90 % | `make coverage` |
@@ -317,16 +316,16 @@ at present.
 | Formal proof of the triplicated register with its group's upset count, 2 registers of 3 bits, upsets of any bits at any edges but never of two copies of one bit at once: the voted value is always the written one, a write loads all three copies, the copies disagree exactly in the bunch clock after an upset, and the group counts once for each edge with upsets, in the third bunch clock (the OR, the two flops and the counter step are a model in the harness) | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 34 of 34, in 37 s on a loaded machine | all | `make formal-faults` (in CI) |
-| Layout of `gr_cont_top` at full size with the readback signatures: cells without fill, area of cells and macros, utilization | 196,159 cells, 30,989.3 µm², 42.4 % (187,234 cells before the feature) | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 72,973 cells, 11,715.7 µm², 42.3 % (64,688 cells before the feature) | --- | `make pnr` |
-| Routed nets and router DRC violations of each top | every net routed (190,953 and 70,558), 0 violations | all routed, 0 | `make pnr` |
-| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +675.0 / +44.8 ps, +2,174.2 / +51.8 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +767.6 / +13.5 ps (pipeline of the pedestal table read in `gr_ped`), +2,401.0 / +8.5 ps (`o_chip_sat`) | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +784.7 / +49.0 ps, +2,300.0 / +49.0 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,342.9 / +4.9 ps (write data of a train-map RAM), +2,461.1 / +17.7 ps | 0 or more | `make pnr` |
-| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,545 (3.3 % of the cells): 5,716 / 425 / 0 / 404 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,549 (3.5 % of the cells): 2,325 / 224 / 0 / 0 | --- | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 395 s and `gr_train_top` in 159 s | proved | `make pnr` (`make equiv` alone) |
+| Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
+| Layout of `gr_train_top` at full size, same figures | 72,551 cells, 11,845.1 µm², 42.3 % | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (193,749 and 69,320), 0 violations | all routed, 0 | `make pnr` |
+| Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +702.0 / +42.4 ps, +2,181.5 / +53.1 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_cont_top` at the fast corner (BC), same order | +776.7 / +14.4 ps (pipeline of the pedestal table read in `gr_ped`), +2,405.5 / +14.2 ps (`o_sda_oe`) | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +780.5 / +45.1 ps, +2,300.3 / +50.5 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,321.8 / +13.4 ps (pipeline of the pedestal table read in `gr_ped`), +2,460.3 / +16.9 ps | 0 or more | `make pnr` |
+| Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,997 (3.5 % of the cells): 6,121 / 443 / 0 / 433 | --- | `make pnr` |
+| Hold buffers of `gr_train_top`, same figures | 2,522 (3.5 % of the cells): 2,260 / 262 / 0 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 100 s and `gr_train_top` in 23 s | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists with the readback signatures | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
@@ -496,9 +495,9 @@ at present.
   same count as the 118 measured for `LATENCY`. No run upsets `CTRL` twice,
   because that changes how the chip runs.
 - The worst core path of `gr_cont_top` after synthesis, the placement flag
-  in `gr_fine_hist`, moves between runs when unrelated logic changes. It
-  gave +128.1 ps with the readback signatures, and -60.6 ps in one
-  synthesis of an intermediate state of them (`make synth`).
+  in `gr_fine_hist`, moves between runs when unrelated logic changes. The
+  last `make synth` gave +15.4 ps, and earlier runs gave from -60.6 ps to
+  +128.1 ps.
 - An upset of the `write` bit of a table result held in the crossing of
   `gr_xdom` turns the result into a write report, which suspends the table
   compare until `TAB_CRC_REF` is next written, with no status bit. The
@@ -558,16 +557,12 @@ at present.
   lies half a core period after a core edge, so that run never places an
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
-- Hold at the fast corner of `gr_cont_top` passes by only 8.5 ps
-  (`o_chip_sat`) on the bunch clock, with the hold repair margin of 10 ps
-  (`make pnr`), and that of `gr_train_top` by 4.9 ps (write data of a
-  train-map RAM). The layouts before the readback signatures passed by 10.3
-  and 7.6 ps, and by 8.5 ps, and those before automatic gain selection by
-  5.8 and 6.9 ps, and by 14.1 ps. The router leaves about 14 ps
-  after global routing, and the extracted figures after detailed routing
-  come out lower. An earlier layout of this top, before the last change to the
-  completion logic of `gr_fine`, missed by 1.8 ps on `o_tp_data[21]`, so
-  another layout can miss again.
+- Hold at the fast corner passes by only 14.2 ps in `gr_cont_top` and
+  13.4 ps in `gr_train_top`, close to the hold repair margin of 10 ps
+  (`make pnr`). The router leaves about
+  14 ps after global routing, and the extracted figures after detailed
+  routing come out lower. Earlier layouts passed by as little as 4.9 ps,
+  and one missed by 1.8 ps on `o_tp_data[21]`, so another layout can miss.
 - That the fine time stamps add nothing to `gr_train_top` rests on its
   register names and counts against a synthesis without them (53,712 cells
   before, 53,700 after). A proof of the new train netlist against the older
