@@ -326,7 +326,7 @@ at present.
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,997 (3.5 % of the cells): 6,121 / 443 / 0 / 433 | --- | `make pnr` |
 | Hold buffers of `gr_train_top`, same figures | 2,522 (3.5 % of the cells): 2,260 / 262 / 0 / 0 | --- | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 100 s and `gr_train_top` in 23 s | proved | `make pnr` (`make equiv` alone) |
-| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists with the readback signatures | pass | `make gates` (outside CI) |
+| Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists of the present RTL | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
