@@ -263,7 +263,11 @@ module formal_l1m_order
   localparam logic [1:0] PHASE_COLUMN = 2'd1;
   localparam logic [1:0] PHASE_OVERFLOW = 2'd2;
 
-  typedef logic [31:0] total_t;
+  // Size the sums for every entry holding the largest count of events owed
+  localparam int COUNT_W = $bits(count_t);
+  localparam int TOTAL_W = COUNT_W + SLOT_W + 2;
+
+  typedef logic [TOTAL_W-1:0] total_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [RECORD_W-1:0] record_t;
 
@@ -285,9 +289,12 @@ module formal_l1m_order
   evnum_t entry_evnum[AQ_SLOTS];
   flags_t entry_flags[AQ_SLOTS];
   total_t entry_records[AQ_SLOTS];
+  total_t entry_start[AQ_SLOTS];
+  total_t entry_first_record[AQ_SLOTS];
   evnum_t record_evnum[OVF_SLOTS];
   flags_t record_flags[OVF_SLOTS];
   total_t record_place[OVF_SLOTS];
+  total_t record_start[OVF_SLOTS];
   total_t skipped;
   total_t stored;
   total_t owed;
@@ -304,28 +311,19 @@ module formal_l1m_order
   logic later_flag;
   total_t flags_held;
   logic held_ok;
+  logic counts_ok;
 
   // Find the event at a place in the stream order
   function automatic place_t place_of(total_t place);
-    total_t start;
-    total_t record;
     place_of = '{kind: PLACE_NONE, evnum: '0};
-    start = '0;
-    record = '0;
+    if (place < owed) place_of = '{kind: PLACE_UNKNOWN, evnum: '0};
+    for (int index = 0; index < OVF_SLOTS; index++) begin
+      if (total_t'(index) < stored && record_start[index] == place)
+        place_of = '{kind: PLACE_NUMBERED, evnum: record_evnum[index]};
+    end
     for (int entry = 0; entry < AQ_SLOTS; entry++) begin
-      if (entry_event[entry]) begin
-        if (place == start) place_of = '{kind: PLACE_NUMBERED, evnum: entry_evnum[entry]};
-        start = start + 1'b1;
-      end
-      if (place >= start && place - start < entry_records[entry]) begin
-        place_of = '{kind: PLACE_UNKNOWN, evnum: '0};
-        for (int index = 0; index < OVF_SLOTS; index++) begin
-          if (total_t'(index) < stored && record_place[index] == record + (place - start))
-            place_of = '{kind: PLACE_NUMBERED, evnum: record_evnum[index]};
-        end
-      end
-      start  = start + entry_records[entry];
-      record = record + entry_records[entry];
+      if (entry_event[entry] && entry_start[entry] == place)
+        place_of = '{kind: PLACE_NUMBERED, evnum: entry_evnum[entry]};
     end
   endfunction
 
@@ -337,8 +335,10 @@ module formal_l1m_order
   always_comb begin
     slot_t   slot;
     record_t record;
+    evnum_t  count;
     owed = '0;
     records = '0;
+    counts_ok = (u_l1m.u_queue.unknown_r >> COUNT_W) == '0;
     for (int entry = 0; entry < AQ_SLOTS; entry++) begin
       slot = slot_t'(head_slot + slot_t'(entry));
       entry_valid[entry] = total_t'(entry) < total_t'(u_l1m.u_queue.count_r);
@@ -347,11 +347,15 @@ module formal_l1m_order
       {entry_evnum[entry], entry_flags[entry]} = {
         u_l1m.u_queue.info_r[slot][EVENT_INFO_W-1-:EVNUM_W], u_l1m.u_queue.info_r[slot][FLAGS_W-1:0]
       };
-      entry_records[entry] = '0;
+      count = '0;
       if (entry_valid[entry]) begin
-        entry_records[entry] = (entry == 0 && phase == PHASE_OVERFLOW) ?
-            total_t'(u_l1m.u_stream.left_r) : total_t'(u_l1m.u_queue.ovf_r[slot]);
+        count = (entry == 0 && phase == PHASE_OVERFLOW) ?
+            u_l1m.u_stream.left_r : u_l1m.u_queue.ovf_r[slot];
       end
+      if ((count >> COUNT_W) != '0) counts_ok = 1'b0;
+      entry_records[entry] = total_t'(count_t'(count));
+      entry_start[entry] = owed;
+      entry_first_record[entry] = records;
       owed = owed + total_t'(entry_event[entry]) + entry_records[entry];
       records = records + entry_records[entry];
     end
@@ -360,8 +364,18 @@ module formal_l1m_order
       record = record_t'(u_l1m.u_queue.rec_head_r + record_t'(index));
       record_evnum[index] = u_l1m.u_queue.rec_evnum_r[record];
       record_flags[index] = u_l1m.u_queue.rec_flags_r[record];
-      if (total_t'(index) < stored) skipped = skipped + total_t'(u_l1m.u_queue.rec_skip_r[record]);
+      if (total_t'(index) < stored) begin
+        if ((u_l1m.u_queue.rec_skip_r[record] >> COUNT_W) != '0) counts_ok = 1'b0;
+        skipped = skipped + total_t'(count_t'(u_l1m.u_queue.rec_skip_r[record]));
+      end
       record_place[index] = skipped + total_t'(index);
+
+      // Count in the EVENT entries ahead of the record
+      record_start[index] = record_place[index];
+      for (int entry = 0; entry < AQ_SLOTS; entry++) begin
+        if (entry_event[entry] && entry_first_record[entry] <= record_place[index])
+          record_start[index] = record_start[index] + 1'b1;
+      end
     end
   end
 
@@ -383,11 +397,13 @@ module formal_l1m_order
   end
 
   // Check the overflow FIFO pointers, its flags, and that the records
-  // counted on the entries are the stored ones and those beyond the FIFO
+  // counted on the entries are the stored ones and those beyond the FIFO.
+  // Every count fits the count of events owed, so the sums never wrap.
   always_comb begin
     records_ok = u_l1m.u_queue.rec_count_r <= OVF_SLOTS
         && u_l1m.u_queue.rec_tail_r == record_t'(u_l1m.u_queue.rec_head_r + record_t'(u_l1m.u_queue.rec_count_r))
-        && records == stored + skipped + total_t'(u_l1m.u_queue.unknown_r);
+        && counts_ok
+        && records == stored + skipped + total_t'(count_t'(u_l1m.u_queue.unknown_r));
     for (int index = 0; index < OVF_SLOTS; index++) begin
       if (total_t'(index) < stored && record_flags[index].bcid_unknown) records_ok = 1'b0;
     end
@@ -408,34 +424,29 @@ module formal_l1m_order
   // Find the first stored event behind the older ones, and count the
   // soft_reset flags held in the queue and in the overflow FIFO
   always_comb begin
-    total_t start;
-    total_t record;
-    total_t place;
+    total_t first;
+    first = '1;
     later_found = 1'b0;
     later_flag = 1'b0;
     flags_held = '0;
-    start = '0;
-    record = '0;
     for (int entry = 0; entry < AQ_SLOTS; entry++) begin
       if (entry_event[entry]) begin
-        if (!later_found && start >= total_t'(older_r)) begin
+        if (!later_found && entry_start[entry] >= total_t'(older_r)) begin
           later_found = 1'b1;
           later_flag  = entry_flags[entry].soft_reset;
+          first       = entry_start[entry];
         end
         flags_held = flags_held + total_t'(entry_flags[entry].soft_reset);
-        start = start + 1'b1;
       end
-      place = (total_t'(older_r) > start) ? total_t'(older_r) : start;
-      for (int index = 0; index < OVF_SLOTS; index++) begin
-        if (!later_found && total_t'(index) < stored && place - start < entry_records[entry]
-            && record_place[index] >= record + (place - start)
-            && record_place[index] < record + entry_records[entry]) begin
-          later_found = 1'b1;
-          later_flag  = record_flags[index].soft_reset;
-        end
+    end
+
+    // Take the lowest stored record behind them, because their places rise
+    for (int index = OVF_SLOTS - 1; index >= 0; index--) begin
+      if (total_t'(index) < stored && record_start[index] >= total_t'(older_r)
+          && record_start[index] < first) begin
+        later_found = 1'b1;
+        later_flag  = record_flags[index].soft_reset;
       end
-      start  = start + entry_records[entry];
-      record = record + entry_records[entry];
     end
     for (int index = 0; index < OVF_SLOTS; index++) begin
       if (total_t'(index) < stored) flags_held = flags_held + total_t'(record_flags[index].soft_reset);
