@@ -1051,10 +1051,13 @@ module tb_l1m_env
     // seen, hold another one for a core reset inside a run of them. A reset at
     // a random bunch can miss either window for a whole run.
     // Where asked, also run a core soft reset while a soft_reset flag is
-    // queued, so that a second handshake can move it again.
+    // queued, so that a second handshake can move it again, and one inside a
+    // run of records beyond the FIFO, which are rare once the FIFO is reused.
     steer_until = -1;
     while (cycle < cycles) begin
       if (again_pct != 0 && steer_until < 0 && model.flag_queued && chance(again_pct)) begin
+        soft_reset(1'b0);
+      end else if (again_pct != 0 && steer_until < 0 && in_unknown && chance(again_pct * 10)) begin
         soft_reset(1'b0);
       end else if (steer_until >= 0 && steer_ready()) begin
         steer_until = -1;
