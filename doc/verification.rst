@@ -2258,7 +2258,7 @@ assertions fails on a deliberate bug.
      - as ``formal_l1m_order``, with ``q_queue``, ``q_records``,
        ``q_stream``, ``q_pending``, ``q_watch`` and ``q_held``
      - unbounded (k-induction, length 1)
-     - 246 s
+     - 1,168 s on a loaded machine
    * - ``formal_l1m_colmgr``
      - ``gr_colmgr`` and ``gr_l1m``, 4 columns, 16-entry accept queue
      - ``p_release_held``, ``p_sent_held``
@@ -2412,7 +2412,8 @@ records beyond the FIFO behind the last stored one come last.
        head plus its count, no stored record carries ``bcid_unknown``, and
        the records counted on the queue entries are the stored records, the
        records beyond the FIFO that each of them counts, and those behind
-       the last one.
+       the last one. Each of these counts fits the 16-bit count of events
+       owed.
    * - ``q_stream``
      - The stream writer is in a column phase only on an event with a column
        left, and in an overflow phase only with 1 to the entry's count of

@@ -308,14 +308,14 @@ at present.
 | RTL branch coverage, same runs | 100 % (1,463 of 1,463) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 296 of 296 reached, same data counted again with the 15 points of the configuration unit's signature runs added to the plan, among them one for every run case of the fine time stamps at the top, the gain selection points of both tops and of the conversion and configuration units, and 28 points of the readback signatures in the `cfg`, `tabcrc`, `tp` and `xdom` runs | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
-| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 246 s | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 1,168 s (731 processor seconds) on a loaded machine | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
 | Formal proof of the triplicated register with its group's upset count, 2 registers of 3 bits, upsets of any bits at any edges but never of two copies of one bit at once: the voted value is always the written one, a write loads all three copies, the copies disagree exactly in the bunch clock after an upset, and the group counts once for each edge with upsets, in the third bunch clock (the OR, the two flops and the counter step are a model in the harness) | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 34 of 34, in 37 s on a loaded machine | all | `make formal-faults` (in CI) |
+| Planted faults caught by the simulator twins of the proofs | 35 of 35, in 25 s | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 72,551 cells, 11,845.1 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (193,749 and 69,320), 0 violations | all routed, 0 | `make pnr` |
@@ -484,6 +484,12 @@ at present.
 
 ## Known issues
 
+- The unbounded accept-order proof at the small size (`formal_l1m_order_small`)
+  took 1,168 s on a loaded machine (731 processor seconds), against the
+  1,800 s limit of `make formal`, because its invariants place every stored
+  record of the overflow FIFO behind the records beyond it that it counts.
+  A machine busier than that can stop it without an answer, which fails
+  the step.
 - The proof of the triplicated register models the OR of the copy
   disagreements, its two flops and the counter step in the harness, and
   the proof of the signature compare ends at its fault and count outputs.
