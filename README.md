@@ -212,15 +212,14 @@ bounds the whole run. Each step writes its output to `build/ci/<step>.log`
 and prints a line when it starts and when it ends, with its result, wall
 time and processor seconds. A failed step does not stop the others, and at
 the end `make ci` prints the log of every failed step and fails. On this
-project's machine (eight cores, 23 GiB) `make ci` took 2,511 s and 19,039
+project's machine (eight cores, 23 GiB) `make ci` took 1,437 s and 10,903
 processor seconds on eight slots, run by `.ci/run` on a clean clone with
-an empty `HOME` with the readback signatures closed (coverage 9,530, test
-7,263, formal 1,064, mutant proofs 579). A run of the commit before the
-last figures and documents were added took 2,816 s and 20,210 processor
-seconds while other jobs ran on the machine. `make ci JOBS=2` was started once on a fresh clone of commit
-4fe6858, before the readback signatures, and was stopped before it ended,
-so no two-slot total is given. Both figures are over the processor-time
-limit (see Known issues). `make help` lists the
+an empty `HOME` (coverage 5,993, test 3,339, formal 968, mutant proofs
+295). Earlier whole runs on the same kind of machine, while other jobs ran
+on it, took up to 20,210 processor seconds. `make ci JOBS=2` was started
+once on a fresh clone of commit 4fe6858, before the readback signatures,
+and was stopped before it ended, so no two-slot total is given. The figure
+is over the processor-time limit (see Known issues). `make help` lists the
 other targets, and `tools/README.rst` names the tool behind each step.
 
 These targets run outside CI, because they take longer or need more than the
@@ -304,11 +303,11 @@ at present.
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.0 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 64,172 (15,995 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
-| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,815 of 3,815, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the last whole CI run | 90 % | `make coverage` (in CI) |
-| RTL branch coverage, same runs | 100 % (1,463 of 1,463) | 90 % | `make coverage` |
+| RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,827 of 3,827, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the last whole CI run | 90 % | `make coverage` (in CI) |
+| RTL branch coverage, same runs | 100 % (1,469 of 1,469) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 296 of 296 reached, same data counted again with the 15 points of the configuration unit's signature runs added to the plan, among them one for every run case of the fine time stamps at the top, the gain selection points of both tops and of the conversion and configuration units, and 28 points of the readback signatures in the `cfg`, `tabcrc`, `tp` and `xdom` runs | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
-| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 1,168 s (731 processor seconds) on a loaded machine | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 683 s in `make ci`, 1,168 s on a loaded machine | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
@@ -485,8 +484,8 @@ at present.
 ## Known issues
 
 - The unbounded accept-order proof at the small size (`formal_l1m_order_small`)
-  took 1,168 s on a loaded machine (731 processor seconds), against the
-  1,800 s limit of `make formal`, because its invariants place every stored
+  took 683 s in the last `make ci` and 1,168 s on a loaded machine, against
+  the 1,800 s limit of `make formal`, because its invariants place every stored
   record of the overflow FIFO behind the records beyond it that it counts.
   A machine busier than that can stop it without an answer, which fails
   the step.
@@ -522,10 +521,9 @@ at present.
   (`make synth`).
 - `make ci` is far above its processor-time limit of 7,200 s, which a
   two-core machine needs to finish it within two hours. Its last whole run
-  took 19,039 processor seconds in 2,511 s on eight slots (`make ci` by
-  `.ci/run`, with the readback signatures closed), and one before the
-  feature's closure 23,678 with the 24 top-level signature runs still in
-  the coverage step.
+  took 10,903 processor seconds in 1,437 s on eight slots (`make ci` by
+  `.ci/run`), and earlier runs while other jobs shared the machine took
+  from 19,039 to 23,678.
   The best figure before the readback signatures was 14,780 processor
   seconds (`make ci`, eight slots). Leaving 16 more top-level runs to the simulator in the coverage
   step took about 1,778 processor seconds off it, the readback signatures
