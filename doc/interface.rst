@@ -2176,8 +2176,11 @@ filled column in capture order. The core converts the columns as in the
 continuous build at the resolution of that CONFIG entry and writes them into
 the train map. CONVERSION ends when the core reports the end of the train
 event, which for a train without a filled column follows the EVENT entry at
-once. From the fall of ``i_start_conv_n`` to the fall of ``o_chip_sat`` a
-full memory at 12 bits takes at most 139,000 core cycles.
+once. While the chip still drops the rest of a cut map (see `Chain
+readout`_), CONVERSION ends only once the dropping has ended, so the header
+of the new map is the next word that the chip reads. From the fall of
+``i_start_conv_n`` to the fall of ``o_chip_sat`` a full memory at 12 bits
+takes at most 139,000 core cycles.
 
 The EVENT entry carries BCID 0 and the ``data_lost`` flag when the train is
 saturated. It carries ``soft_reset`` when it is the first train event sent
@@ -2319,8 +2322,9 @@ before it is sent. A word that is missing when it is needed closes the
 record as the hold limit does, and a header that comes too late is sent with
 column count 0. After a closed record the chip reads and drops the rest of
 the map, up to the word that carries ``eof`` and including a late header, so
-that the next map can follow. A soft reset clears the FIFO and ends the
-dropping.
+that the next map can follow. The chip drops one word per bunch clock, and
+CONVERSION of the next train ends only after the last of them (see `Train
+capture`_). A soft reset clears the FIFO and ends the dropping.
 
 A token that arrives while the chip holds a token, or keeps one through a
 soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
