@@ -37,6 +37,7 @@ module gr_dchain
     output logic                    o_token,
     output logic                    o_token_wrong,
     output logic                    o_idle,
+    output logic                    o_dropping,
     output logic                    o_cnt_trunc,
     output logic                    o_cnt_lost_valid,
     output logic [LOST_COUNT_W-1:0] o_cnt_lost_count
@@ -313,11 +314,11 @@ module gr_dchain
       end
 
       // Release the line after the last bit and start dropping a cut map.
-      // A drop still in progress goes on, because a record that starts during
-      // it never reads the cut map.
+      // A drop still in progress goes on, because only a no-map record can
+      // start during it.
       ST_RELEASE: begin
         elapsed_nxt = elapsed_r + ELAPSED_W'(1);
-        state_nxt = ST_PASS;
+        state_nxt   = ST_PASS;
         if (!drop_r) begin
           drop_nxt = !nomap_r && !eof_r && !i_cut;
           drop_head_nxt = head_r;
@@ -411,6 +412,7 @@ module gr_dchain
   assign o_token = start;
   assign o_token_wrong = token_wrong_r;
   assign o_idle = state_r == ST_IDLE;
+  assign o_dropping = drop_r;
   assign o_cnt_trunc = cnt_trunc_r;
   assign o_cnt_lost_valid = cnt_lost_r;
 
@@ -492,12 +494,17 @@ module gr_dchain
       (o_u_ready && late_head && i_u_data.sof) |-> drop_head_nxt && !head_nxt)
   else $error("gr_dchain: late header of a cut map taken for the next map");
 
-  // The core writes a map only after the previous one has entered the FIFO, so
-  // a drop still in progress at a map token ends within that record.
+  // A map record starts only once no drop is in progress, and a drop starts only
+  // at a release, so none is in progress at the release of a cut map record.
   a_one_map_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_RELEASE && !nomap_r && !eof_r && !i_cut) |-> !drop_r)
   else $error("gr_dchain: map record cut while the previous map is still dropped");
+
+  // The train sequencer offers a map only after the drop of a cut map has ended
+  a_map_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start && i_map_valid) |-> !drop_r)
+  else $error("gr_dchain: map record started while a cut map is still dropped");
 
   a_drop_to_eof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_r && !drop_nxt) |->

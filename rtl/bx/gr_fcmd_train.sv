@@ -16,6 +16,7 @@ module gr_fcmd_train
     input  logic                        i_hit_any,
     input  logic                        i_col_sat,
     input  logic                        i_event_end,
+    input  logic                        i_dropping,
     input  logic                        i_sreset_done,
     input  logic                        i_token,
     input  logic                        i_end_readout,
@@ -60,6 +61,9 @@ module gr_fcmd_train
   // Phase
   train_phase_e phase_r;
   train_phase_e phase_nxt;
+  logic end_due;
+  logic end_kept_r;
+  logic end_kept_nxt;
   logic conv_end;
   logic map_lose;
 
@@ -131,7 +135,11 @@ module gr_fcmd_train
 
   // End conversion on the core's end of event, or lose the map to a soft reset.
   // A token in the bunch of the soft reset has already taken the map.
-  assign conv_end = phase_r == PHASE_CONVERSION && (i_sreset_done || i_event_end);
+  // An end of event that comes while the chain unit still drops a cut map is
+  // kept until the drop is over, so the new header is the next word it reads.
+  assign end_due = i_event_end || end_kept_r;
+  assign conv_end = phase_r == PHASE_CONVERSION && (i_sreset_done || (end_due && !i_dropping));
+  assign end_kept_nxt = phase_r == PHASE_CONVERSION && end_due && !conv_end;
   assign map_lose = i_sreset_done && (phase_r == PHASE_CONVERSION ||
       (phase_r == PHASE_CONVERTED && !i_token));
 
@@ -193,6 +201,7 @@ module gr_fcmd_train
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r        <= PHASE_IDLE;
+      end_kept_r     <= 1'b0;
       acq_on_r       <= 1'b0;
       running_r      <= 1'b0;
       running_last_r <= 1'b0;
@@ -216,6 +225,7 @@ module gr_fcmd_train
       train_num_r    <= '0;
     end else begin
       phase_r        <= phase_nxt;
+      end_kept_r     <= end_kept_nxt;
       acq_on_r       <= acq_on_nxt;
       running_r      <= running_nxt;
       running_last_r <= running_r;
@@ -316,6 +326,14 @@ module gr_fcmd_train
   a_map_lost_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_map_lost |-> o_phase inside {PHASE_CONVERTED, PHASE_READOUT, PHASE_DONE});
+
+  // A map is converted only once the chain unit has dropped the rest of a cut map
+  a_converted_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_CONVERSION && phase_nxt == PHASE_CONVERTED && !map_lost_nxt |-> !i_dropping);
+
+  a_end_kept_in_conversion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_kept_r |-> o_phase == PHASE_CONVERSION);
 
   a_converted_has_map_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

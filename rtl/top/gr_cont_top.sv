@@ -136,6 +136,7 @@ module gr_cont_top
       .i_token           (1'b0),
       .i_token_wrong     (1'b0),
       .i_end_readout     (1'b0),
+      .i_chain_dropping  (1'b0),
       .i_cnt_frame       (cnt_frame),
       .i_cnt_trunc       (cnt_trunc),
       .i_cnt_lost_valid  (lost_valid),

@@ -66,6 +66,7 @@ module gr_core
     input  logic       i_token,
     input  logic       i_token_wrong,
     input  logic       i_end_readout,
+    input  logic       i_chain_dropping,
 
     // Readout counter pulses
     input logic        i_cnt_frame,
@@ -512,6 +513,7 @@ module gr_core
       .i_hit_any        (hit_any),
       .i_col_sat        (col_sat),
       .i_event_end      (event_end),
+      .i_chain_dropping (i_chain_dropping),
       .i_sreset_done    (sreset_done),
       .i_token          (i_token),
       .i_end_readout    (i_end_readout),

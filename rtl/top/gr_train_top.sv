@@ -76,6 +76,7 @@ module gr_train_top
   logic token;
   logic token_wrong;
   logic end_readout;
+  logic chain_dropping;
   logic cnt_trunc;
   logic cnt_lost_valid;
   logic [15:0] cnt_lost_count;
@@ -137,6 +138,7 @@ module gr_train_top
       .i_token           (token),
       .i_token_wrong     (token_wrong),
       .i_end_readout     (end_readout),
+      .i_chain_dropping  (chain_dropping),
       .i_cnt_frame       (end_readout),
       .i_cnt_trunc       (cnt_trunc),
       .i_cnt_lost_valid  (cnt_lost_valid),
@@ -177,6 +179,7 @@ module gr_train_top
       .o_token         (token),
       .o_token_wrong   (token_wrong),
       .o_idle          (up_idle),
+      .o_dropping      (chain_dropping),
       .o_cnt_trunc     (cnt_trunc),
       .o_cnt_lost_valid(cnt_lost_valid),
       .o_cnt_lost_count(cnt_lost_count)
