@@ -34,6 +34,7 @@ module tb_dchain;
   logic token;
   logic token_wrong;
   logic idle;
+  logic dropping;
   logic cnt_trunc;
   logic cnt_lost_valid;
   logic [15:0] cnt_lost_count;
@@ -60,6 +61,7 @@ module tb_dchain;
       .o_token         (token),
       .o_token_wrong   (token_wrong),
       .o_idle          (idle),
+      .o_dropping      (dropping),
       .o_cnt_trunc     (cnt_trunc),
       .o_cnt_lost_valid(cnt_lost_valid),
       .o_cnt_lost_count(cnt_lost_count)
@@ -166,6 +168,7 @@ module tb_dchain;
 
   // Pop and refill at each edge; the core fills four words per bunch clock
   always @(posedge clk) begin
+    sample_drop_inputs();
     cycle <= cycle + 1;
     if (u_ready) begin
       if (!u_valid) fail("read from an empty FIFO");
@@ -192,9 +195,11 @@ module tb_dchain;
 
   // ---------------------------------------------------------------------------
   // Train sequencer: the map is valid until the token takes it or a soft
-  // reset loses it
+  // reset loses it. As at the end of CONVERSION, the map is offered from the
+  // bunch clock after the first one without a drop.
 
   bit map_present;
+  bit map_converted;
 
   always @(posedge clk) begin
     if (token && map_valid) map_present <= 1'b0;
@@ -202,9 +207,10 @@ module tb_dchain;
       map_present <= 1'b0;
       map_lost <= 1'b1;
     end
+    map_converted <= map_present && (map_converted || !dropping);
   end
 
-  always @(negedge clk) map_valid = map_present;
+  always @(negedge clk) map_valid = map_present && map_converted;
 
   // ---------------------------------------------------------------------------
   // Soft-reset handshake with the phases of the crossings
@@ -231,6 +237,69 @@ module tb_dchain;
     @(negedge clk);
     sreset_done = 1'b0;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected drop of a cut map
+  // A drop starts as the line of a map record is released before the word with
+  // eof was read. It ends with the read of that word, at the next header once
+  // the cut map's own header has been read, or with a soft reset.
+
+  bit drop_expected;
+  bit drop_header;
+  bit drop_mismatch;
+  bit record_map;
+  bit record_header;
+  bit record_eof;
+  bit cycle_token;
+  bit cycle_map;
+  bit cycle_clear;
+  bit cycle_head;
+  bit cycle_pop_sof;
+  bit cycle_pop_eof;
+  int drops_seen;
+
+  // Take the inputs of the cycle that the edge ends, before the FIFO moves
+  function automatic void sample_drop_inputs();
+    cycle_token = token;
+    cycle_map = map_valid;
+    cycle_clear = cut || !rst_n;
+    cycle_head = u_valid && u_data.sof;
+    cycle_pop_sof = u_ready && u_valid && u_data.sof;
+    cycle_pop_eof = u_ready && u_valid && u_data.eof;
+  endfunction
+
+  // Step the expected drop over one edge
+  function automatic void drop_step(bit released);
+    bit active;
+    active = drop_expected;
+    if (cycle_token) begin
+      record_map = cycle_map;
+      record_header = 1'b0;
+      record_eof = 1'b0;
+    end
+    if (active) begin
+      if (cycle_clear || cycle_pop_eof || (cycle_head && drop_header)) drop_expected = 1'b0;
+      if (cycle_pop_sof) drop_header = 1'b1;
+    end else begin
+      if (cycle_pop_sof) record_header = 1'b1;
+      if (cycle_pop_eof) record_eof = 1'b1;
+      if (released && record_map && !record_eof && !cycle_clear) begin
+        drop_expected = 1'b1;
+        drop_header   = record_header;
+        drops_seen++;
+      end
+    end
+  endfunction
+
+  // Compare the drop output, once per stretch of mismatch
+  function automatic void check_dropping_output();
+    if (dropping !== drop_expected) begin
+      if (!drop_mismatch) fail($sformatf("o_dropping is %b, expected %b", dropping, drop_expected));
+      drop_mismatch = 1'b1;
+    end else begin
+      drop_mismatch = 1'b0;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Line monitor
@@ -268,6 +337,8 @@ module tb_dchain;
       if (cnt_lost_count !== 16'd1)
         fail($sformatf("lost-map count %0d, expected 1", cnt_lost_count));
     end
+    drop_step(last_oe && !dout_oe);
+    check_dropping_output();
     last_oe = dout_oe;
   end
 
@@ -680,18 +751,41 @@ module tb_dchain;
     check_drained(what);
   endtask
 
-  // Token for the next map while the tail of the cut one is still ahead of
-  // its header. At most one word is read per bunch clock, so the header comes
-  // too late and the map is closed with column count 0 and then dropped.
+  // Next map written while the tail of the cut one is still ahead of its
+  // header. The map is offered only once the drop has ended, and the token
+  // comes at once; the header is then the next word and the map goes out whole.
   task automatic map_behind_drop(string what);
     int ahead;
+    int waited = 0;
+    hold_limit = 16'(LIMIT_4MS);
     ahead = words_ahead();
     if (ahead < 8) fail($sformatf("%s: only %0d words ahead of the header", what, ahead));
+    if (!dropping) fail($sformatf("%s: no drop in progress", what));
+    while (!map_valid && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!map_valid) fail($sformatf("%s: the map was never offered", what));
+    else if (words_ahead() != 0)
+      fail($sformatf("%s: map offered with %0d words ahead of its header", what, words_ahead()));
+    $display("tb_dchain: %s: map offered %0d bunch clocks after the core wrote it", what, waited);
     give_token();
-    wait_end(400);
-    expect_record(1'b0, 1'b0, 0, 1'b0, 1'b0);
+    wait_end(LIMIT_4MS + 100);
+    expect_record(1'b0, 1'b1, map_ncol * WORDS_PER_COLUMN, 1'b1, 1'b0);
     compare(what);
     check_drained(what);
+  endtask
+
+  // Token in CONVERSION while the cut map is dropped: the next map is not yet
+  // offered, so the record has no map, and the map is offered after the drop
+  task automatic token_before_offer(string what);
+    if (!dropping) fail($sformatf("%s: no drop in progress", what));
+    if (map_valid) fail($sformatf("%s: map offered during the drop", what));
+    give_token();
+    wait_end(200);
+    expect_record(1'b1, 1'b0, 0, 1'b0, 1'b0);
+    compare(what);
+    if (!map_valid) fail($sformatf("%s: map not offered after the drop", what));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -707,6 +801,9 @@ module tb_dchain;
     lost_pulses = 0;
     maps_made = 0;
     popped = 0;
+    drops_seen = 0;
+    drop_expected = 1'b0;
+    record_map = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
     hard_rst_n = 1'b0;
@@ -794,8 +891,14 @@ module tb_dchain;
         cut_map("map cut by the hold limit", 8, 532);
         queue_map("map behind a drop", 3);
         map_behind_drop("map behind a drop");
-        queue_map("map after a dropped map", 1);
-        whole_map("map after a dropped map");
+        cut_map("five columns cut by the hold limit", 5, 1300);
+        queue_map("one column behind a drop", 1);
+        map_behind_drop("one column behind a drop");
+        cut_map("map cut before a token in CONVERSION", 8, 532);
+        queue_map("map converted during a no-map record", 2);
+        token_before_offer("token in CONVERSION while dropping");
+        whole_map("map converted during a no-map record");
+        if (drops_seen != 3) fail($sformatf("%0d drops seen, expected 3", drops_seen));
       end
       "drop_reset": begin
         cut_map("map cut before a core reset", 8, 532);
@@ -812,6 +915,7 @@ module tb_dchain;
 
     repeat (10) @(negedge clk);
     if (records == 0) fail("no record checked");
+    $display("tb_dchain: %0d drops of a cut map", drops_seen);
     if (errors == 0) $display("PASS: tb_dchain %s (%0d records)", test, records);
     else $display("FAIL: tb_dchain %s (%0d errors)", test, errors);
     $finish;
