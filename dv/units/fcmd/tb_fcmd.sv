@@ -127,6 +127,7 @@ module tb_fcmd;
       .i_hit_any        (o_hit_any),
       .i_col_sat        (col_sat),
       .i_event_end      (1'b0),
+      .i_chain_dropping (1'b0),
       .i_sreset_done    (1'b0),
       .i_token          (1'b0),
       .i_end_readout    (1'b0),

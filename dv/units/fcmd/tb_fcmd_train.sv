@@ -51,6 +51,7 @@ module tb_fcmd_train;
   logic hit_any = 1'b0;
   logic col_sat = 1'b0;
   logic event_end = 1'b0;
+  logic dropping = 1'b0;
   logic sreset_done = 1'b0;
   logic token = 1'b0;
   logic end_readout = 1'b0;
@@ -106,6 +107,7 @@ module tb_fcmd_train;
       .i_hit_any        (hit_any),
       .i_col_sat        (col_sat),
       .i_event_end      (event_end),
+      .i_chain_dropping (dropping),
       .i_sreset_done    (sreset_done),
       .i_token          (token),
       .i_end_readout    (end_readout),
@@ -158,6 +160,7 @@ module tb_fcmd_train;
   logic conversion_started;
   logic acquired_earlier;
   logic link_model;
+  logic end_waiting;
   train_num_t next_number;
 
   int checks = 0;
@@ -173,6 +176,7 @@ module tb_fcmd_train;
   int seen_saturated = 0;
   int seen_bcid_wraps = 0;
   int seen_number_wraps = 0;
+  int seen_kept_ends = 0;
   int seen_phase_sreset[6];
   int seen_phase_token[6];
 
@@ -229,6 +233,7 @@ module tb_fcmd_train;
     fall_bunch = 0;
     conversion_started = 1'b0;
     link_model = 1'b0;
+    end_waiting = 1'b0;
     next_number = '0;
   endtask
 
@@ -275,7 +280,8 @@ module tb_fcmd_train;
         token_wrong;
     seen_wrong += int'(expected.wrong_phase);
 
-    // Phase table
+    // Phase table. An end of train event that comes while the chain unit drops
+    // a cut map ends CONVERSION in the first bunch clock without a drop.
     ended = 1'b0;
     lost  = 1'b0;
     case (phase_before)
@@ -285,9 +291,10 @@ module tb_fcmd_train;
         if (sreset_done) begin
           lost  = 1'b1;
           ended = 1'b1;
-        end else if (event_end) begin
+        end else if ((event_end || end_waiting) && !dropping) begin
           ended = 1'b1;
         end
+        if (event_end && dropping) seen_kept_ends++;
         if (ended) expected.phase = PHASE_CONVERTED;
       end
       PHASE_CONVERTED: begin
@@ -297,6 +304,7 @@ module tb_fcmd_train;
       PHASE_READOUT: if (end_readout) expected.phase = PHASE_DONE;
       default: ;
     endcase
+    end_waiting = phase_before == PHASE_CONVERSION && !ended && (event_end || end_waiting);
     if (sreset_done) seen_phase_sreset[phase_before]++;
     if (token) seen_phase_token[phase_before]++;
     if (lost) seen_lost++;
@@ -446,6 +454,7 @@ module tb_fcmd_train;
   int core_delay_max = 30;
   int core_due = -1;
   bit core_hold = 1'b0;
+  int events_sent = 0;
 
   always @(posedge clk) begin
     event_end <= 1'b0;
@@ -459,15 +468,22 @@ module tb_fcmd_train;
     if (core_due == 0 && rst_n) begin
       event_end <= 1'b1;
       core_due = -1;
+      events_sent++;
     end
   end
 
-  // Chain unit: takes the token, sends a record and passes the token on
+  // Chain unit: takes the token, sends a record and passes the token on. A
+  // record that took a map is cut when drop_max is above 0, and the rest of the
+  // map is then dropped for drop_min to drop_max bunch clocks.
   bit token_owed = 1'b0;
   bit holding = 1'b0;
+  bit record_map = 1'b0;
   int record_left = 0;
   int record_min = 2;
   int record_max = 40;
+  int drop_left = 0;
+  int drop_min = 0;
+  int drop_max = 0;
 
   // A token that meets the end of a record waits one bunch clock for it.
   always @(posedge clk) begin
@@ -480,13 +496,16 @@ module tb_fcmd_train;
       holding = 1'b0;
       token_owed = 1'b0;
       record_left = 0;
+      drop_left = 0;
     end else begin
+      if (drop_left > 0) drop_left--;
       if (holding) begin
         record_left--;
         if (record_left == 0) begin
           end_readout <= 1'b1;
           holding = 1'b0;
           passing = 1'b1;
+          if (record_map && drop_max > 0) drop_left = $urandom_range(drop_min, drop_max);
         end
       end
       if (token_owed && !passing) begin
@@ -496,10 +515,12 @@ module tb_fcmd_train;
         end else begin
           token <= 1'b1;
           holding = 1'b1;
+          record_map = o_map_valid;
           record_left = $urandom_range(record_min, record_max) + 1;
         end
       end
     end
+    dropping <= drop_left > 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -1128,6 +1149,143 @@ module tb_fcmd_train;
     wait_phase(PHASE_DONE);
   endtask
 
+  // Wait for the core's next end of train event
+  task automatic wait_event_end(int limit = 1000);
+    int sent_before;
+    sent_before = events_sent;
+    for (int count = 0; count < limit && events_sent == sent_before; count++) idle(1);
+    expect_true("end of train event sent", events_sent != sent_before);
+  endtask
+
+  // Wait in bunch clocks until the drop of a cut map has ended
+  task automatic wait_drop_end(int limit = 1000);
+    for (int count = 0; count < limit && dropping; count++) idle(1);
+    expect_true("drop ended", !dropping);
+  endtask
+
+  // Cut the record of a converted train, which leaves a drop of span bunch clocks
+  task automatic cut_train(int span);
+    drop_min = span;
+    drop_max = span;
+    train(4);
+    drop_min = 0;
+    drop_max = 0;
+    expect_true("drop after the cut record", dropping);
+  endtask
+
+  // Take a train to CONVERSION and let the core end its train event
+  task automatic convert_during_drop();
+    train_to(PHASE_CONVERSION);
+    wait_event_end();
+    idle(2);
+    expect_true("end of train event kept during the drop",
+                o_phase == PHASE_CONVERSION && o_chip_sat && !o_map_valid && dropping);
+  endtask
+
+  // Expect CONVERSION to go on without an end of train event of its own
+  task automatic expect_no_early_end(string what);
+    core_hold = 1'b1;
+    train_to(PHASE_CONVERSION);
+    idle(30);
+    expect_true(what, o_phase == PHASE_CONVERSION && o_chip_sat && !o_map_valid);
+    core_hold = 1'b0;
+    wait_phase(PHASE_CONVERTED);
+    expect_true("map valid after the end of train event", o_map_valid && !o_chip_sat);
+    give_token();
+    wait_phase(PHASE_DONE);
+  endtask
+
+  // End of train events while the chain unit drops the rest of a cut map
+  task automatic test_drop();
+    $display("test drop: end of train events during the drop of a cut map");
+    fe_register = 16'd2;
+    adc_register = 16'd1;
+    core_delay_min = 1;
+    core_delay_max = 1;
+    record_min = 5;
+    record_max = 5;
+    idle(4);
+
+    // The end waits for the drop and ends CONVERSION in the first bunch clock without it
+    $display("  end kept until the drop ends");
+    cut_train(200);
+    convert_during_drop();
+    while (dropping) begin
+      expect_true("saturated and no map while dropping",
+                  o_phase == PHASE_CONVERSION && o_chip_sat && !o_map_valid);
+      idle(1);
+    end
+    expect_true("CONVERSION at the fall of the drop", o_phase == PHASE_CONVERSION && o_chip_sat);
+    idle(1);
+    expect_true("CONVERTED in the first bunch clock without a drop",
+                o_phase == PHASE_CONVERTED && o_map_valid && !o_chip_sat && !o_pwr_adc);
+    give_token();
+    wait_phase(PHASE_DONE);
+    expect_no_early_end("ended end of train event not kept for the next train");
+
+    // A soft reset during the wait loses the map, and the end of the drop changes nothing
+    $display("  soft reset while the end is kept");
+    cut_train(200);
+    convert_during_drop();
+    soft_reset();
+    expect_true("soft reset during the wait loses the map",
+                o_phase == PHASE_CONVERTED && o_map_lost && !o_map_valid && !o_chip_sat);
+    wait_drop_end();
+    idle(3);
+    expect_true("map still lost after the drop",
+                o_phase == PHASE_CONVERTED && o_map_lost && !o_map_valid);
+    give_token();
+    wait_phase(PHASE_DONE);
+    expect_no_early_end("end of train event lost to a soft reset not kept for the next train");
+
+    // A soft reset in the bunch clock in which the drop ends
+    $display("  soft reset as the drop ends");
+    cut_train(200);
+    convert_during_drop();
+    wait (drop_left == 1);
+    soft_reset();
+    expect_true("soft reset at the end of the drop loses the map",
+                o_phase == PHASE_CONVERTED && o_map_lost && !o_map_valid);
+    give_token();
+    wait_phase(PHASE_DONE);
+
+    // The end of train event in the last bunch clock of the drop. The core is
+    $display("  end in the last bunch clock of the drop");
+    // let go just after an edge, so that it sends the event at the next one.
+    cut_train(200);
+    core_hold = 1'b1;
+    train_to(PHASE_CONVERSION);
+    wait (drop_left == 2);
+    #1;
+    core_hold = 1'b0;
+    wait_event_end(4);
+    expect_true("end of train event in the last bunch clock of the drop",
+                event_end && dropping && o_phase == PHASE_CONVERSION);
+    idle(1);
+    expect_true("end kept in the last bunch clock of the drop",
+                !dropping && o_phase == PHASE_CONVERSION && o_chip_sat);
+    idle(1);
+    expect_true("CONVERTED in the first bunch clock without a drop",
+                o_phase == PHASE_CONVERTED && o_map_valid && !o_chip_sat);
+    give_token();
+    wait_phase(PHASE_DONE);
+
+    // i_rst_n during the wait
+    $display("  i_rst_n while the end is kept");
+    cut_train(200);
+    convert_during_drop();
+    apply_reset(2);
+    wait_drop_end();
+    expect_no_early_end("end of train event lost to i_rst_n not kept for the next train");
+
+    core_delay_min = 1;
+    core_delay_max = 30;
+    record_min = 2;
+    record_max = 40;
+    fe_register = 16'd10;
+    adc_register = 16'd6;
+  endtask
+
   // Random handshakes, soft resets, tokens, settings and commands
   logic start_acq_next = 1'b0;
   logic conv_n_next = 1'b1;
@@ -1166,6 +1324,8 @@ module tb_fcmd_train;
       if ($urandom_range(0, 199) == 0) col_next = !col_next;
       record_min = 1;
       record_max = $urandom_range(1, 60);
+      drop_min = 1;
+      drop_max = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 300);
       if ($urandom_range(0, 19999) == 0) apply_reset($urandom_range(1, 3));
 
       pick = $urandom_range(0, 99);
@@ -1181,6 +1341,9 @@ module tb_fcmd_train;
       end
     end
     i2c_open = 1'b0;
+    drop_min = 0;
+    drop_max = 0;
+    expect_true("end of train events kept during a drop", seen_kept_ends > 0);
   endtask
 
   task automatic random_bunch(int data, logic [7:0] error_mask);
@@ -1229,6 +1392,9 @@ module tb_fcmd_train;
       test_commands();
       test_number();
     end
+    if (test == "all" || test == "drop") begin
+      test_drop();
+    end
     if (test == "all" || test == "settle") begin
       test_settle_large();
       test_wrap();
@@ -1248,6 +1414,7 @@ module tb_fcmd_train;
         seen_trains, seen_conversions, seen_readouts, seen_lost, seen_saturated);
     $display("tb_fcmd_train: %0d wrong-phase counts, %0d BCID wraps, %0d train number wraps",
              seen_wrong, seen_bcid_wraps, seen_number_wraps);
+    $display("tb_fcmd_train: %0d end of train events kept during a drop", seen_kept_ends);
     if (errors == 0 && checks > 0) begin
       $display("tb_fcmd_train: %0d checks over %0d bunches", checks, bunches);
       $display("PASS: tb_fcmd_train %s", test);
