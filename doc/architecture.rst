@@ -1378,6 +1378,12 @@ says otherwise.
      - ``gr_fcmd``
      - a token arrived while this chip held one; counted with the
        wrong-phase edges
+   * - ``chain_dropping``
+     - ``gr_dchain``
+     - ``gr_fcmd``
+     - the rest of a cut map is being dropped from the uplink FIFO; an
+       ``event_end`` that comes meanwhile is kept, and CONVERSION ends
+       once this falls
    * - ``up_idle``
      - ``gr_dchain``
      - ``gr_xdom``
@@ -1440,7 +1446,10 @@ truncated bit when the hold limit or a soft reset cuts the record. Words of a
 cut record that are still to come are read and dropped up to ``eof``.
 ``gr_evb`` starts a new map only after the reader has passed the ``eof`` of
 the previous one, and it reports room for every column in the train build
-so that conversion never waits. A core soft reset or a soft-reset handshake
+so that conversion never waits. Up to 16 words of a cut map can therefore
+still wait in the uplink FIFO when the next train event ends, so
+``gr_fcmd`` ends CONVERSION only once ``gr_dchain`` has dropped them, and a
+map token always finds the new map's header first. A core soft reset or a soft-reset handshake
 empties the map and the reader.
 
 Memories
