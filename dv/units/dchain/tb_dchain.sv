@@ -98,6 +98,7 @@ module tb_dchain;
   int fifo_time[$];
   bit quiesce;
   int popped;
+  int header_written;
 
   // Build a map of ncol columns in the order of the FIFO table
   function automatic void make_map(int ncol);
@@ -185,6 +186,7 @@ module tb_dchain;
     end else if (producing && cycle >= produce_from) begin
       for (int count = 0; count < 4; count++) begin
         if (fifo.size() < FIFO_DEPTH && produced < produce_limit) begin
+          if (produced == 0) header_written = cycle;
           fifo.push_back(map_words[produced]);
           fifo_time.push_back(cycle);
           produced++;
@@ -242,7 +244,9 @@ module tb_dchain;
   // Expected drop of a cut map
   // A drop starts as the line of a map record is released before the word with
   // eof was read. It ends with the read of that word, at the next header once
-  // the cut map's own header has been read, or with a soft reset.
+  // the cut map's own header has been read, or with a soft reset. A soft reset
+  // during the record has already cleared the rest of the map, header
+  // included, so a later header belongs to the next map.
 
   bit drop_expected;
   bit drop_header;
@@ -250,6 +254,7 @@ module tb_dchain;
   bit record_map;
   bit record_header;
   bit record_eof;
+  bit record_cleared;
   bit cycle_token;
   bit cycle_map;
   bit cycle_clear;
@@ -276,6 +281,7 @@ module tb_dchain;
       record_map = cycle_map;
       record_header = 1'b0;
       record_eof = 1'b0;
+      record_cleared = 1'b0;
     end
     if (active) begin
       if (cycle_clear || cycle_pop_eof || (cycle_head && drop_header)) drop_expected = 1'b0;
@@ -283,9 +289,10 @@ module tb_dchain;
     end else begin
       if (cycle_pop_sof) record_header = 1'b1;
       if (cycle_pop_eof) record_eof = 1'b1;
+      if (cycle_clear) record_cleared = 1'b1;
       if (released && record_map && !record_eof && !cycle_clear) begin
         drop_expected = 1'b1;
-        drop_header   = record_header;
+        drop_header   = record_header || record_cleared;
         drops_seen++;
       end
     end
@@ -789,6 +796,102 @@ module tb_dchain;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Core soft reset of a map record whose header has not been read
+
+  // Write the header to reach the read side `late` bunch clocks after edge 0,
+  // and raise the hold of a core soft reset in the bunch clock after edge 0,
+  // which closes the record before it can take the header. The token is taken
+  // at the second edge after the first negedge here.
+  task automatic reset_before_header(string what, int late);
+    int arrival;
+    hold_limit = 16'(LIMIT_4MS);
+    @(negedge clk);
+    make_map(4);
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    producing = 1'b1;
+    produce_from = cycle + late;
+    header_written = -1;
+    fork
+      give_token();
+      begin
+        wait (token_edge >= 0);
+        @(negedge clk);
+        soft_reset(1'b0, 1'b1);
+      end
+    join
+    wait_end(400);
+    arrival = header_written + SYNC_DELAY - token_edge;
+    $display("tb_dchain: %s: header at the read side at edge %0d, hold seen at edge %0d", what,
+             arrival, hold_at - token_edge);
+    if (arrival != late)
+      fail($sformatf("%s: header at the read side at edge %0d, expected %0d", what, arrival, late));
+    if (hold_at - token_edge != 1)
+      fail($sformatf("%s: hold seen at edge %0d, expected 1", what, hold_at - token_edge));
+    expect_record(1'b0, 1'b0, 0, 1'b0, 1'b1);
+    compare(what);
+    check_drained(what);
+  endtask
+
+  // Write the header three bunch clocks late, so that the record closes
+  // without it, and raise a core soft reset during the end-of-event word,
+  // which that word ignores
+  task automatic reset_in_late_eoe(string what, int reset_at);
+    int arrival;
+    hold_limit = 16'(LIMIT_4MS);
+    @(negedge clk);
+    make_map(4);
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    producing = 1'b1;
+    produce_from = cycle + 3;
+    header_written = -1;
+    fork
+      give_token();
+      begin
+        wait (token_edge >= 0);
+        @(negedge clk);
+        while (cycle < token_edge + reset_at) @(negedge clk);
+        soft_reset(1'b0, 1'b1);
+      end
+    join
+    wait_end(400);
+    arrival = header_written + SYNC_DELAY - token_edge;
+    if (arrival != 3)
+      fail($sformatf("%s: header at the read side at edge %0d, expected 3", what, arrival));
+    expect_record(1'b0, 1'b0, 0, 1'b0, 1'b0);
+    compare(what);
+    check_drained(what);
+  endtask
+
+  // Run a core soft reset with the chip idle, which ends any drop in progress
+  task automatic idle_reset();
+    soft_reset(1'b0, 1'b0);
+    repeat (2) @(negedge clk);
+    if (dropping) fail("drop still in progress after a core soft reset");
+  endtask
+
+  // Give the token once the map is offered and its header is at the read side
+  task automatic offered_map(string what);
+    int waited = 0;
+    int popped_before;
+    popped_before = popped;
+    while (!map_valid && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!map_valid) fail($sformatf("%s: the map was never offered", what));
+    if (popped != popped_before)
+      fail($sformatf("%s: %0d of %0d map words read before the token", what, popped - popped_before,
+                     map_words.size()));
+    whole_map(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
 
   int watchdog;
@@ -804,6 +907,7 @@ module tb_dchain;
     drops_seen = 0;
     drop_expected = 1'b0;
     record_map = 1'b0;
+    record_cleared = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
     hard_rst_n = 1'b0;
@@ -909,6 +1013,23 @@ module tb_dchain;
         kept_token("token kept through a bunch reset while dropping", 1'b1);
         load_map(3, 0);
         whole_map("map after a bunch reset");
+      end
+      "reset_before_header": begin
+        reset_before_header("core reset before a header one bunch clock late", 1);
+        queue_map("first map after a reset before the header", 3);
+        offered_map("first map after a reset before the header");
+        queue_map("second map after a reset before the header", 2);
+        offered_map("second map after a reset before the header");
+        idle_reset();
+        reset_before_header("core reset before a header two bunch clocks late", 2);
+        queue_map("map after a reset before a late header", 3);
+        offered_map("map after a reset before a late header");
+        idle_reset();
+        reset_in_late_eoe("core reset in the end of event after a late header", 22);
+        queue_map("first map after a reset in the end of event", 3);
+        offered_map("first map after a reset in the end of event");
+        queue_map("second map after a reset in the end of event", 2);
+        offered_map("second map after a reset in the end of event");
       end
       default: fail($sformatf("unknown case %s", test));
     endcase
