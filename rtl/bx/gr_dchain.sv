@@ -109,6 +109,7 @@ module gr_dchain
   logic drop_nxt;
   logic drop_head_r;
   logic drop_head_nxt;
+  logic cleared_r;
   logic dout_r;
   logic dout_nxt;
   logic oe_r;
@@ -315,12 +316,13 @@ module gr_dchain
 
       // Release the line after the last bit and start dropping a cut map.
       // A drop still in progress goes on, because only a no-map record can
-      // start during it.
+      // start during it. A FIFO clear seen during the record has already
+      // removed the rest of the map, and a drop then would take the next one.
       ST_RELEASE: begin
         elapsed_nxt = elapsed_r + ELAPSED_W'(1);
         state_nxt   = ST_PASS;
         if (!drop_r) begin
-          drop_nxt = !nomap_r && !eof_r && !i_cut;
+          drop_nxt = !nomap_r && !eof_r && !i_cut && !cleared_r;
           drop_head_nxt = head_r;
         end
       end
@@ -377,6 +379,7 @@ module gr_dchain
       end_r <= 1'b0;
       cnt_trunc_r <= 1'b0;
       cnt_lost_r <= 1'b0;
+      cleared_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       bit_r <= bit_nxt;
@@ -397,6 +400,7 @@ module gr_dchain
       end_r <= state_r == ST_PASS;
       cnt_trunc_r <= state_r == ST_RELEASE && trunc_r;
       cnt_lost_r <= state_r == ST_RELEASE && nomap_r && soft_r;
+      cleared_r <= state_r != ST_IDLE && (cleared_r || i_cut);
     end
   end
 

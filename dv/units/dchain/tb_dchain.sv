@@ -246,7 +246,7 @@ module tb_dchain;
   // eof was read. It ends with the read of that word, at the next header once
   // the cut map's own header has been read, or with a soft reset. A soft reset
   // during the record has already cleared the rest of the map, header
-  // included, so a later header belongs to the next map.
+  // included, so no drop starts then.
 
   bit drop_expected;
   bit drop_header;
@@ -290,9 +290,9 @@ module tb_dchain;
       if (cycle_pop_sof) record_header = 1'b1;
       if (cycle_pop_eof) record_eof = 1'b1;
       if (cycle_clear) record_cleared = 1'b1;
-      if (released && record_map && !record_eof && !cycle_clear) begin
+      if (released && record_map && !record_eof && !record_cleared && !cycle_clear) begin
         drop_expected = 1'b1;
-        drop_header   = record_header || record_cleared;
+        drop_header   = record_header;
         drops_seen++;
       end
     end
