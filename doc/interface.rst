@@ -2324,7 +2324,8 @@ column count 0. After a closed record the chip reads and drops the rest of
 the map, up to the word that carries ``eof`` and including a late header, so
 that the next map can follow. The chip drops one word per bunch clock, and
 CONVERSION of the next train ends only after the last of them (see `Train
-capture`_). A soft reset clears the FIFO and ends the dropping.
+capture`_). A soft reset clears the FIFO and ends the dropping, and a record
+during which the FIFO was cleared leaves nothing to drop.
 
 A token that arrives while the chip holds a token, or keeps one through a
 soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
