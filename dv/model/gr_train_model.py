@@ -67,6 +67,11 @@ RESET_SYNC_BUNCHES = 2
 # Events closer than this to a predicted chain or conversion boundary make a case ambiguous
 MARGIN = 24
 
+# Map words that the chain reader may hold ahead of the line when it closes a record, and bunch clocks from the
+# last dropped word of a cut map to the end of CONVERSION
+READ_AHEAD_WORDS = 2
+DROP_TO_END_BUNCHES = 4
+
 # Bunches from a STOP on the pins to the end of its soft-reset handshake at the latest: 8 to see the
 # STOP and 12 for the handshake
 STOP_DETECT_BUNCHES = 8
@@ -423,6 +428,8 @@ class Chip:
         self.saturated_other = False
         self.conv_fall = None
         self.conv_end = None
+        self.drop = None
+        self.drop_waits = []
         self.map = None
         self.map_lost = False
         self.sreset_flag = False
@@ -707,9 +714,11 @@ class Chip:
         if self.phase != ACQUISITION or acq_level:
             self.wrong(bunch, "fall of start-conversion")
             return
-        if self.acq_fall is not None and bunch < self.acq_fall + 4:
-            self.model.note(f"bunch {bunch}: chip {self.index} conversion starts within 4 bunches of the "
-                            "fall of start-acquisition", ambiguous=True)
+        # A hit in a bunch not yet decided would join the map after the model has built it
+        undecided = range(bunch - CAPTURE_DELAY, self.acq_fall + CAPTURE_DELAY) if self.acq_fall is not None else ()
+        if any(self.hits.get(later, 0) & ~self.shadow["CH_MASK"] & ((1 << CHANNELS) - 1) for later in undecided):
+            self.model.note(f"bunch {bunch}: chip {self.index} conversion starts before a bunch with a hit after "
+                            "the fall of start-acquisition is decided", ambiguous=True)
         self.phase = CONVERSION
         self.conv_fall = bunch
         self.pin("pwr_adc", bunch, 1)
@@ -724,6 +733,7 @@ class Chip:
                                    self.core_cfg["ramp_reset"], self.core_cfg["ramp_settle"])
                      for _column in self.committed)
         self.conv_end = start + 4 + int(math.ceil(cycles / CORE_PER_BUNCH))
+        self.wait_for_drop(number % TRAIN_MOD)
         floors = list(itertools.accumulate(self.column_floor(column) / CORE_PER_BUNCH for column in self.committed))
         self.first_return = start + int(floors[0]) if floors else start
         self.conv_floor = start + int(floors[-1]) if floors else start
@@ -737,6 +747,17 @@ class Chip:
         self.pending_faults = dict(self.map["faults"])
         self.sreset_flag = False
         self.trains.append(self.map)
+
+    def wait_for_drop(self, number):
+        """CONVERSION ends only once the rest of a cut map has been dropped."""
+        if self.drop is None or self.drop[1] + DROP_TO_END_BUNCHES <= self.conv_end:
+            return
+        earliest, latest = self.drop
+        if earliest > self.conv_end + MARGIN:
+            self.drop_waits.append((number, earliest, latest))
+        self.model.note(f"chip {self.index} train {number}: conversion ends once the cut map is dropped, "
+                        f"between bunches {earliest} and {latest}")
+        self.conv_end = latest + DROP_TO_END_BUNCHES
 
     def column_floor(self, column):
         """Core cycles that a column takes at least: both runs last until the latest enabled comparator fires."""
@@ -759,6 +780,7 @@ class Chip:
             self.timeline.table_change(self.conv_start, bunch, self.stats_table, True)
             self.stats_table = None
         self.phase = CONVERTED
+        self.drop = None
         self.pin("pwr_adc", bunch, 0)
         self.pin("chip_sat", bunch, 0)
         for name, flag in CONVERSION_COUNTERS.items():
@@ -942,6 +964,10 @@ class Chip:
                         f"handshake over by bunch {last}")
         self.sreset_flag = True
         self.handshake = (bunch, last)
+
+        # The reset clears the FIFO, which ends the dropping of a cut map
+        if self.drop is not None:
+            self.drop = (min(self.drop[0], bunch), min(self.drop[1], last))
         if self.phase == ACQUISITION and kind == "bunch":
             # The column manager frees every column, and the train goes on without them
             self.free = (1 << COLUMNS) - 1
@@ -990,6 +1016,7 @@ class Chip:
             if record.cut(fit, fit, 0):
                 record.counts.append("CNT_TRUNCATED")
                 record.note += f", cut by the hold limit {limit}"
+                self.drop_rest(bunch, record, fit)
             return record
         eoe = EOE_MARKER | NO_MAP | (int(self.map_lost) * SOFT_RESET) | self.last_train
         record = Record(self.index, self.chip_id, [], [], eoe, 12, f"no map in {PHASE_NAMES[self.phase]}")
@@ -999,6 +1026,19 @@ class Chip:
             self.phase = READOUT
             record.readout = True
         return record
+
+    def drop_rest(self, bunch, record, sent):
+        """First and last bunch in which the dropping of the words a cut record left out can end.
+
+        The chip drops one word per bunch clock once the record is closed. It closes the record at the edge where
+        the first word left out would start, having read up to READ_AHEAD_WORDS words ahead, and starts to drop
+        at its end-readout at the latest.
+        """
+        left = len(record.words) - sent
+        closed = bunch + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * sent
+        earliest = closed - WORD_BITS * READ_AHEAD_WORDS + left - READ_AHEAD_WORDS
+        latest = bunch + record.bits() + LAST_BIT_TO_NEXT_TOKEN + left
+        self.drop = (earliest, latest)
 
 
 # Model of the chain

@@ -12,7 +12,9 @@ from gr_model import GAIN_AUTO, GAIN_HIGH, GAIN_LOW  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
     CONV_FAULT,
+    DROP_TO_END_BUNCHES,
     EOE_MARKER,
+    MARGIN,
     MODE_SHIFT,
     NO_MAP,
     PED_STALE,
@@ -179,6 +181,34 @@ class TrainTest(unittest.TestCase):
         print("test: a status read whose value changes while it is fetched makes the case ambiguous")
         model = run_lines(["0 acq 0", "0 conv 1", "20 rd 0 4a 1 2100", "1420 acq 1", "3000 end 100"])
         self.assertTrue(any("changes while" in text for text in model.ambiguous))
+
+    def test_conversion_right_after_acquisition(self):
+        print("test: start-conversion two bunches after start-acquisition is ambiguous only with a hit still undecided")
+        lines = ["0 acq 0", "0 conv 1", "10 acq 1", "150 disc 0 3 20 40", "200 acq 0", "202 conv 0", "206 conv 1",
+                 "210 wait conv", "220 token", "221 wait readout", "400 end 1000"]
+        model = run_lines(lines)
+        self.assertEqual(model.ambiguous, [])
+        self.assertEqual(len(model.records[0].columns), 1)
+        model = run_lines(lines[:4] + ["200 disc 0 4 20 40"] + lines[4:])
+        self.assertTrue(any("is decided" in text for text in model.ambiguous))
+
+    def test_drop_delays_conversion_end(self):
+        print("test: a train converted while a cut map is still dropped ends its conversion after the drop")
+        hits = [f"{2050 + 10 * index} disc 0 {index} 20 40" for index in range(4)]
+        lines = ["0 acq 0", "0 conv 1", "2 wr 0 2c 2 0064 2000", "2010 acq 1"] + hits + [
+            "2200 acq 0", "2220 conv 0", "2224 conv 1", "2240 wait conv", "2250 token", "2410 acq 1", "2450 acq 0",
+            "2462 conv 0", "2466 conv 1", "2700 token", "2701 wait readout", "2800 end 1000"]
+        model = run_lines(lines)
+        first = model.records[0]
+        self.assertEqual((first.cut_high, len(first.words), first.bits()), (3, 4 * 73, 96))
+        left = 4 * 73 - 3
+        latest = 2250 + 96 + 2 + left
+        self.assertEqual([(number, end) for number, _earliest, end in model.chips[0].drop_waits], [(1, latest)])
+        self.assertEqual(model.chips[0].pins["chip_sat"][-1], (latest + DROP_TO_END_BUNCHES + MARGIN, 0))
+        self.assertEqual(model.chips[1].pins["chip_sat"][-1], (2462 + 6 + 4 + MARGIN, 0))
+        self.assertEqual(model.chips[1].drop_waits, [])
+        self.assertEqual([record.eoe for record in model.records[2:]], [EOE_MARKER | 1] * 2)
+        self.assertEqual(model.ambiguous, [])
 
     def test_wrong_phase(self):
         print("test: wrong-phase edges are counted")
