@@ -346,6 +346,16 @@ including its conversion fault and stale-pedestal bits.
        after the header, a second token in DONE while the rest of each map
        is dropped, then a train of three columns per chip that converts
        within its bound and is read out whole
+   * - ``drop_map``
+     - Trains of one column are converted while the rest of a cut map is
+       still dropped, and each is read out by a token three bunch clocks
+       after the fall of every ``o_chip_sat``. Chip 0 runs alone first, at
+       8 bits with ``FE_SETTLE`` 2, ``ADC_SETTLE`` 1 and a hold limit of
+       1,300, and its five columns are cut after 78 of 365 map words. Chips
+       1 to 3 follow with 12, 7 and 4 columns, cut after 44, 18 and 10 map
+       words, and ``ADC_SETTLE`` 0, 2 and 1, so that their drops end in the
+       same bunch clock. Every map of one column must be read out whole,
+       because its conversion ends only once the drop has ended.
    * - ``sreset_bunch``
      - a bunch soft reset of chip 2 while chip 0 holds the token, and of
        chip 1 while it holds the token; the next train carries the soft-reset

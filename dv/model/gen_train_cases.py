@@ -14,7 +14,12 @@ from gr_stim import StimWriter, exact_value, number  # noqa: E402
 from gr_train_model import (  # noqa: E402
     CHANNELS,
     CHIPS,
+    COLUMN_WORDS,
     CONV_FAULT,
+    EOE_BITS,
+    HEADER_BITS,
+    HOLD_ROOM,
+    LAST_BIT_TO_NEXT_TOKEN,
     MODE_SHIFT,
     PED_STALE,
     PHASE_NAMES,
@@ -22,7 +27,11 @@ from gr_train_model import (  # noqa: E402
     SOFT_RESET,
     SRESET_BUNCHES,
     TOKEN_BUNCHES,
+    TOKEN_TO_FIRST_BIT,
+    TRUNCATED,
+    WORD_BITS,
     column_cycles,
+    hold_words,
     i2c_read_span,
     i2c_write_span,
     i2c_write_stop,
@@ -596,6 +605,105 @@ def case_train_drop_token(scenario):
     scenario.cursor = bunch + 20
     scenario.end()
     return {"records": 12, "readouts": 3, "columns": 22, "cut": [0, 3]}
+
+
+@case(seed=42)
+def case_train_drop_map(scenario):
+    """Trains converted while the rest of a cut map is still dropped, each read by a token three bunch clocks after
+    the fall of every o_chip_sat. Chip 0 alone first, at RESOLUTION 8, FE_SETTLE 2, ADC_SETTLE 1 and a hold limit
+    of 1,300 with five columns, then chips 1 to 3 with 12, 7 and 4 columns, ADC_SETTLE 0, 2 and 1 and hold limits
+    chosen so that their drops end together. Every second train of one column must be read out whole."""
+    scenario.prologue()
+    columns = [5, 12, 7, 4]
+    settle = [1, 0, 2, 1]
+    limit = 1300
+    first_limits = [limit] + [hold_limit_for(words) for words in aligned_words(columns[1:], 10)]
+
+    # Set the resolution, FE_SETTLE, ADC_SETTLE and the hold limit of the first trains
+    for chip in range(CHIPS):
+        scenario.write(chip, "RESOLUTION", 8)
+        scenario.write(chip, "FE_SETTLE", 2 | settle[chip] << 16 | first_limits[chip] << 32, nbytes=6)
+
+    # Chip 0 alone: 78 of its 365 map words sent, then one column converted while the other 287 are dropped
+    token = drop_trains(scenario, scenario.cursor + 20, {0: columns[0]}, acquired=20)
+
+    # Place the second train from the record lengths rather than after a wait, so that the stimulus keeps time
+    # with the drop
+    chain = chain_bunches([columns[0], 0, 0, 0], [limit] * CHIPS)
+    token = drop_trains(scenario, token + chain + 3, {0: 1})
+    bunch = scenario.wait_readout(token + 1)
+
+    # Chips 1 to 3, whose hold limits go back to 1,300 for the second train during a long acquisition
+    start = bunch + 20
+    scenario.cursor = start + 40
+    for chip in range(1, CHIPS):
+        scenario.write(chip, "HOLD_LIMIT", limit)
+    token = drop_trains(scenario, start, dict(enumerate(columns[1:], 1)))
+    chain = chain_bunches([0] + columns[1:], first_limits)
+    token = drop_trains(scenario, token + chain + 3, {1: 1, 2: 1, 3: 1})
+    bunch = scenario.wait_readout(token + 1)
+    scenario.cursor = bunch + 20
+    for chip in range(CHIPS):
+        scenario.read(chip, "CNT_TRUNCATED", 2)
+    scenario.end()
+    return {"records": 16, "readouts": 4, "columns": sum(columns) + 4, "cut": [0, 1, 2, 3],
+            "drop_waits": {0: [1], 1: [3], 2: [3], 3: [3]}, "drops_together": [1, 2, 3],
+            "whole": {0: [1], 1: [3], 2: [3], 3: [3]},
+            "counters": {(chip, "CNT_TRUNCATED"): 1 for chip in range(CHIPS)}}
+
+
+def map_words(columns):
+    return columns * (1 + COLUMN_WORDS)
+
+
+def hold_limit_for(words):
+    """A HOLD_LIMIT that lets this many map words through, halfway between the limits that do."""
+    return HOLD_ROOM + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * (words - 1) + WORD_BITS // 2
+
+
+def chain_bunches(columns, limits):
+    """Bunch clocks from the token into the first chip to the token out of the last one."""
+    return sum(HEADER_BITS + WORD_BITS * min(map_words(count), hold_words(limit)) + EOE_BITS
+               + TOKEN_TO_FIRST_BIT + LAST_BIT_TO_NEXT_TOKEN for count, limit in zip(columns, limits))
+
+
+def aligned_words(columns, last):
+    """Map words that each chip of a run of adjacent chips sends, so that the rest of every cut map is dropped by
+    the same bunch clock, the last chip sending `last` words.
+
+    A chip that sends w of its m map words closes its record 17 + 16 w bunch clocks after its token and then
+    drops m - w words, one per bunch clock, and the next chip takes the token 51 + 16 w bunch clocks after it.
+    """
+    passed = HEADER_BITS + EOE_BITS + TOKEN_TO_FIRST_BIT + LAST_BIT_TO_NEXT_TOKEN
+    words = [last]
+    for here, after in zip(reversed(columns[:-1]), reversed(columns[1:])):
+        words.insert(0, map_words(here) - map_words(after) - passed - (WORD_BITS - 1) * words[0])
+    if not all(0 < sent < map_words(count) for sent, count in zip(words, columns)):
+        raise ValueError(f"no cut of {columns} columns drops them together: {words} words")
+    return words
+
+
+def drop_trains(scenario, start, hits, acquired=12):
+    """A train with hits per chip (columns, one to three channels each, every other bunch from BCID 4), start-
+    conversion falling two bunches after start-acquisition, and the token three bunch clocks after the fall of
+    every o_chip_sat. Returns the bunch of the token."""
+    scenario.add(start, "acq 1")
+    usable = start + 2 + 4
+    for chip, count in hits.items():
+        for index in range(count):
+            channels = scenario.rng.sample(range(CHANNELS), 1 if chip == 0 else scenario.rng.randint(1, 3))
+            scenario.hit(usable + 2 * index, chip, channels)
+    fall = max(scenario.cursor, start + acquired)
+    scenario.add(fall, "acq 0")
+    scenario.add(fall + 2, "conv 0")
+    scenario.add(fall + 6, "conv 1")
+
+    # The wait holds the stimulus until every o_chip_sat is low, so the token two stimulus bunches after it is
+    # taken at the third bunch edge after the fall
+    scenario.add(fall + 8, "wait conv")
+    scenario.add(fall + 10, "token")
+    scenario.cursor = fall + 11
+    return fall + 10
 
 
 def sreset_case(scenario, value):
@@ -1201,6 +1309,20 @@ def check_case(name, model, intent):
     for chip in intent.get("cut", []):
         if not any(record.chip == chip and record.eoe >> 27 & 1 for record in model.records):
             problems.append(f"chip {chip} record not cut")
+    for chip, trains in intent.get("drop_waits", {}).items():
+        seen = [number for number, _earliest, _latest in model.chips[chip].drop_waits]
+        if seen != trains:
+            problems.append(f"chip {chip}: trains {seen} converted while a cut map is still dropped, intended {trains}")
+    together = [model.chips[chip].drop_waits[-1][1] for chip in intent.get("drops_together", [])
+                if model.chips[chip].drop_waits]
+    if together and max(together) - min(together) > 2:
+        problems.append(f"drops of chips {intent['drops_together']} end at bunches {together}, not together")
+    for chip, indices in intent.get("whole", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        for index in indices:
+            record = records[index]
+            if not record.columns or record.eoe & TRUNCATED or record.cut_low != len(record.words):
+                problems.append(f"chip {chip} record {index} not a whole map")
     for key, bit in (("conv_fault", CONV_FAULT), ("ped_stale", PED_STALE)):
         if key not in intent:
             continue
