@@ -1283,6 +1283,289 @@ def case_train_gain_sreset(scenario):
             "reads": {(3, "GAIN_CTRL"): None, (1, "GAIN_CTRL"): None}, "nonzero_reads": [(0, "CNT_GAIN_LOW")]}
 
 
+# Drops of cut maps
+
+from gr_train_model import (  # noqa: E402
+    COLUMNS,
+    LAST_BIT_TO_NEXT_TOKEN,
+    MARGIN,
+    TOKEN_TO_FIRST_BIT,
+    WORD_BITS,
+    hold_words,
+    record_bits,
+)
+
+# Stored values of the drop cases are low, so that a 12-bit column converts in about 6 bunch clocks and a short
+# train ends its conversion soon after the cut map has left the train map
+LOW_VALUES = (20, 160)
+FULL_SCALE = (4093.2, 0.2)
+MAP_COLUMN_WORDS = 1 + 2 * CHANNELS
+
+# ADC_SETTLE of a chip whose token must come before its conversion starts, longer than four empty records
+LATE_SETTLE = (250, 400)
+
+# Column counts of a train that saturates, or not, whatever the edge: with 13 columns committed the two
+# columns still open decide it
+UNSPLIT_COLUMNS = [2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 15, 16]
+
+
+def low_prologue(scenario):
+    """Prologue with low stored values in every cell."""
+    scenario.add(0, "build train")
+    scenario.add(0, "mode exact")
+    scenario.add(0, f"chips {CHIPS}")
+    for chip in range(CHIPS):
+        scenario.add(0, f"chipid {chip} {0x31 + chip:02x}")
+        scenario.add(0, f"gain {chip} 0")
+        for channel in range(CHANNELS):
+            scenario.amdef(0, chip, channel, 20 + 3 * channel + 8 * chip, 30 + 2 * channel)
+    scenario.add(0, "acq 0")
+    scenario.add(0, "conv 1")
+
+
+class DropChain:
+    """Settings, maps and records of the four chips over the trains of a drop case."""
+
+    def __init__(self, scenario):
+        self.scenario = scenario
+        self.rng = scenario.rng
+        self.hold = [REG["HOLD_LIMIT"][3]] * CHIPS
+        self.settle = [REG["ADC_SETTLE"][3]] * CHIPS
+        self.maps = [None] * CHIPS
+        self.flagged = [False] * CHIPS
+        self.map_flagged = [False] * CHIPS
+        self.records = [0] * CHIPS
+        self.soft_reset_records = {chip: [] for chip in range(CHIPS)}
+        self.cut = set()
+        self.columns = 0
+        self.readouts = 0
+        self.events = []
+        self.free = 0
+
+    def clear(self, start, span):
+        """First start from this one whose write ends clear of every token and record end on the chain."""
+        while any(abs(start + span - bunch) <= MARGIN + 2 for event in self.events for bunch in event):
+            start += MARGIN
+        return start
+
+    def configure(self, chip, settle, hold):
+        """ADC_SETTLE and HOLD_LIMIT of one chip in one write."""
+        start = self.clear(self.scenario.cursor, i2c_write_span(4))
+        self.scenario.write(chip, "ADC_SETTLE", settle | hold << 16, nbytes=4, at=start)
+        self.settle[chip], self.hold[chip] = settle, hold
+
+    def train(self, start, columns, values=None, spacing=3, extra=0):
+        """Acquisition with one hit bunch per column of each chip; returns the fall of start-acquisition.
+
+        spacing must be odd.
+        """
+        slots = max(columns) + 1 + extra
+        length = FE_SETTLE + 8 + spacing * slots
+        first, last = self.scenario.acquisition(start, length)
+        for chip, count in enumerate(columns):
+            bunches = sorted(self.rng.sample(range(first, last + 1, spacing), count))
+
+            # Once 15 columns are committed the last one is free only every other bunch, so the 16th hit follows
+            # the 15th by an odd count
+            if count == COLUMNS:
+                bunches[-1] = bunches[-2] + spacing
+            for bunch in bunches:
+                channels = self.rng.sample(range(CHANNELS), self.rng.randint(1, 4))
+                if values is None:
+                    charges = [self.rng.randint(*LOW_VALUES) for _channel in channels]
+                    times = [self.rng.randint(*LOW_VALUES) for _channel in channels]
+                else:
+                    charges = times = [values] * len(channels)
+                self.scenario.hit(bunch, chip, channels, charges, times)
+        return start + length
+
+    def convert(self, fall, columns, wait=None):
+        """Fall of start-conversion and the wait for every o_chip_sat; returns the bunch of the wait."""
+        self.scenario.add(fall, "conv 0")
+        self.scenario.add(fall + 4, "conv 1")
+        wait = fall + max(self.settle) + 3 if wait is None else wait
+        self.scenario.add(wait, "wait conv")
+        for chip, count in enumerate(columns):
+            self.maps[chip] = count
+            self.map_flagged[chip] = self.flagged[chip]
+            self.flagged[chip] = False
+        return wait
+
+    def token(self, at, converting=()):
+        """Token at this bunch; returns the records as (chip, columns, words sent, words) and the chain end."""
+        self.scenario.add(at, "token")
+        self.readouts += 1
+        records = []
+        for chip in range(CHIPS):
+            columns = None if chip in converting else self.maps[chip]
+            words = sent = 0
+            if columns is not None:
+                words = columns * MAP_COLUMN_WORDS
+                sent = min(words, hold_words(self.hold[chip]))
+                if sent < words:
+                    self.cut.add(chip)
+                if self.map_flagged[chip]:
+                    self.soft_reset_records[chip].append(self.records[chip])
+                self.columns += columns
+                self.maps[chip] = None
+            self.records[chip] += 1
+            end = at + TOKEN_TO_FIRST_BIT + record_bits(0) + WORD_BITS * sent + LAST_BIT_TO_NEXT_TOKEN
+            self.events.append((at, end))
+            records.append((chip, columns, sent, words, end))
+            at = end
+        self.free = at
+        return records, at
+
+    def intent(self):
+        return {"records": sum(self.records), "readouts": self.readouts, "columns": self.columns,
+                "cut": sorted(self.cut), "soft_reset_records": self.soft_reset_records}
+
+
+def drop_note(records):
+    """Cut records of a token, and about how many words each chip still has to drop at the chain end."""
+    cut = [f"chip {chip} {columns} columns cut after {sent} of {words} words"
+           for chip, columns, sent, words, _end in records if columns is not None and sent < words]
+    chain_end = records[-1][4]
+    left = [f"chip {chip} {words - sent - (chain_end - end)}" for chip, _columns, sent, words, end in records
+            if words - sent > chain_end - end]
+    if not cut:
+        return "no record cut"
+    return ", ".join(cut) + (f" (words still to drop at the chain end, about: {', '.join(left)})" if left else "")
+
+
+def random_hold(rng, low=50, high=1400):
+    """Hold limit that keeps a one-column record whole in more than half the draws."""
+    whole = record_bits(1) + 2
+    if low < whole <= high and rng.random() < 0.6:
+        return rng.randint(whole, high)
+    return rng.randint(low, min(high, whole - 1))
+
+
+def drop_round(chain, number, kind, last):
+    """One round: a train cut by the hold limits, a short train as soon as the DAQ allows, and its token.
+
+    Chip 0 drops the rest of its map in every round, because only the first chip on the chain gets the
+    token within a few bunch clocks of the fall of o_chip_sat. With kind "map" that token reads the short
+    train. With "no_map" an earlier token reaches chip 0 while its conversion still waits for a long
+    ADC_SETTLE. With "bunch" or "core" that soft reset of chip 0 ends its drop before the short train.
+    """
+    scenario, rng = chain.scenario, chain.rng
+
+    # Columns of each chip in both trains; chip 3 also drops in some rounds
+    first = [rng.choice(UNSPLIT_COLUMNS[3:]), 0, 0, 0]
+    second = [rng.choice((0, 1, 1, 2)), 0, 0, 0]
+    if kind in ("bunch", "core"):
+        first[0] = rng.randint(14, 16)
+    elif kind == "map" and chain.hold[3] <= 1400 and rng.random() < 0.5:
+        first[3] = rng.choice(UNSPLIT_COLUMNS)
+        second[3] = rng.randint(0, 1)
+
+    # Train cut by the hold limits
+    start = max(scenario.cursor + 20, chain.free + 2)
+    fall = chain.train(start, first) + rng.randint(4, 8)
+    wait = chain.convert(fall, first)
+    token = wait + 1 + rng.randint(0, 10)
+    records, end = chain.token(token)
+    text = f"round {number} ({kind}): {drop_note(records)}"
+
+    if kind in ("bunch", "core"):
+        # Reset chip 0 while it drops: the write starts after the token and its STOP comes after the chain end
+        _chip, _columns, sent, words, chip_end = records[0]
+        stop = max(end + MARGIN + rng.randint(0, 100), token + 2 + i2c_write_stop(1))
+        if stop > chip_end + words - sent - 200:
+            raise ValueError(f"round {number}: soft reset at bunch {stop} after the drop of chip 0")
+        after = scenario.soft_reset(0, kind, stop - i2c_write_stop(1))
+        chain.flagged[0] = True
+        text += f", {kind} soft reset of chip 0 {stop - chip_end} bunch clocks after its record"
+        rise = after + rng.randint(0, 3)
+    else:
+        scenario.add(token + 1, "wait readout")
+        rise = token + 2 + rng.randint(0, 3)
+
+    # Short train as soon as the DAQ allows
+    fall = chain.train(rise, second, extra=rng.randint(0, 1)) + rng.randint(4, 8)
+    if kind == "no_map":
+        early = fall + rng.randint(3, 40)
+        records, end = chain.token(early, converting=[0])
+        wait = chain.convert(fall, second, wait=max(end + 2, fall + chain.settle[0] + 3))
+        text += f"; token {early - fall} bunch clocks after the fall of start-conversion"
+    else:
+        wait = chain.convert(fall, second)
+    token = wait + 1 + rng.randint(0, 10)
+    records, end = chain.token(token)
+    scenario.writer.comment(f"{text}; next train with columns {second}, its token {token - wait - 1} bunch "
+                            f"clocks after the wait, {drop_note(records)}")
+    scenario.cursor = max(scenario.cursor, token + 2)
+    if last:
+        scenario.add(token + 1, "wait readout")
+        scenario.cursor = token + 20
+
+
+@case(seed=43)
+def case_train_drop_random(scenario):
+    """Rounds of a train whose records are cut by random hold limits, a short train of random size as soon as
+    the DAQ allows, and its token 0 to 10 bunch clocks after every o_chip_sat has fallen: map records, a
+    no-map record for a token in CONVERSION, and bunch and core soft resets during the drop."""
+    low_prologue(scenario)
+    chain = DropChain(scenario)
+    rng = scenario.rng
+    chain.configure(3, rng.randint(0, 2), rng.randint(50, 300))
+
+    # Chip 0 takes new settings in every round, written while the chain reads the round before
+    kinds = ["map", "map", "core", "no_map", "map", "bunch", "map"]
+    for number, kind in enumerate(kinds):
+        settle = rng.randint(*LATE_SETTLE) if kind == "no_map" else rng.randint(0, 2)
+        if kind in ("bunch", "core"):
+            hold = rng.randint(1000, 1400)
+        else:
+            hold = random_hold(rng, high=600 if kind == "no_map" else 1400)
+        chain.configure(0, settle, hold)
+        drop_round(chain, number, kind, number == len(kinds) - 1)
+    scenario.end()
+    return chain.intent()
+
+
+@case(seed=44)
+def case_train_drop_full(scenario):
+    """Full maps of 16 columns cut early by small hold limits, then, as soon as the DAQ allows, a full memory at
+    12 bits near full scale in every chip, whose conversion must end within its bound while the rest of each cut
+    map is dropped; chip 3 reads its new map out whole."""
+    low_prologue(scenario)
+    chain = DropChain(scenario)
+    rng = scenario.rng
+    for chip in range(CHIPS):
+        chain.hold[chip] = rng.randint(50, 300)
+        scenario.write(chip, "HOLD_LIMIT", chain.hold[chip])
+
+    # Cut train; chip 3 takes the default hold limit during this acquisition, so that the next map fits
+    full = [COLUMNS] * CHIPS
+    start = scenario.cursor + 20
+    extra = (i2c_write_span(2) + 100) // 3
+    fall = chain.train(start, full, extra=extra) + rng.randint(4, 8)
+    scenario.write(3, "HOLD_LIMIT", REG["HOLD_LIMIT"][3], at=start + 10)
+    wait = chain.convert(fall, full)
+    token = wait + 1 + rng.randint(0, 10)
+    records, _end = chain.token(token)
+    chain.hold[3] = REG["HOLD_LIMIT"][3]
+    scenario.add(token + 1, "wait readout")
+    text = drop_note(records)
+
+    # Full memory near full scale as soon as the DAQ allows
+    rise = token + 2
+    for chip in range(CHIPS):
+        for channel in range(CHANNELS):
+            scenario.amdef(rise, chip, channel, FULL_SCALE, FULL_SCALE)
+    fall = chain.train(rise, full, values=FULL_SCALE) + rng.randint(4, 8)
+    wait = chain.convert(fall, full)
+    token = wait + 1 + rng.randint(0, 10)
+    records, _end = chain.token(token)
+    scenario.add(token + 1, "wait readout")
+    scenario.writer.comment(f"cut train: {text}; full train: {drop_note(records)}")
+    scenario.cursor = token + 20
+    scenario.end(400000)
+    return chain.intent()
+
+
 # Checks of each case against its intent
 
 
