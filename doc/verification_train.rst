@@ -420,6 +420,22 @@ including its conversion fault and stale-pedestal bits.
      - 16 columns near full scale at 12 bits in chip 0, ``AQ_LEVEL`` fetched
        about 600 bunches into the conversion, while the seventh column
        converts, reads 1
+   * - ``drop_random``
+     - seven rounds in which chip 0 (and chip 3 in some) sends a record cut
+       by a random hold limit, with random column counts and
+       ``ADC_SETTLE``, and then takes a train of zero to two columns as
+       soon as the DAQ allows, whose token comes 0 to 10 bunch clocks after
+       every ``o_chip_sat`` has fallen, while chip 0 may still drop the rest
+       of its cut map; in one round a token reaches chip 0 in
+       ``CONVERSION`` while it drops, and two rounds end the drop with a
+       core and a bunch soft reset. Only the first chip of the chain takes
+       the token soon enough to meet the words still to be dropped.
+   * - ``drop_full``
+     - full maps of 16 columns cut after at most 15 map words by hold
+       limits of 50 to 300 bunch clocks, then as soon as the DAQ allows a
+       full memory at 12 bits near full scale in every chip, whose
+       conversion is checked against 139,000 core cycles while the rest of
+       each cut map is dropped; chip 3 reads its new map out whole
 
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as
