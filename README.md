@@ -257,8 +257,9 @@ runs read. It runs beside the builds and before the first run.
 
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
-a unit whose Verilator build or run is known to fail. No run is listed there
-at present.
+a unit whose Verilator build or run is known to fail, and
+`<unit>/verilator/<run-name>` for one Verilator run. The list holds
+`train_top/drop_full` in both simulators at present (see Known issues).
 
 ## Measured results
 
@@ -359,10 +360,13 @@ at present.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 40 runs cover random
+  end-of-event word included. Its 43 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
-  limit, a token while the rest of a cut map is dropped, wrong-phase edges,
+  limit, a token while the rest of a cut map is dropped, tokens a few bunch
+  clocks after the fall of `o_chip_sat` while cut maps are still dropped
+  (directed, at random with soft resets, and behind a full map),
+  wrong-phase edges,
   chips without a map, each soft reset alone in every phase (also while the
   conversion waits for `ADC_SETTLE`) and while a chip holds the token, `i_rst_n` in a train, a random
   start state, first-bunch accesses, a 5,000-bunch train across the BCID
@@ -489,6 +493,14 @@ at present.
   record of the overflow FIFO behind the records beyond it that it counts.
   A machine busier than that can stop it without an answer, which fails
   the step.
+- A train of the full memory at 12 bits that converts while the rest of a
+  cut full map is still read out of the train map misses the conversion
+  bound: `train_top/drop_full` measures 163,250 to 207,797 core cycles in
+  its four chips, against at most 139,000. The next map is written only
+  after the last word of the cut map has entered the uplink FIFO, and the
+  chip drops those words at one per bunch clock, so the conversion waits
+  for up to about 1,170 bunch clocks. The run is listed in
+  `dv/known_issues.txt`.
 - No run reaches the guard of the chain readout that keeps a cut map's own
   late header from being taken by the next record (it needs the FIFO read
   side stalled just after a release). Its assertion
