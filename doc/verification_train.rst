@@ -234,7 +234,12 @@ testbench compares it in every bunch clock from two bunch clocks after that
 edge. While the stimulus waits, its bunch count holds, so an output that
 changes during a wait is unknown until the wait has ended. The model also
 leaves a level unknown where the specification does not fix it, such as
-``o_chip_sat`` during conversion. ``o_busy`` rises for the first acquired
+``o_chip_sat`` during conversion. After a record cut by the hold limit, the
+rest of its map is dropped at one word per bunch clock, from at most two
+words before the cut to the record's end-readout plus one bunch clock per
+word left out. Because the next conversion ends only after the drop,
+``o_chip_sat`` and ``o_pwr_adc`` of the next train stay unknown until four
+bunch clocks after the latest end of the drop. ``o_busy`` rises for the first acquired
 bunch with a valid hit, which includes BCID 0 and 1 and a vetoed bunch but
 not the two bunches after acquisition whose columns are still opened.
 
