@@ -300,9 +300,9 @@ a unit whose Verilator build or run is known to fail, and
 | Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +15.4 ps (placement flag in `gr_fine_hist`) | 0 or more | `make synth` (outside CI) |
 | Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,215.1 ps | 0 or more | `make synth` |
 | Cells of `gr_cont_top` after synthesis | 175,997 (38,764 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +387.6 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
-| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,294.0 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
-| Cells of `gr_train_top` after synthesis | 64,172 (15,995 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +462.6 ps (statistics accumulator of `gr_ped`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.5 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
+| Cells of `gr_train_top` after synthesis | 64,156 (15,997 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
 | RTL line coverage over every unit run in Verilator but those of `dv/simulator_only.txt` | 100 % (3,827 of 3,827, after the exclusions with their reasons in `dv/coverage_exclusions.txt`), from the last whole CI run | 90 % | `make coverage` (in CI) |
 | RTL branch coverage, same runs | 100 % (1,469 of 1,469) | 90 % | `make coverage` |
@@ -317,15 +317,15 @@ a unit whose Verilator build or run is known to fail, and
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 35 of 35, in 25 s | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 72,551 cells, 11,845.1 µm², 42.3 % | --- | `make pnr` |
-| Routed nets and router DRC violations of each top | every net routed (193,749 and 69,320), 0 violations | all routed, 0 | `make pnr` |
+| Layout of `gr_train_top` at full size, same figures | 72,276 cells, 11,830.5 µm², 42.3 % | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (193,749 and 70,021), 0 violations | all routed, 0 | `make pnr` |
 | Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +702.0 / +42.4 ps, +2,181.5 / +53.1 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_cont_top` at the fast corner (BC), same order | +776.7 / +14.4 ps (pipeline of the pedestal table read in `gr_ped`), +2,405.5 / +14.2 ps (`o_sda_oe`) | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +780.5 / +45.1 ps, +2,300.3 / +50.5 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,321.8 / +13.4 ps (pipeline of the pedestal table read in `gr_ped`), +2,460.3 / +16.9 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +778.3 / +46.3 ps, +2,283.5 / +46.9 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,330.4 / +12.0 ps (address of the pedestal table RAM in `gr_ped`), +2,454.7 / +16.6 ps | 0 or more | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,997 (3.5 % of the cells): 6,121 / 443 / 0 / 433 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,522 (3.5 % of the cells): 2,260 / 262 / 0 / 0 | --- | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 100 s and `gr_train_top` in 23 s | proved | `make pnr` (`make equiv` alone) |
+| Hold buffers of `gr_train_top`, same figures | 2,527 (3.5 % of the cells): 2,333 / 194 / 0 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 249 s and `gr_train_top` in 38 s on a loaded machine | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists of the present RTL | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
 
@@ -581,7 +581,7 @@ a unit whose Verilator build or run is known to fail, and
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
 - Hold at the fast corner passes by only 14.2 ps in `gr_cont_top` and
-  13.4 ps in `gr_train_top`, close to the hold repair margin of 10 ps
+  12.0 ps in `gr_train_top`, close to the hold repair margin of 10 ps
   (`make pnr`). The router leaves about
   14 ps after global routing, and the extracted figures after detailed
   routing come out lower. Earlier layouts passed by as little as 4.9 ps,
