@@ -798,12 +798,9 @@ module tb_dchain;
   // ---------------------------------------------------------------------------
   // Core soft reset of a map record whose header has not been read
 
-  // Write the header to reach the read side `late` bunch clocks after edge 0,
-  // and raise the hold of a core soft reset in the bunch clock after edge 0,
-  // which closes the record before it can take the header. The token is taken
-  // at the second edge after the first negedge here.
-  task automatic reset_before_header(string what, int late);
-    int arrival;
+  // Offer a map of four columns and start writing its words into the FIFO
+  // `late` bunch clocks from now
+  task automatic late_map(int late);
     hold_limit = 16'(LIMIT_4MS);
     @(negedge clk);
     make_map(4);
@@ -814,6 +811,15 @@ module tb_dchain;
     producing = 1'b1;
     produce_from = cycle + late;
     header_written = -1;
+  endtask
+
+  // Write the header to reach the read side `late` bunch clocks after edge 0,
+  // and raise the hold of a core soft reset in the bunch clock after edge 0,
+  // which closes the record before it can take the header. The token is taken
+  // at the second edge after the first negedge here.
+  task automatic reset_before_header(string what, int late);
+    int arrival;
+    late_map(late);
     fork
       give_token();
       begin
@@ -840,16 +846,7 @@ module tb_dchain;
   // which that word ignores
   task automatic reset_in_late_eoe(string what, int reset_at);
     int arrival;
-    hold_limit = 16'(LIMIT_4MS);
-    @(negedge clk);
-    make_map(4);
-    fifo.delete();
-    fifo_time.delete();
-    map_present = 1'b1;
-    map_lost = 1'b0;
-    producing = 1'b1;
-    produce_from = cycle + 3;
-    header_written = -1;
+    late_map(3);
     fork
       give_token();
       begin
