@@ -6,15 +6,18 @@ before and alongside ``gr_dchain``. Three chips share the bunch clock and the
 data line, and ``o_end_readout`` of each chip drives ``i_start_readout`` of
 the next. A DAQ starts a train, starts its conversion and raises
 start-readout for the first chip at any point of that sequence, then waits
-for end-readout of the last chip. Because the chips run on one clock, one
-rule of the model is one bunch edge of the whole chain. Its parameters are
-the free choices of that edge: a soft-reset request for one chip, the pace of
-the handshakes, the end of a conversion and its map, and the DAQ's next step.
+for end-readout of the last chip. Once every chip has read out its map, the
+DAQ may run a second train. Because the chips run on one clock, one rule of
+the model is one bunch edge of the whole chain. Its parameters are the free
+choices of that edge: a soft-reset request for one chip, the pace of the
+handshakes, a step of one chip's core, and the DAQ's next step.
 
 Each chip has the train phases of ``gr_fcmd``, the map in the uplink FIFO,
 the token input, the record logic of ``gr_dchain`` and its own soft-reset
 handshake with the phases of ``gr_sreset_hs`` (hold, drain, quiesce, clear,
-done).
+done). The FIFO holds the next map behind the words of a cut map that the
+chip still drops, one word per bunch edge up to the word with ``eof``. The
+next map's end of train waits in ``gr_fcmd`` until that drop has ended.
 
 Running the model
 -----------------
@@ -30,9 +33,9 @@ prints ``No error found.``, and every ``cover`` must be reached.
      - Rules fired
      - Run time
    * - gr_chain.m
-     - 897,013
-     - 4,309,277
-     - 95 to 120 s on two threads
+     - 1,071,209
+     - 4,944,188
+     - 170 to 180 s on two threads
 
 Model size
 ----------
@@ -59,16 +62,32 @@ Model size
      - 1 or 2 bunch clocks each
      - a few bunch clocks
    * - Soft resets per run
-     - 1, of either domain, for any chip, at any edge
+     - 1, of either domain, for any chip, at any edge of the first train
      - any
-   * - Readouts per train
+   * - Trains per run
      - 2
-     - 1
+     - any
+   * - Readouts per run
+     - 2
+     - one per train
+   * - Words of a cut map ahead of the next map
+     - 4 at most
+     - 16 at most (the uplink FIFO)
 
 A map may reach the FIFO read side one bunch clock after the end of its
 conversion. The DAQ may give the first chip a second rise of start-readout
-while that chip sends its record. After the second readout the run ends
-with ``i_rst_n``.
+while that chip sends its record. Both readouts may fall in the first train,
+or the second may fall anywhere in the second train. After the second
+readout the run ends with ``i_rst_n``.
+
+A two-word map of the first chip that the hold limit cuts may be a long map,
+whose further words stay in the train map until the chip has dropped enough
+of the FIFO. While they do, every word dropped is replaced, so the drop
+lasts any number of bunch edges. Once the chain is read out, the last of
+them enters the FIFO with ``eof`` at any edge. Four words of the cut map are
+then ahead, and the next map can follow behind them. A long map sends the
+same record as a two-word map, so the model chooses it at the edge that cuts
+the record.
 
 Properties
 ----------
@@ -92,22 +111,30 @@ Properties
        model) for each soft reset requested meanwhile, then holds it at most ``HOLD_LIMIT`` bunch
        clocks (assertions), and passes it at once. End-readout of the last
        chip therefore follows the token within three times that sum.
+   * - A map token sends the whole map
+     - Assertion at the end of the first header cycle: a map record has taken
+       its header unless a soft reset has closed it. A map word missing when
+       the line needs it, and a FIFO word out of place, are errors too.
    * - A word the reader does not expect is an error
-     - Reading an empty FIFO, a FIFO word out of place, a map record started
-       with no map in the FIFO or while a cut map is still dropped, a new map
-       written over an unread one and a map word missing when the line needs
-       it all stop the run.
+     - Reading an empty FIFO, a map record started with no map in the FIFO,
+       a map record cut while a cut map is still dropped and a new map
+       written over an unread one all stop the run.
    * - The record is closed correctly
      - A no-map record never carries the truncated bit, and every record ends
        within the hold limit.
+   * - The chip drops only while words of its cut map remain
+     - Invariant. Outside the clear of a soft reset, the chip drops exactly
+       while words of the cut map are in the FIFO or the train map.
 
 The covers show that the search reaches a token before acquisition, during
 acquisition, during conversion, after a lost map and after readout, a map
 sent at the next token after a no-map record, a complete map record, an
 empty train, a record cut by the hold limit, a record closed by a soft reset,
 a no-map record with the soft-reset bit, a token kept through a bunch soft
-reset, dropping ended by the clear, a header read after the token cycle and a
-second token while the first is held.
+reset, dropping ended by the clear, a header read after the token cycle, a
+second token while the first is held, an end of train kept during a drop and
+taken once the drop has ended, an end of train behind a FIFO full of a cut map,
+and a token while a cut map is dropped ahead of the next map.
 
 Decisions
 ---------
@@ -132,7 +159,11 @@ and ``gr_dchain`` follow.
 * A map word is sent only if the word, the end-of-event word, the released
   cycle and the end-readout pulse all fit in the hold limit.
 * After a closed map record the chip drops the rest of the map up to
-  ``eof``, and ``i_cut`` ends the dropping.
+  ``eof``, one word per bunch clock, and ``i_cut`` ends the dropping. The
+  chip reads the next map only once no word of the cut map is ahead of it.
+* ``gr_fcmd`` keeps an end of train that comes while ``o_dropping`` is high
+  and ends CONVERSION in the first bunch clock without a drop. The map
+  becomes valid only then, when its header is the next word in the FIFO.
 
 Counterexamples
 ---------------
@@ -174,6 +205,21 @@ Case 5: token during conversion (a finding, kept as specified)
     token with the old train number. The DAQ must therefore wait for
     ``o_chip_sat`` of every chip to fall.
 
+Case 6: map valid during a drop (end CONVERSION at the end of train while the chip drops)
+    The hold limit cuts the long map of chip 0 after its first map word, and
+    the chip drops the rest. Chips 1 and 2 send their records and the DAQ
+    starts the second train. The eof of the cut map enters the FIFO in the
+    bunch clock in which the DAQ raises start-readout, and one bunch clock
+    later the conversion of chip 0 ends with an empty map behind the three
+    words of the cut map still in the FIFO. The chip takes the token at the
+    next edge, and two words of the cut map are still ahead of the header
+    when its column count goes out ("map record without its header"). This
+    is the record with column count 0 and the truncated bit that the train
+    build sent, after which the chip drops the new map. The shortest trace
+    has 37 bunch edges. Run ``drop_map`` of ``dv/units/dchain``, run
+    ``train_drop`` of ``dv/units/fcmd`` and run ``drop_token`` of
+    ``dv/units/train_top`` check the mended order.
+
 Checking the checks
 -------------------
 
@@ -189,8 +235,10 @@ Checking the checks
    * - Take tokens during a handshake until the unit is reset
      - The token is never lost fails (case 3)
    * - Keep dropping after ``i_cut``
-     - Passes, because the clear leaves nothing to drop and no map follows
-       before the next token
+     - The chip drops only while words of its cut map remain fails, because
+       the clear has emptied the FIFO
+   * - End CONVERSION at the end of train during a drop
+     - Map record without its header (case 6)
    * - Check the hold limit one bunch clock short
      - End-readout after the hold limit
 
@@ -207,3 +255,15 @@ What the model leaves out
   the handshake phases.
 * Acquisition and conversion details, the saturation and fault flags and the
   counters.
+* Soft resets in the second train, so a clear never meets a map queued
+  behind a cut one. The clear of a drop alone is reached in the first train.
+* Long maps on chips 1 and 2, and the eof of a long cut map entering the
+  FIFO while the chain is still read out. A chip behind the first gets its
+  token only after the records of the chips before it, each at least 48
+  bunch clocks long, while at most 16 words of a cut map wait ahead of a
+  converted map. A drop that ends during the readout is reached with
+  two-word maps, whose rest is one word.
+* A second train before every chip has read out its map, which ``gr_fcmd``
+  answers as in case 5.
+* A map whose end of train was kept and that misses the second readout is
+  not sent within the run.

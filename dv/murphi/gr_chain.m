@@ -2,8 +2,8 @@
 
 -- Every chip runs on the common bunch clock, so one rule is one bunch edge
 -- for the whole chain. The rule's parameters are the free choices of the
--- edge: a soft-reset request, the pace of the handshakes, the end of a
--- conversion and the next step of the DAQ.
+-- edge: a soft-reset request, the pace of the handshakes, a step of one
+-- chip's core and the next step of the DAQ.
 
 const
   NCHIP: 3;
@@ -12,15 +12,19 @@ const
   MAPW: 2;
   -- One bunch clock short of a record with two map words
   HOLD_LIMIT: WORDC + MAPW * WORDC + EOEC + 1;
+  -- Words of a long cut map still in the FIFO once its eof has entered it
+  AHEAD: MAPW + 2;
   HS_SLOW: 1;
   RESETS: 1;
   READS: 2;
+  TRAINS: 2;
   PEND_MAX: RESETS * (2 * HS_SLOW + 4);
 
 type
   chip_t: 0..NCHIP-1;
   mapw_t: 0..MAPW;
   fpos_t: 0..MAPW + 2;
+  ahead_t: 0..AHEAD;
   cyc_t: 0..WORDC + EOEC;
   elapsed_t: 0..HOLD_LIMIT + 1;
 
@@ -32,14 +36,20 @@ type
   tok_t: enum { T_LOW, T_UP, T_GLITCH, T_DONE };
 
   chip_state_t: record
-    -- train phase in gr_fcmd
+    -- train phase in gr_fcmd, and an end of train kept during a drop
     phase: phase_t;
     lost: boolean;
+    held: boolean;
 
     -- map in the uplink FIFO: header, end of event, then the map words
     fifo: fifo_t;
     mapw: mapw_t;
     fpos: fpos_t;
+
+    -- words of a cut map ahead of that map, the last with eof, and the rest
+    -- of a long cut map still in the train map
+    ahead: ahead_t;
+    tail: boolean;
 
     -- token input, kept through a bunch soft reset
     pin: boolean;
@@ -74,6 +84,7 @@ var
   glitches_left: 0..1;
 
   -- DAQ
+  trains_left: 0..TRAINS - 1;
   reads_left: 0..READS;
   step: step_t;
   tok: tok_t;
@@ -104,6 +115,12 @@ end;
 function visible(var c: chip_state_t): boolean;
 begin
   return c.fifo = F_VISIBLE & !quiesced(c);
+end;
+
+-- The record reads the map only once no word of a cut map is ahead of it
+function readable(var c: chip_state_t): boolean;
+begin
+  return visible(c) & c.ahead = 0;
 end;
 
 function waiting_hs(var c: chip_state_t): boolean;
@@ -153,10 +170,15 @@ begin
 end;
 
 -- One bunch edge of one chip. o is the chip before the edge, n after it.
+-- A step of the core ends the conversion, writes the eof of a long cut map
+-- into the FIFO, or makes the map that this edge cuts a long one.
 procedure chip_edge(var n: chip_state_t; var o: chip_state_t; pin_in: boolean;
-                    request: 0..2; fast: boolean; conv_end: boolean;
+                    request: 0..2; fast: boolean; core_step: boolean;
                     conv_kind: 0..3; acq_rise: boolean; conv_fall: boolean);
 var
+  conv_end: boolean;
+  long_cut: boolean;
+  filled: boolean;
   hold: boolean;
   cut: boolean;
   rise: boolean;
@@ -166,6 +188,9 @@ var
   map_valid: boolean;
   len: 0..WORDC + EOEC;
 begin
+  filled := core_step & o.tail;
+  conv_end := core_step & !o.tail & o.phase = P_CONV;
+  long_cut := core_step & o.rec = R_END;
   hold := o.hs != H_IDLE;
   cut := o.hs = H_CLR;
   rise := o.pin & !o.prev;
@@ -199,7 +224,6 @@ begin
     case R_IDLE:
       if start then
         assert !(map_valid & o.fifo = F_EMPTY) "map record with no map in the FIFO";
-        assert !(map_valid & o.drop) "map record while dropping a cut record";
         n.rec := R_HEAD;
         n.cyc := 0;
         n.elapsed := 1;
@@ -211,7 +235,7 @@ begin
         n.closed := false;
         n.soft := o.phase = P_CONVERTED & o.lost;
         n.trunc := false;
-        if map_valid & visible(o) then
+        if map_valid & readable(o) then
           pop(n, 0);
           n.head := true;
           n.announced := o.mapw;
@@ -230,7 +254,7 @@ begin
       end;
 
       -- Header and end of event into their registers
-      if !o.nomap & !n.closed & visible(o) then
+      if !o.nomap & !n.closed & readable(o) then
         if !o.head & o.rec = R_HEAD & o.cyc = 0 then
           cover true "header read after the token cycle";
           pop(n, 0);
@@ -244,8 +268,10 @@ begin
         end;
       end;
 
-      -- The column count goes out at the end of the first header cycle
+      -- The column count goes out at the end of the first header cycle.
+      -- Only a soft reset may leave a map record without its header.
       if o.rec = R_HEAD & o.cyc = 0 & !n.head & !o.nomap then
+        assert n.soft "map record without its header";
         n.closed := true;
       end;
 
@@ -261,7 +287,7 @@ begin
           if !fits(o.elapsed + 1) then
             n.closed := true;
             cover !n.soft "hold limit cuts the record";
-          elsif n.eoe & !popped & visible(o) then
+          elsif n.eoe & !popped & readable(o) then
             pop(n, o.sent + 2);
             n.sent := o.sent + 1;
             n.rec := R_MAP;
@@ -281,18 +307,32 @@ begin
 
     case R_END:
       assert o.elapsed <= HOLD_LIMIT "end-readout after the hold limit";
+
+      -- Start dropping the rest of a cut map, which fills the FIFO when long
       if !o.nomap & o.fifo != F_EMPTY then
+        assert !o.drop "map record cut while a cut map is still dropped";
         n.drop := true;
+        if long_cut then
+          n.ahead := AHEAD;
+          n.tail := true;
+        else
+          n.ahead := o.mapw + 2 - o.fpos;
+        end;
+        empty_fifo(n);
       end;
       clear_record(n);
     end;
 
-    -- Drop the rest of a cut record up to its end of event
-    if o.drop & !popped & visible(o) then
-      if o.fpos = o.mapw + 1 then
+    -- Drop one word per edge up to eof. While the long map's eof is still
+    -- in the train map, every word dropped is replaced.
+    if o.drop & !quiesced(o) & o.ahead > 0 & !o.tail then
+      n.ahead := o.ahead - 1;
+      if o.ahead = 1 then
         n.drop := false;
       end;
-      pop(n, o.fpos);
+    end;
+    if filled then
+      n.tail := false;
     end;
     if cut then
       n.drop := false;
@@ -306,9 +346,15 @@ begin
   if o.rec = R_END & o.phase = P_READOUT then
     n.phase := P_DONE;
   end;
+  if o.held & !o.drop then
+    n.phase := P_CONVERTED;
+    n.lost := false;
+    n.held := false;
+  end;
   if o.done & (o.phase = P_CONV | o.phase = P_CONVERTED) then
     n.phase := P_CONVERTED;
     n.lost := true;
+    n.held := false;
   end;
   if acq_rise & (o.phase = P_IDLE | o.phase = P_DONE) then
     n.phase := P_ACQ;
@@ -318,11 +364,16 @@ begin
     n.phase := P_CONV;
   end;
 
-  -- Core: the map reaches the FIFO at the end of the conversion
+  -- Core: the map reaches the FIFO at the end of the conversion, behind the
+  -- rest of a cut map. The end of train waits until the drop has ended.
   if conv_end then
     assert o.fifo = F_EMPTY "new map over an unread map";
-    n.phase := P_CONVERTED;
-    n.lost := false;
+    if o.drop then
+      n.held := true;
+    else
+      n.phase := P_CONVERTED;
+      n.lost := false;
+    end;
     n.fpos := 0;
     if conv_kind = 3 then
       n.mapw := MAPW;
@@ -361,6 +412,8 @@ begin
       n.hs := H_CLR;
       n.hcnt := 0;
       empty_fifo(n);
+      n.ahead := 0;
+      n.tail := false;
     else
       n.hcnt := o.hcnt + 1;
     end;
@@ -383,7 +436,10 @@ begin
   for i: chip_t do
     chip[i].phase := P_IDLE;
     chip[i].lost := false;
+    chip[i].held := false;
     empty_fifo(chip[i]);
+    chip[i].ahead := 0;
+    chip[i].tail := false;
     chip[i].pin := false;
     chip[i].prev := false;
     chip[i].pend := false;
@@ -397,6 +453,7 @@ begin
   end;
   resets_left := RESETS;
   glitches_left := 1;
+  trains_left := TRAINS - 1;
   reads_left := READS;
   step := S_BEFORE;
   tok := T_LOW;
@@ -419,24 +476,36 @@ end;
 -- Bunch edge
 
 -- request: 0 none, else chip (request - 1) / 2 gets a bunch (even) or core
--- (odd) soft reset. conv: 0 none, else chip conv - 1 ends its conversion
--- with a map of kind words (0 to 2), or of two words that reach the FIFO
--- read side one cycle late (kind 3). daq: 0 wait, 1 next acquisition step,
--- 2 raise start-readout, 3 a second token while chip 0 holds the first.
+-- (odd) soft reset. core: 0 none, else the core of chip core - 1 takes a
+-- step. It ends the conversion with a map of kind words (0 to 2) or of two
+-- words that reach the FIFO read side one cycle late (kind 3). With kind 0
+-- it may instead write the eof of a long cut map into the FIFO, once the
+-- chain is read out, or make the two-word map that chip 0 cuts at this edge
+-- a long map. A long map has more words than the model's behind them, which
+-- stay in the train map. It sends the same record as a two-word map, so the
+-- choice can wait until the cut. daq: 0 wait, 1 next acquisition step, 2
+-- raise start-readout, 3 a second token while chip 0 holds the first. The
+-- next train starts once every chip has read out its map.
 ruleset request: 0..2 * NCHIP do
 ruleset fast: boolean do
-ruleset conv: 0..NCHIP do
+ruleset core: 0..NCHIP do
 ruleset kind: 0..3 do
 ruleset daq: 0..3 do
   rule "bunch edge"
+    !(reads_left = 0 & tok = T_DONE) &
     (request = 0 |
-     (resets_left > 0 & chip[(request - 1) / 2].hs = H_IDLE)) &
+     (resets_left > 0 & trains_left > 0 & chip[(request - 1) / 2].hs = H_IDLE)) &
     (!fast | exists i: chip_t do waiting_hs(chip[i]) end) &
-    (conv = 0 |
-     (chip[conv - 1].phase = P_CONV & chip[conv - 1].hs = H_IDLE &
-      !chip[conv - 1].done)) &
-    (kind = 0 | conv > 0) &
-    (daq != 1 | step != S_CONV) &
+    (kind = 0 | core > 0) &
+    (core = 0 |
+     (chip[core - 1].phase = P_CONV & chip[core - 1].hs = H_IDLE &
+      !chip[core - 1].done & !chip[core - 1].held & !chip[core - 1].tail) |
+     (kind = 0 & chip[core - 1].tail & tok = T_DONE) |
+     (kind = 0 & core = 1 & trains_left > 0 & chip[0].rec = R_END &
+      !chip[0].nomap & chip[0].fifo != F_EMPTY & chip[0].mapw = MAPW)) &
+    (daq != 1 | step = S_BEFORE | step = S_ACQ |
+     (trains_left > 0 & reads_left > 0 & tok = T_DONE &
+      forall i: chip_t do chip[i].phase = P_DONE & chip[i].hs = H_IDLE end)) &
     (daq != 2 | ((tok = T_LOW | tok = T_DONE) & reads_left > 0)) &
     (daq != 3 | (tok = T_UP & glitches_left > 0 &
                  (chip[0].rec = R_HEAD | chip[0].rec = R_MAP)))
@@ -458,8 +527,8 @@ ruleset daq: 0..3 do
       if request > 0 & (request - 1) / 2 = i then
         req := (request - 1) % 2 + 1;
       end;
-      chip_edge(chip[i], old[i], pin_in, req, fast, conv = i + 1, kind,
-                daq = 1 & step = S_BEFORE, daq = 1 & step = S_ACQ);
+      chip_edge(chip[i], old[i], pin_in, req, fast, core = i + 1, kind,
+                daq = 1 & step != S_ACQ, daq = 1 & step = S_ACQ);
     end;
     if request > 0 then
       resets_left := resets_left - 1;
@@ -468,6 +537,8 @@ ruleset daq: 0..3 do
     -- DAQ: record order, one record per chip and token, end of the chain
     for i: chip_t do
       if old[i].rec = R_IDLE & chip[i].rec = R_HEAD then
+        cover old[i].ahead > 0 & old[i].fifo != F_EMPTY
+          "token while a cut map is dropped ahead of the next map";
         cover old[i].phase = P_IDLE "token before acquisition";
         cover old[i].phase = P_ACQ "token during acquisition";
         cover old[i].phase = P_CONV "token during conversion";
@@ -498,6 +569,13 @@ ruleset daq: 0..3 do
       if old[i].drop & old[i].hs = H_CLR then
         cover true "dropping ended by the clear";
       end;
+      if core = i + 1 & old[i].phase = P_CONV & old[i].drop & !old[i].tail then
+        cover old[i].ahead = AHEAD "end of train behind a FIFO full of a cut map";
+        cover true "end of train kept during a drop";
+      end;
+      if old[i].held & chip[i].phase = P_CONVERTED then
+        cover !chip[i].lost "end of train taken once the drop has ended";
+      end;
     end;
 
     drivers := 0;
@@ -508,7 +586,14 @@ ruleset daq: 0..3 do
 
     -- DAQ steps
     if daq = 1 then
-      if step = S_BEFORE then step := S_ACQ; else step := S_CONV; end;
+      if step = S_ACQ then
+        step := S_CONV;
+      else
+        if step = S_CONV then
+          trains_left := trains_left - 1;
+        end;
+        step := S_ACQ;
+      end;
     end;
     if daq = 2 then
       tok := T_UP;
@@ -561,4 +646,9 @@ invariant "the token is never lost"
 invariant "no cycle without drive inside a record"
   forall i: chip_t do
     chip[i].rec = R_IDLE | chip[i].rec = R_GAP | chip[i].rec = R_END | driving(chip[i])
+  end;
+
+invariant "the chip drops only while words of its cut map remain"
+  forall i: chip_t do
+    chip[i].drop = (chip[i].ahead > 0) | chip[i].hs = H_CLR
   end;
