@@ -25,6 +25,7 @@ module formal_dchain
   localparam int SHORTEST = CHAIN_WORD_W + CHAIN_EOE_W + 2;
 
   typedef logic [7:0] wait_t;
+  typedef logic [CHAIN_NCOL_W-1:0] ncol_t;
 
   logic [1:0] edges_r = '0;
   logic hard_rst_n;
@@ -43,11 +44,18 @@ module formal_dchain
   logic [CHIPS-1:0] rst_n;
   logic [CHIPS-1:0] start_readout;
   logic [CHIPS-1:0] taken_r;
+  logic [CHIPS-1:0] head_offered;
+  logic [CHIPS-1:0] head_offered_r;
+  logic [CHIPS-1:0] head_taken;
+  ncol_t fifo_ncol[CHIPS];
+  ncol_t fifo_ncol_r[CHIPS];
+  ncol_t sent_ncol[CHIPS];
   wait_t waited_r[CHIPS];
   wait_t bound;
   logic one_driver;
   logic in_bound;
   logic ended_in_bound;
+  logic header_kept;
 
   // Hard reset for two edges
   always_ff @(posedge i_clk) if (edges_r != 2'd2) edges_r <= edges_r + 2'd1;
@@ -92,13 +100,27 @@ module formal_dchain
         .o_token        (token[chip]),
         .o_token_wrong  (),
         .o_idle         (idle[chip]),
+        .o_dropping     (dropping[chip]),
         .o_cnt_trunc     (),
         .o_cnt_lost_valid(),
         .o_cnt_lost_count()
     );
 
-    assign sending[chip]  = u_dchain.sending;
-    assign dropping[chip] = u_dchain.drop_r;
+    assign sending[chip] = u_dchain.sending;
+
+    // Note a map token with the map's header at the FIFO read side, and the
+    // column count that the record then carries
+    assign head_offered[chip] = token[chip] && i_map_valid[chip] && i_u_valid[chip]
+        && i_u_data[chip].sof;
+    assign fifo_ncol[chip] = i_u_data[chip].data[CHAIN_WORD_W-4-:CHAIN_NCOL_W];
+    assign head_taken[chip] = u_dchain.head_r;
+    assign sent_ncol[chip] = u_dchain.word_r[CHAIN_WORD_W-4-:CHAIN_NCOL_W];
+
+    always_ff @(posedge i_clk) begin
+      if (!hard_rst_n) head_offered_r[chip] <= 1'b0;
+      else head_offered_r[chip] <= head_offered[chip];
+      fifo_ncol_r[chip] <= fifo_ncol[chip];
+    end
 
     // Count the edges from the token taken to the end-readout pulse. Only the
     // hard reset clears the count, because a soft reset must not lose a token.
@@ -146,6 +168,13 @@ module formal_dchain
       assume (i_hold_limit == hold_limit_r);
     end
   end
+
+  // Offer a map only while the chip drops no cut map, as the train sequencer does
+  always_comb begin
+    if (hard_rst_n) begin
+      for (int chip = 0; chip < CHIPS; chip++) assume (!i_map_valid[chip] || !dropping[chip]);
+    end
+  end
 `endif
 
   // Check one driver and the bound
@@ -154,9 +183,13 @@ module formal_dchain
   always_comb begin
     in_bound = 1'b1;
     ended_in_bound = 1'b1;
+    header_kept = 1'b1;
     for (int chip = 0; chip < CHIPS; chip++) begin
       if (taken_r[chip] && waited_r[chip] > bound) in_bound = 1'b0;
       if (end_readout[chip] && !(taken_r[chip] && waited_r[chip] <= bound)) ended_in_bound = 1'b0;
+      if (head_offered_r[chip] && !(head_taken[chip] && sent_ncol[chip] == fifo_ncol_r[chip])) begin
+        header_kept = 1'b0;
+      end
     end
   end
 
@@ -166,6 +199,7 @@ module formal_dchain
       p_one_driver : assert (one_driver);
       p_token_bound : assert (in_bound);
       p_end_after_token : assert (ended_in_bound);
+      p_map_header : assert (header_kept);
     end
   end
 
@@ -233,6 +267,13 @@ module formal_dchain
         end_readout[chip] |-> taken_r[chip] && waited_r[chip] <= bound)
     else $error("formal_dchain: chip %0d ended %0d edges after its token, limit %0d", chip,
                 waited_r[chip], bound);
+
+    a_map_header :
+    assert property (@(posedge i_clk) disable iff (!hard_rst_n)
+        head_offered[chip] |=> head_taken[chip] && sent_ncol[chip] == fifo_ncol_r[chip])
+    else
+      $error("formal_dchain: chip %0d left the map header at the FIFO read side at its token",
+             chip);
   end
 `endif
 

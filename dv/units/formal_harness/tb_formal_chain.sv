@@ -32,6 +32,7 @@ module tb_formal_chain;
   // Activity seen
   int unsigned ends[CHIPS];
   int unsigned resets = 0;
+  int unsigned heads = 0;
 
   always #(PERIOD / 2) clk = ~clk;
 
@@ -105,11 +106,12 @@ module tb_formal_chain;
     for (int chip = 0; chip < CHIPS; chip++) popped[chip] = u_dchain.ready[chip];
   end
 
-  // Count the records ended and the resets applied
+  // Count the records ended, the resets applied and the map headers offered at a token
   always @(posedge clk) begin
     for (int chip = 0; chip < CHIPS; chip++) begin
       if (u_dchain.end_readout[chip]) ends[chip]++;
       if (!u_dchain.rst_n[chip] && u_dchain.hard_rst_n) resets++;
+      if (u_dchain.head_offered[chip] && u_dchain.hard_rst_n) heads++;
     end
   end
 
@@ -142,11 +144,12 @@ module tb_formal_chain;
       drive_daq();
       for (int chip = 0; chip < CHIPS; chip++) drive_chip(chip);
       if (step % 1000 == 0)
-        $display("tb_formal_chain: step %0d, end-readout %0d %0d %0d, unit resets %0d", step, ends[0],
-                 ends[1], ends[2], resets);
+        $display(
+            "tb_formal_chain: step %0d, end-readout %0d %0d %0d, unit resets %0d, map headers %0d",
+            step, ends[0], ends[1], ends[2], resets, heads);
     end
 
-    if (ends[CHIPS-1] == 0 || resets == 0) begin
+    if (ends[CHIPS-1] == 0 || resets == 0 || heads == 0) begin
       $display("FAIL: tb_formal_chain saw too little activity");
       $fatal(1);
     end
