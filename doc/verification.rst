@@ -2266,9 +2266,10 @@ assertions fails on a deliberate bug.
      - 129 s
    * - ``formal_dchain``
      - three ``gr_dchain`` chained as on the board, hold limit 0 to 96
-     - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``
+     - ``p_one_driver``, ``p_token_bound``, ``p_end_after_token``,
+       ``p_map_header``
      - unbounded (k-induction, length 4)
-     - 1 s
+     - 3 s
    * - ``formal_tplink``
      - ``gr_tplink`` at the size of the design, latency 38 to 63
      - ``p_idle``, ``p_reset_idle``, ``p_tagged``, ``p_bcid``, ``p_once``,
@@ -2501,7 +2502,9 @@ Chain readout
 ``o_end_readout`` driving the next ``i_start_readout``. The FIFO data, map
 valid and map lost, hold, cut and ``sreset_done`` of each chip are free in
 every cycle. A chip's unit reset may come in any cycle once its hold has
-found it idle, as the drain of a bunch soft reset ensures. The DAQ raises
+found it idle, as the drain of a bunch soft reset ensures. A chip's map is
+offered only while its ``o_dropping`` is low, as ``gr_fcmd`` ensures by
+ending CONVERSION only after a drop. The DAQ raises
 ``i_start_readout`` of the first chip only when no chip holds or waits for the
 token, or while the first chip sends, to test a second rise. The hold limit
 is free and constant from 0 to 96.
@@ -2520,6 +2523,9 @@ is free and constant from 0 to 96.
        bits), the released cycle and the pulse.
    * - ``p_end_after_token``
      - Every ``o_end_readout`` follows a token taken, within that bound.
+   * - ``p_map_header``
+     - A map token with a header word at the FIFO read side takes that
+       header at the token, and the record carries its column count.
 
 Only ``i_rst_n`` clears the count of a token taken, so a soft reset that
 ended a record without its pulse would fail the proof. The induction holds
@@ -2824,7 +2830,7 @@ seconds and runs in ``make ci``.
 
 The proofs see most of these faults too. ``queued_number`` and
 ``reset_flag_lost`` fail ``formal_l1m_order`` at step 4, ``reset_flag_kept``
-at step 5, and ``release_taken``, ``release_sent`` and the three chain faults
+at step 5, and ``release_taken``, ``release_sent`` and the four chain faults
 leave ``formal_l1m_colmgr`` and ``formal_dchain`` unproved.
 ``unknown_number`` needs a full overflow FIFO, so of the bounded jobs only
 ``formal_l1m_order_full`` sees it, at step 49. The ten accept-order faults

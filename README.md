@@ -504,10 +504,7 @@ a unit whose Verilator build or run is known to fail, and
 - No run reaches the guard of the chain readout that keeps a cut map's own
   late header from being taken by the next record (it needs the FIFO read
   side stalled just after a release). Its assertion
-  `a_late_head_dropped` in `gr_dchain` stands for it. The chain's Murphi
-  model (`make model`) leaves out a token while the rest of a cut map is
-  dropped, and the `dchain` runs `drop_*` and `train_top/drop_token`
-  cover that case.
+  `a_late_head_dropped` in `gr_dchain` stands for it.
 - The proof of the triplicated register models the OR of the copy
   disagreements, its two flops and the counter step in the harness, and
   the proof of the signature compare ends at its fault and count outputs.
