@@ -327,7 +327,7 @@ a unit whose Verilator build or run is known to fail, and
 | Hold buffers of `gr_train_top`, same figures | 2,527 (3.5 % of the cells): 2,333 / 194 / 0 / 0 | --- | `make pnr` |
 | Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 249 s and `gr_train_top` in 38 s on a loaded machine | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists of the present RTL | pass | `make gates` (outside CI) |
-| Murphi models: column ownership, crossing clear, token chain | 3 of 3 with no error found, about 2.5 minutes | no error within 5 minutes each | `make model` (outside CI) |
+| Murphi models: column ownership, crossing clear, token chain with the drop of a cut map ahead of the next map | 3 of 3 with no error found, 265 s for the three on a loaded machine | no error within 5 minutes each | `make model` (outside CI) |
 
 ## Verification
 
