@@ -2258,7 +2258,7 @@ assertions fails on a deliberate bug.
      - as ``formal_l1m_order``, with ``q_queue``, ``q_records``,
        ``q_stream``, ``q_pending``, ``q_watch`` and ``q_held``
      - unbounded (k-induction, length 1)
-     - 683 s
+     - 683 to 1,456 s
    * - ``formal_l1m_colmgr``
      - ``gr_colmgr`` and ``gr_l1m``, 4 columns, 16-entry accept queue
      - ``p_release_held``, ``p_sent_held``
