@@ -1380,10 +1380,11 @@ says otherwise.
        wrong-phase edges
    * - ``chain_dropping``
      - ``gr_dchain``
-     - ``gr_fcmd``
+     - ``gr_fcmd``, ``gr_evb`` (core domain)
      - the rest of a cut map is being dropped from the uplink FIFO; an
        ``event_end`` that comes meanwhile is kept, and CONVERSION ends
-       once this falls
+       once this falls. It crosses to the core as bit 0 of the bunch-to-core
+       level bank, where its rise ends the map that ``gr_evb`` copies
    * - ``up_idle``
      - ``gr_dchain``
      - ``gr_xdom``
@@ -1440,17 +1441,27 @@ line word in its low bits.
      - ``eof`` on the last
      - ``chain_data_t`` in bits 15:0: per column 36 time words, then 36
        charge words
+   * - end of a cut map
+     - ``eof``
+     - zero; takes the place of the words not yet issued when
+       ``chain_dropping`` rises
 
 ``gr_dchain`` keeps the end-of-event word and sends it last, with the
 truncated bit when the hold limit or a soft reset cuts the record. Words of a
 cut record that are still to come are read and dropped up to ``eof``.
 ``gr_evb`` starts a new map only after the reader has passed the ``eof`` of
-the previous one, and it reports room for every column in the train build
-so that conversion never waits. Up to 16 words of a cut map can therefore
-still wait in the uplink FIFO when the next train event ends, so
-``gr_fcmd`` ends CONVERSION only once ``gr_dchain`` has dropped them, and a
-map token always finds the new map's header first. A core soft reset or a soft-reset handshake
-empties the map and the reader.
+the previous one. The reader therefore watches ``chain_dropping`` in the core
+domain. At its rise, while the reader still issues words of a map, it issues
+no further RAM read and puts one word with ``eof``, no ``sof`` and zero data
+behind the words already issued. At most 16 words in the FIFO, four in the
+reader's buffer and that word are then left to drop, and the reader lets go
+of the map once the word has entered the FIFO. ``gr_evb`` thus reports room
+for every column in the train build, and conversion never waits for the map.
+A rise while the reader is idle or has already issued the map's own ``eof``
+changes nothing. ``gr_fcmd`` still ends CONVERSION only once ``gr_dchain``
+has dropped the last word, so a map token always finds the new map's header
+first. A core soft reset or a soft-reset handshake empties the map and the
+reader.
 
 Memories
 --------

@@ -2222,14 +2222,17 @@ counters of the indirect window each train counts as one event built.
 ``TRUNC_LIMIT`` and ``DERAND_HW`` do not apply in the train build.
 
 Each column is written as its channels are drained and is returned to
-``gr_colmgr`` once they are written. ``gr_evb`` always has room for the whole
-train, so conversion never waits for it. After the last column, or at once for
+``gr_colmgr`` once they are written. After the last column, or at once for
 a train without a filled column, ``gr_evb`` reports the end of the train event
 and copies the map into the uplink FIFO in the order given in
 ``doc/architecture.rst`` (Train map in the uplink FIFO). The map of the next
 train is started only after the last word of the previous map has entered the
-FIFO. A core soft reset or the handshake of a bunch soft reset empties the map
-and drops the words that have not yet entered the FIFO.
+FIFO. When the chip starts to drop the rest of a cut map (see `Chain
+readout`_), ``gr_evb`` stops copying that map and ends it with one word that
+carries ``eof``, so the next map can be started a few bunch clocks later.
+``gr_evb`` therefore always has room for the whole train, and conversion
+never waits for it. A core soft reset or the handshake of a bunch soft reset
+empties the map and drops the words that have not yet entered the FIFO.
 
 Chain readout
 ~~~~~~~~~~~~~
@@ -2320,12 +2323,15 @@ reach the FIFO read side within two bunch clocks after edge 0, because its
 column count goes out at edge 4, and every later word at least one word time
 before it is sent. A word that is missing when it is needed closes the
 record as the hold limit does, and a header that comes too late is sent with
-column count 0. After a closed record the chip reads and drops the rest of
-the map, up to the word that carries ``eof`` and including a late header, so
-that the next map can follow. The chip drops one word per bunch clock, and
-CONVERSION of the next train ends only after the last of them (see `Train
-capture`_). A soft reset clears the FIFO and ends the dropping, and a record
-during which the FIFO was cleared leaves nothing to drop.
+column count 0. After a closed record the chip drops the rest of the map,
+including a late header, so that the next map can follow. From the edge after
+the release of the line it reads and drops one word per bunch clock up to the
+word that carries ``eof``, which ``gr_evb`` places behind the words already
+in the uplink FIFO or on their way to it (see `Train map`_). The dropping
+therefore ends at most 24 bunch clocks after the release. CONVERSION of the
+next train ends only after the dropping (see `Train capture`_). A soft reset
+clears the FIFO and ends the dropping, and a record during which the FIFO was
+cleared leaves nothing to drop.
 
 A token that arrives while the chip holds a token, or keeps one through a
 soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
