@@ -2327,11 +2327,11 @@ column count 0. After a closed record the chip drops the rest of the map,
 including a late header, so that the next map can follow. From the edge after
 the release of the line it reads and drops one word per bunch clock up to the
 word that carries ``eof``, which ``gr_evb`` places behind the words already
-in the uplink FIFO or on their way to it (see `Train map`_). The dropping
-therefore ends at most 24 bunch clocks after the release. CONVERSION of the
-next train ends only after the dropping (see `Train capture`_). A soft reset
-clears the FIFO and ends the dropping, and a record during which the FIFO was
-cleared leaves nothing to drop.
+in the uplink FIFO or on their way to it (see `Train map`_). Unless a soft
+reset comes first, the dropping therefore ends at most 24 bunch clocks after
+the release. CONVERSION of the next train ends only after the dropping (see
+`Train capture`_). A soft reset clears the FIFO and ends the dropping, and a
+record during which the FIFO was cleared leaves nothing to drop.
 
 A token that arrives while the chip holds a token, or keeps one through a
 soft reset, is ignored and counted in ``CNT_WRONG_PHASE``. Each record sent
