@@ -11,6 +11,8 @@ module tb_dchain;
   localparam int FULL_BITS = 18736;
   localparam int LIMIT_4MS = 20000;
   localparam int SHORTEST = CHAIN_WORD_W + CHAIN_EOE_W + 2;
+  localparam int DROP_BOUND = 24;
+  localparam int READ_BUFFER = 4;
   localparam logic [7:0] CHIP_ID = 8'h5A;
 
   // DUT ports
@@ -99,6 +101,54 @@ module tb_dchain;
   bit quiesce;
   int popped;
   int header_written;
+  upw_t last_popped;
+  int last_pop_edge;
+  int drop_pops;
+
+  // ---------------------------------------------------------------------------
+  // End of a cut map in the core. With mend set, the core sees o_dropping
+  // through two flops. At its rise it issues no further map word and places
+  // one short eof word behind the words already issued, which are those in the
+  // FIFO and up to READ_BUFFER more. A rise once the map's own eof is issued
+  // changes nothing. Words held back by produce_limit were never read, so they
+  // are not in the read buffer.
+
+  typedef enum {
+    END_NONE,
+    END_SHORT,
+    END_KEPT,
+    END_IDLE
+  } map_end_e;
+
+  localparam upw_t SHORT_EOF = '{sof: 1'b0, eof: 1'b1, data: '0};
+
+  bit mend;
+  bit [2:0] drop_sync;
+  map_end_e map_end;
+  upw_t map_end_word;
+  int map_end_issued;
+
+  // Cut the map being written, keeping the read buffer ahead of the short word
+  function automatic void end_cut_map();
+    int issued;
+    if (!producing || cycle < produce_from) begin
+      map_end = END_IDLE;
+      return;
+    end
+    issued = produced + READ_BUFFER;
+    if (issued > produce_limit) issued = produce_limit;
+    map_end_issued = issued;
+    if (issued >= map_words.size()) begin
+      map_end = END_KEPT;
+      map_end_word = map_words[map_words.size()-1];
+      return;
+    end
+    while (map_words.size() > issued) void'(map_words.pop_back());
+    map_words.push_back(SHORT_EOF);
+    produce_limit = map_words.size();
+    map_end = END_SHORT;
+    map_end_word = SHORT_EOF;
+  endfunction
 
   // Build a map of ncol columns in the order of the FIFO table
   function automatic void make_map(int ncol);
@@ -174,11 +224,19 @@ module tb_dchain;
     if (u_ready) begin
       if (!u_valid) fail("read from an empty FIFO");
       else begin
+        last_popped   = fifo[0];
+        last_pop_edge = cycle + 1;
+        if (dropping) drop_pops++;
         void'(fifo.pop_front());
         void'(fifo_time.pop_front());
         popped++;
       end
     end
+
+    // Core sight of the drop
+    drop_sync = {drop_sync[1:0], dropping};
+    if (mend && drop_sync[1] && !drop_sync[2]) end_cut_map();
+
     if (cut) begin
       fifo.delete();
       fifo_time.delete();
@@ -262,6 +320,11 @@ module tb_dchain;
   bit cycle_pop_sof;
   bit cycle_pop_eof;
   int drops_seen;
+  int drop_release;
+  int drop_end_edge;
+  bit drop_end_popped;
+  upw_t drop_end_word;
+  bit last_dropping;
 
   // Take the inputs of the cycle that the edge ends, before the FIFO moves
   function automatic void sample_drop_inputs();
@@ -294,6 +357,9 @@ module tb_dchain;
         drop_expected = 1'b1;
         drop_header   = record_header;
         drops_seen++;
+        drop_release = cycle;
+        drop_end_edge = -1;
+        drop_pops = 0;
       end
     end
   endfunction
@@ -346,6 +412,12 @@ module tb_dchain;
     end
     drop_step(last_oe && !dout_oe);
     check_dropping_output();
+    if (last_dropping && !dropping) begin
+      drop_end_edge = cycle;
+      drop_end_popped = last_pop_edge == cycle;
+      drop_end_word = last_popped;
+    end
+    last_dropping = dropping;
     last_oe = dout_oe;
   end
 
@@ -796,6 +868,106 @@ module tb_dchain;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Drops that the core ends with a short eof word
+
+  // Clear the result of the last drop before a new record
+  function automatic void clear_drop_end();
+    map_end = END_NONE;
+    drop_release = -1;
+    drop_end_edge = -1;
+    drop_end_popped = 1'b0;
+  endfunction
+
+  // Wait until the core has seen the drop and ended the cut map
+  task automatic wait_map_end(string what);
+    int waited = 0;
+    while (map_end == END_NONE && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (map_end == END_NONE) fail($sformatf("%s: the core never saw the drop", what));
+  endtask
+
+  // Map record cut by the hold limit, with the core ending the map
+  task automatic short_cut(string what, int ncol, int limit);
+    clear_drop_end();
+    cut_map(what, ncol, limit);
+    wait_map_end(what);
+  endtask
+
+  // Map record whose header reaches the read side at edge `late`. Start just
+  // after a rising edge, as the late-word cases do, so that the write lands at
+  // the edge intended.
+  task automatic short_late(string what, int ncol, int late);
+    int arrival;
+    clear_drop_end();
+    hold_limit = 16'(LIMIT_4MS);
+    @(posedge clk);
+    #2;
+    make_map(ncol);
+    fifo.delete();
+    fifo_time.delete();
+    map_present = 1'b1;
+    map_lost = 1'b0;
+    producing = 1'b1;
+    produce_from = cycle + late - 1;
+    header_written = -1;
+    give_token();
+    wait_end(3000);
+    arrival = header_written + SYNC_DELAY - token_edge;
+    if (arrival != late)
+      fail($sformatf("%s: header at the read side at edge %0d, expected %0d", what, arrival, late));
+    expect_record(1'b0, 1'b0, 0, 1'b0, 1'b0);
+    compare(what);
+    wait_map_end(what);
+  endtask
+
+  // No-map record while the cut map is dropped
+  task automatic short_no_map(string what, bit lost);
+    if (!dropping) fail($sformatf("%s: no drop in progress", what));
+    map_present = 1'b0;
+    map_lost = lost;
+    give_token();
+    wait_end(200);
+    expect_record(1'b1, 1'b0, 0, 1'b0, lost);
+    compare(what);
+  endtask
+
+  // Check that the drop ended at the last word the core wrote for the cut map,
+  // within the bound after the release, and left the next header first
+  task automatic check_short_drop(string what, map_end_e expected);
+    int waited = 0;
+    while (dropping && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (map_end != expected)
+      fail($sformatf("%s: the core ended the map as %s, expected %s", what, map_end.name(),
+                     expected.name()));
+    if (drop_release < 0) fail($sformatf("%s: no drop started", what));
+    else if (drop_end_edge < 0) fail($sformatf("%s: the drop never ended", what));
+    else begin
+      if (drop_end_edge - drop_release > DROP_BOUND)
+        fail($sformatf("%s: drop ended %0d bunch clocks after the release, bound %0d", what,
+                       drop_end_edge - drop_release, DROP_BOUND));
+      if (!drop_end_popped || drop_end_word !== map_end_word)
+        fail($sformatf("%s: drop ended at word %h, expected %h", what, drop_end_word,
+                       map_end_word));
+    end
+    if (words_ahead() != 0)
+      fail($sformatf("%s: %0d words left ahead of the next header", what, words_ahead()));
+    $display("tb_dchain: %s: %s after %0d words, %0d words dropped, drop over at release + %0d",
+             what, map_end.name(), map_end_issued, drop_pops, drop_end_edge - drop_release);
+  endtask
+
+  // Next map written behind the cut one, offered after the drop and sent whole
+  task automatic map_after_short(string what, map_end_e expected, int ncol);
+    queue_map(what, ncol);
+    check_short_drop(what, expected);
+    offered_map(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Core soft reset of a map record whose header has not been read
 
   // Offer a map of four columns and start writing its words into the FIFO
@@ -903,6 +1075,9 @@ module tb_dchain;
     popped = 0;
     drops_seen = 0;
     drop_expected = 1'b0;
+    mend = 1'b0;
+    last_dropping = 1'b0;
+    clear_drop_end();
     record_map = 1'b0;
     record_cleared = 1'b0;
     cycle = 0;
@@ -1027,6 +1202,63 @@ module tb_dchain;
         offered_map("first map after a reset in the end of event");
         queue_map("second map after a reset in the end of event", 2);
         offered_map("second map after a reset in the end of event");
+      end
+      "drop_short": begin
+        mend = 1'b1;
+        short_cut("map cut before its first map word", 8, 60);
+        map_after_short("map after a cut before the first map word", END_SHORT, 2);
+        short_cut("map cut in the BCID words", 8, 100);
+        map_after_short("map after a cut in the BCID words", END_SHORT, 3);
+        short_cut("map cut in mid column", 8, 2000);
+        map_after_short("map after a cut in mid column", END_SHORT, 1);
+        short_cut("map cut before the core reads its last word", 1, 17 + 16 * 50 + 49);
+        map_after_short("map after a short word in place of the last", END_SHORT, 2);
+        short_cut("map cut with its eof in the read buffer", 1, 17 + 16 * 53 + 49);
+        map_after_short("map after a cut with the eof in the read buffer", END_KEPT, 2);
+        short_cut("map cut one word short", 1, 17 + 16 * 71 + 49);
+        map_after_short("map after a cut one word short", END_KEPT, 3);
+        if (drops_seen != 6) fail($sformatf("%0d drops seen, expected 6", drops_seen));
+      end
+      "drop_short_late": begin
+        mend = 1'b1;
+        short_late("header three bunch clocks late", 2, 3);
+        map_after_short("map after a late header", END_SHORT, 3);
+        short_late("header at the end of event", 8, 20);
+        map_after_short("map after a header at the end of event", END_SHORT, 1);
+        short_late("header after the release", 2, 50);
+        map_after_short("map after a header after the release", END_SHORT, 2);
+        short_late("late header of an empty train", 0, 3);
+        map_after_short("map after a late empty train", END_KEPT, 2);
+        if (drops_seen != 4) fail($sformatf("%0d drops seen, expected 4", drops_seen));
+      end
+      "drop_short_underrun": begin
+        mend = 1'b1;
+        clear_drop_end();
+        underrun_case("first map word missing", 2, 0, 60);
+        map_after_short("map after a missing first word", END_SHORT, 2);
+        clear_drop_end();
+        underrun_case("map word 37 missing", 2, 37, 1);
+        map_after_short("map after a missing word 37", END_SHORT, 1);
+        clear_drop_end();
+        underrun_case("last map word missing", 1, WORDS_PER_COLUMN - 1, 40);
+        map_after_short("map after a missing last word", END_SHORT, 3);
+        if (drops_seen != 3) fail($sformatf("%0d drops seen, expected 3", drops_seen));
+      end
+      "drop_short_no_map": begin
+        mend = 1'b1;
+        short_cut("map cut before a token in DONE", 8, 532);
+        repeat (3) @(negedge clk);
+        short_no_map("token in DONE during a short drop", 1'b0);
+        map_after_short("map after a token in DONE", END_SHORT, 3);
+        short_cut("map cut before a lost-map token", 8, 532);
+        short_no_map("token after a lost map during a short drop", 1'b1);
+        map_after_short("map after a lost-map token", END_SHORT, 2);
+        short_cut("map cut before a token in CONVERSION", 8, 532);
+        queue_map("map converted during a short drop", 2);
+        token_before_offer("token in CONVERSION during a short drop");
+        check_short_drop("map converted during a short drop", END_SHORT);
+        offered_map("map converted during a short drop");
+        if (drops_seen != 3) fail($sformatf("%0d drops seen, expected 3", drops_seen));
       end
       default: fail($sformatf("unknown case %s", test));
     endcase
