@@ -1458,7 +1458,9 @@ reader's buffer and that word are then left to drop, and the reader lets go
 of the map once the word has entered the FIFO. ``gr_evb`` thus reports room
 for every column in the train build, and conversion never waits for the map.
 A rise while the reader is idle or has already issued the map's own ``eof``
-changes nothing. ``gr_fcmd`` still ends CONVERSION only once ``gr_dchain``
+changes nothing. The rise always finds the cut map, because it crosses in
+three core cycles and the next train starts only after ``o_end_readout``,
+one bunch clock after the drop has started. ``gr_fcmd`` still ends CONVERSION only once ``gr_dchain``
 has dropped the last word, so a map token always finds the new map's header
 first. A core soft reset or a soft-reset handshake empties the map and the
 reader.
