@@ -67,6 +67,10 @@ bound_crossing [get_clocks clk_core] \
 bound_crossing [get_clocks clk_bx] \
   [get_cells {u_core.u_xdom.u_tab_ack_sync.* u_core.u_xdom.u_tab_epoch_sync.*}]
 
+# Drop level of the chain readout into its core synchronizer. It leaves a
+# flop of gr_dchain and acts alone.
+bound_crossing [get_clocks clk_bx] [get_cells u_core.u_xdom.u_levels_to_core.*]
+
 # Reset release from the bunch flops into the core flops of the reset synchronizer
 bound_crossing [get_cells u_core.u_xdom.u_rst_sync.bx_r*] [get_cells u_core.u_xdom.u_rst_sync.core_r*]
 

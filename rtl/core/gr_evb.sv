@@ -16,6 +16,7 @@ module gr_evb
     input  core_ent_t i_c_data,
 
     input  logic i_abort,
+    input  logic i_drop,
     output logic o_room,
 
     // Return FIFO
@@ -58,6 +59,10 @@ module gr_evb
     logic ram_we_r;
     logic [ADDR_W-1:0] ram_addr_r;
     upw_t ram_wdata_r;
+
+    // Only the train map is dropped by the chain
+    logic unused_drop;
+    assign unused_drop = i_drop;
 
     // Build events into the derandomizer
     gr_evb_writer #(
@@ -199,6 +204,7 @@ module gr_evb
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_abort    (i_abort),
+        .i_drop     (i_drop),
         .i_start    (map_done),
         .i_ncol     (map_ncol),
         .i_header   (map_header),

@@ -15,6 +15,7 @@ module gr_evb_map_reader
     input logic i_clk,
     input logic i_rst_n,
     input logic i_abort,
+    input logic i_drop,
 
     // Complete map from the writer, held until o_busy falls
     input  logic                                           i_start,
@@ -49,7 +50,8 @@ module gr_evb_map_reader
     ITEM_EOE    = 3'd2,
     ITEM_BCID   = 3'd3,
     ITEM_TIME   = 3'd4,
-    ITEM_CHARGE = 3'd5
+    ITEM_CHARGE = 3'd5,
+    ITEM_END    = 3'd6
   } item_e;
 
   localparam addr_t BCID_BASE = addr_t'(SLOTS);
@@ -68,6 +70,11 @@ module gr_evb_map_reader
   logic last_column;
   logic issue;
   logic issue_eof;
+
+  // Drop of the map by the chain
+  logic drop_prev_r;
+  logic drop_rise;
+  logic cut;
 
   // Words on their way through the RAM
   logic s1_valid_r;
@@ -96,9 +103,22 @@ module gr_evb_map_reader
   assign pending = count + count_t'(s1_valid_r) + count_t'(s2_valid_r);
   assign issue = (item_r != ITEM_NONE) && !i_abort && (pending < count_t'(BUFFER_DEPTH));
   assign issue_eof = ((item_r == ITEM_EOE) && (i_ncol == '0)) ||
-      ((item_r == ITEM_CHARGE) && (ch_r == LAST_CHANNEL) && last_column);
+      ((item_r == ITEM_CHARGE) && (ch_r == LAST_CHANNEL) && last_column) || (item_r == ITEM_END);
   assign o_rd_take = issue && (item_r inside {ITEM_BCID, ITEM_TIME, ITEM_CHARGE});
   assign o_rd_addr = (item_r == ITEM_BCID) ? BCID_BASE + addr_t'(index_r) : base_r + addr_t'(ch_r);
+
+  // Cut the map at a rise of the drop, unless its own eof goes out in this cycle.
+  // The word issued in the cycle of the rise still goes out, and no RAM read follows it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_prev_r <= 1'b0;
+    end else begin
+      drop_prev_r <= i_drop;
+    end
+  end
+
+  assign drop_rise = i_drop && !drop_prev_r;
+  assign cut = drop_rise && !(item_r inside {ITEM_NONE, ITEM_END}) && !(issue && issue_eof);
 
   // Step through header, end of event, BCID words, then time and charge words per column
   always_comb begin
@@ -142,10 +162,16 @@ module gr_evb_map_reader
             base_nxt  = base_r + addr_t'(CHANNELS);
           end
         end
+        ITEM_END: begin
+          item_nxt = ITEM_NONE;
+        end
         default: begin
           item_nxt = ITEM_NONE;
         end
       endcase
+    end
+    if (cut) begin
+      item_nxt = ITEM_END;
     end
   end
 
@@ -222,6 +248,7 @@ module gr_evb_map_reader
       ITEM_HEADER: s2_out = '{sof: 1'b1, eof: 1'b0, data: word_t'(i_header)};
       ITEM_EOE:    s2_out.data = word_t'(i_eoe);
       ITEM_BCID:   s2_out.data = word_t'(i_rd_data[$bits(chain_bcid_t)-1:0]);
+      ITEM_END:    s2_out.data = '0;
       default:     ;
     endcase
   end
@@ -310,6 +337,55 @@ module gr_evb_map_reader
       o_u_data
   )))
   else $error("gr_evb_map_reader: uplink word dropped before it was taken");
+
+  // Count the eof words of the map and note a cut
+  logic [1:0] eofs_r;
+  logic cut_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) begin
+      eofs_r <= '0;
+      cut_taken_r <= 1'b0;
+    end else begin
+      if (issue && issue_eof && eofs_r != '1) eofs_r <= eofs_r + 2'd1;
+      if (cut) cut_taken_r <= 1'b1;
+    end
+  end
+
+  a_one_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (issue && issue_eof) |-> eofs_r == '0)
+  else $error("gr_evb_map_reader: second eof issued for one map");
+
+  a_eof_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (pop && o_u_data.eof) |-> eofs_r == 2'd1)
+  else $error("gr_evb_map_reader: map let go without exactly one eof");
+
+  a_cut_ends_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cut |=> item_r == ITEM_END)
+  else $error("gr_evb_map_reader: drop of the map not taken");
+
+  a_no_read_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cut_taken_r |-> !o_rd_take && item_r inside {ITEM_NONE, ITEM_END})
+  else $error("gr_evb_map_reader: map read on after its drop");
+
+  a_end_word_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (item_r == ITEM_END && count == '0) |-> issue)
+  else $error("gr_evb_map_reader: end word held with an empty buffer");
+
+  a_end_word_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (s2_valid_r && s2_item_r == ITEM_END) |-> s2_out == upw_t'{sof: 1'b0, eof: 1'b1, data: '0})
+  else $error("gr_evb_map_reader: end word %09h", s2_out);
+
+  a_rise_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      (drop_rise && item_r == ITEM_NONE) |=> item_r != ITEM_END)
+  else $error("gr_evb_map_reader: drop taken outside a map");
 `endif
 
 endmodule

@@ -230,6 +230,7 @@ module gr_core
   core_ent_t ped_c_data;
   logic ped_drain_ready;
   logic evb_room;
+  logic evb_drop;
   logic derand_hw;
   logic derand_hw_bx;
   logic evt_built;
@@ -263,8 +264,12 @@ module gr_core
   logic [COUNTS-1:0] fault_pulse;
   logic [COUNTS-1:0][COUNT_W-1:0] fault_step;
 
-  // Trigger primitives; the masks cross as one level per channel
-  localparam int LEVELS_B2C = (BUILD == BUILD_CONT) ? CH_MAX : 1;
+  // Bunch levels: the trigger masks of the continuous build, one per channel,
+  // and the chain's drop of a cut map in the train build
+  localparam int LEVEL_CHAIN_DROPPING = 0;
+  localparam int LEVELS_B2C = (BUILD == BUILD_CONT) ? CH_MAX : LEVEL_CHAIN_DROPPING + 1;
+
+  // Trigger primitives
 
   tp_ctrl_t tp_ctrl;
   ts_t tp_ts_gray;
@@ -562,6 +567,11 @@ module gr_core
     assign o_map_valid = map_valid;
     assign o_map_lost = map_lost;
     assign unused_cont_readout = ^{upf_r_level, direct_cfg.uplink_gap};
+
+    // Pass the chain's drop to the event builder. It leaves a flop of
+    // gr_dchain, so it enters the synchronizer directly.
+    assign levels_b2c[LEVEL_CHAIN_DROPPING] = i_chain_dropping;
+    assign evb_drop = levels_b2c_core[LEVEL_CHAIN_DROPPING];
   end else begin : g_cont_readout
     logic unused_train_readout;
 
@@ -571,6 +581,7 @@ module gr_core
     assign o_train_num = '0;
     assign o_map_valid = 1'b0;
     assign o_map_lost = 1'b0;
+    assign evb_drop = 1'b0;
     assign unused_train_readout = ^{bx_cfg.hold_limit, map_valid, map_lost};
   end
 
@@ -836,6 +847,7 @@ module gr_core
       .o_c_ready      (ped_c_ready),
       .i_c_data       (ped_c_data),
       .i_abort        (core_abort),
+      .i_drop         (evb_drop),
       .o_room         (evb_room),
       .o_r_valid      (ret_w_valid),
       .i_r_ready      (ret_w_ready),
@@ -925,7 +937,6 @@ module gr_core
     assign mb_crsp_valid = ped_mrsp_valid;
     assign mb_crsp_data = ped_mrsp_data;
 
-    assign levels_b2c = '0;
     assign tp_ts_gray = '0;
     assign tp_w_valid = 1'b0;
     assign tp_w_slot = '0;
@@ -936,7 +947,7 @@ module gr_core
     assign o_tp_data = TP_IDLE_WORD;
     assign tp_scan_data = '0;
     assign tp_table_write = 1'b0;
-    assign unused_tp = ^{levels_b2c_core, tp_core_ts, tp_r_data, tp_ctrl, tp_scan_index};
+    assign unused_tp = ^{tp_core_ts, tp_r_data, tp_ctrl, tp_scan_index};
   end
 
   // Fine time stamps

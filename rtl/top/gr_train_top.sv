@@ -205,6 +205,14 @@ module gr_train_top
   ) |-> $rose(
       o_ramp_reset
   ));
+
+  // The drop of a cut map ends within 24 bunch clocks of the release, which
+  // raises it, unless a soft-reset handshake starts first
+  a_drop_bounded :
+  assert property (@(posedge i_clk_bx) disable iff (!bx_rst_n) $rose(
+      chain_dropping
+  ) |-> ##[0:24] (!chain_dropping || up_hold))
+  else $error("gr_train_top: cut map still dropped 24 bunch clocks after the release");
 `endif
 
 endmodule

@@ -71,6 +71,7 @@ module tb_evb #(
       .o_c_ready      (c_ready),
       .i_c_data       (c_data),
       .i_abort        (abort),
+      .i_drop         (1'b0),
       .o_room         (room),
       .o_r_valid      (r_valid),
       .i_r_ready      (r_ready),

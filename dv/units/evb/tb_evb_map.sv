@@ -40,6 +40,7 @@ module tb_evb_map #(
   logic c_ready;
   core_ent_t c_data;
   logic abort;
+  logic drop;
   logic room;
   logic r_valid;
   logic r_ready;
@@ -62,6 +63,7 @@ module tb_evb_map #(
       .o_c_ready      (c_ready),
       .i_c_data       (c_data),
       .i_abort        (abort),
+      .i_drop         (drop),
       .o_room         (room),
       .o_r_valid      (r_valid),
       .i_r_ready      (r_ready),
@@ -611,6 +613,7 @@ module tb_evb_map #(
     c_valid = 1'b0;
     c_data = '0;
     abort = 1'b0;
+    drop = 1'b0;
     r_ready = 1'b0;
     u_ready = 1'b0;
     repeat (5) @(posedge clk);
