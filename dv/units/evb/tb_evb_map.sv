@@ -10,6 +10,32 @@ module tb_evb_map #(
 
   localparam int PERIOD = 2604;
 
+  // Words the map reader may hold in flight, and the word that ends a cut map
+  localparam int BUFFER_DEPTH = 4;
+  localparam upw_t END_WORD = '{sof: 1'b0, eof: 1'b1, data: '0};
+
+  // Longest wait of the writer after a cut map has left
+  localparam int NEXT_MAP_BOUND = 16;
+
+  // Reader state when the drop rises: the cycle that starts a map, each item
+  // being issued, the issue of the map's eof or its last word held back by a
+  // full buffer, the end word of a cut map still to issue, the wait for the
+  // eof to leave, and no map at all
+  typedef enum int {
+    AT_START,
+    AT_HEADER,
+    AT_EOE,
+    AT_BCID,
+    AT_TIME,
+    AT_CHARGE,
+    AT_LAST,
+    AT_LAST_HELD,
+    AT_ENDING,
+    AT_AFTER_EOF,
+    AT_IDLE,
+    AT_COUNT
+  } drop_point_e;
+
   // Trains of the edge sizes, sent first in every run
   localparam int EDGE_TRAINS = 4;
   localparam int EDGE_NCOL[EDGE_TRAINS] = '{0, 1, 7, 16};
@@ -94,6 +120,7 @@ module tb_evb_map #(
   bit abort_mode;
   bit stall_mode;
   bit full_mode;
+  bit drop_mode;
   int max_cycles;
 
   // ---------------------------------------------------------------------------
@@ -134,6 +161,15 @@ module tb_evb_map #(
   int longest_stall;
   int maps_by_mode[4];
   int gains_from_entry;
+  int drops_by_point[AT_COUNT];
+  int cut_maps;
+  int maps_after_cut;
+  int longest_next_wait;
+
+  // Drop state: trains whose map must end cut, with the words taken since the
+  // rise, and the train after the last cut map
+  int cut_words[int];
+  int after_cut_train;
 
   function automatic void fail(string message);
     errors++;
@@ -380,14 +416,40 @@ module tb_evb_map #(
   // ---------------------------------------------------------------------------
   // Checks of the DUT outputs
 
+  // End a cut map: its remaining words are never sent
+  function automatic void take_cut_end(int train);
+    if (cut_words[train] > BUFFER_DEPTH) begin
+      fail($sformatf("train %0d: %0d words after the drop, at most %0d", train, cut_words[train],
+                     BUFFER_DEPTH));
+    end
+    while (expect_q.size() > 0 && expect_q[0].train == train) void'(expect_q.pop_front());
+    cut_words.delete(train);
+    complete_at.delete(train);
+    eof_seen[train] = 1'b1;
+    eoe_next = 1'b0;
+    maps_received++;
+    words_received++;
+    cut_maps++;
+    after_cut_train = train + 1;
+  endfunction
+
   function automatic void take_uplink(upw_t word);
     expect_t item;
     if (expect_q.size() == 0) begin
       fail($sformatf("unexpected uplink word %09h", word));
       return;
     end
+    if (cut_words.exists(expect_q[0].train) && word === END_WORD) begin
+      take_cut_end(expect_q[0].train);
+      return;
+    end
     item = expect_q.pop_front();
     words_received++;
+    if (cut_words.exists(item.train)) begin
+      cut_words[item.train]++;
+      if (item.word.eof) fail($sformatf("train %0d: whole map sent after the drop", item.train));
+    end
+    if (item.word.eof && item.train == after_cut_train) maps_after_cut++;
     if (word !== item.word) begin
       fail($sformatf("train %0d: uplink word %09h, expected %09h", item.train, word, item.word));
     end
@@ -466,6 +528,78 @@ module tb_evb_map #(
   int   stall_run;
   int   taken_of_train;
   int   current_train;
+  drop_point_e drop_target;
+  int   drop_left;
+  int   drop_gap;
+  int   drop_idle;
+  int   next_wait;
+  bit   next_waiting;
+
+  // Reader state of the coming edge, read inside the DUT to place the drop.
+  // The item codes follow the reader's item_e.
+  function automatic drop_point_e reader_point();
+    int item;
+    bit issue;
+    bit issue_eof;
+    item = int'(u_dut.g_train.u_map_reader.item_r);
+    issue = u_dut.g_train.u_map_reader.issue;
+    issue_eof = u_dut.g_train.u_map_reader.issue_eof;
+    if (u_dut.g_train.map_done) return AT_START;
+    if (item == 0) return u_dut.g_train.map_busy ? AT_AFTER_EOF : AT_IDLE;
+    if (item == 6) return AT_ENDING;
+    if (issue_eof) return issue ? AT_LAST : AT_LAST_HELD;
+    case (item)
+      1: return AT_HEADER;
+      2: return AT_EOE;
+      3: return AT_BCID;
+      4: return AT_TIME;
+      5: return AT_CHARGE;
+      default: return AT_COUNT;
+    endcase
+  endfunction
+
+  // A rise cuts the map being issued unless its eof goes out in the same cycle
+  task automatic drive_drop();
+    drop_point_e point;
+    if (drop) begin
+      drop_left--;
+      if (drop_left == 0) begin
+        drop = 1'b0;
+        drop_gap = (drop_target == AT_ENDING) ? 0 : $urandom_range(40, 1);
+      end
+      return;
+    end
+    if (drop_gap > 0) begin
+      drop_gap--;
+      return;
+    end
+
+    // Draw another point when this one does not come
+    point = reader_point();
+    drop_idle++;
+    if (drop_idle > 20000) begin
+      drop_target = drop_point_e'($urandom_range(AT_COUNT - 1));
+      drop_idle = 0;
+    end
+    if (point != drop_target || point == AT_COUNT) return;
+    if (point inside {AT_TIME, AT_CHARGE, AT_BCID, AT_IDLE, AT_AFTER_EOF} && !chance(10)) return;
+    drop = 1'b1;
+    drop_idle = 0;
+    drops_by_point[point]++;
+    if (point inside {AT_HEADER, AT_EOE, AT_BCID, AT_TIME, AT_CHARGE, AT_LAST_HELD}) begin
+      cut_words[expect_q[0].train] = 0;
+    end
+
+    // Hold it from a cycle to beyond the start of the next map. A rise while
+    // the end word waits needs the drop low again at once after a cut.
+    drop_target = drop_point_e'($urandom_range(AT_COUNT - 1));
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: drop_left = $urandom_range(20, 1);
+      5, 6, 7, 8: drop_left = $urandom_range(400, 20);
+      default: drop_left = $urandom_range(6000, 400);
+    endcase
+    if (drop_target == AT_ENDING) drop_left = 1;
+  endtask
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -485,7 +619,15 @@ module tb_evb_map #(
           taken_of_train = 0;
         end
       end
-      if (uplink_pending) take_uplink(uplink_word);
+      if (uplink_pending) begin
+        int cuts_before;
+        cuts_before = cut_maps;
+        take_uplink(uplink_word);
+        if (cut_maps != cuts_before) begin
+          next_waiting = 1'b1;
+          next_wait = 0;
+        end
+      end
       if (return_pending) take_return(return_word);
       if (evt_built) built_count++;
 
@@ -558,6 +700,22 @@ module tb_evb_map #(
       return_pending = r_valid && r_ready;
       return_word = r_data;
 
+      // Raise the drop at the reader state drawn, and lower it after a while
+      if (drop_mode) drive_drop();
+
+      // The writer takes the next map soon after a cut map has left
+      if (next_waiting) begin
+        if (c_ready || stim_q.size() == 0) begin
+          next_waiting = 1'b0;
+        end else begin
+          next_wait++;
+          if (next_wait > longest_next_wait) longest_next_wait = next_wait;
+          if (next_wait == NEXT_MAP_BOUND) begin
+            fail($sformatf("writer still waits %0d cycles after a cut map left", next_wait));
+          end
+        end
+      end
+
       // Count cycles of a writer waiting for the reader
       if (!abort && stim_q.size() > 0 && !c_ready) stall_run++;
       else stall_run = 0;
@@ -579,11 +737,13 @@ module tb_evb_map #(
     abort_mode = $test$plusargs("abort");
     stall_mode = $test$plusargs("stall");
     full_mode  = $test$plusargs("full");
+    drop_mode  = $test$plusargs("drop");
     max_cycles = trains_target * 60000 + 50000;
     $display("tb_evb_map: %0d channels, %0d columns, %0d trains, valid %0d%%, ready %0d%% uplink,",
              CHANNELS, COLUMNS, trains_target, valid_percent, uready_percent);
     $display("tb_evb_map: %0d%% return, suppression %0d%%, truncation %0d, abort %0d, stall %0d",
              rready_percent, suppress_percent, trunc_mode, abort_mode, stall_mode);
+    $display("tb_evb_map: drop %0d", drop_mode);
 
     errors = 0;
     cycle = 0;
@@ -594,6 +754,17 @@ module tb_evb_map #(
     model_mask = '0;
     model_gain_mode = CORE_CFG_RESET.gain_mode;
     maps_by_mode = '{default: 0};
+    drops_by_point = '{default: 0};
+    cut_maps = 0;
+    maps_after_cut = 0;
+    longest_next_wait = 0;
+    after_cut_train = -1;
+    drop_target = drop_point_e'($urandom_range(AT_COUNT - 1));
+    drop_left = 0;
+    drop_gap = 0;
+    drop_idle = 0;
+    next_wait = 0;
+    next_waiting = 1'b0;
     gains_from_entry = 0;
     accept_pending = 1'b0;
     uplink_pending = 1'b0;
@@ -665,6 +836,24 @@ module tb_evb_map #(
            ));
     end
     if (gains_from_entry == 0) fail("no channel whose drained gain differs from its COLUMN bit");
+    if (drop_mode) begin
+      string counts;
+      drop_point_e point;
+      counts = "";
+      point  = point.first();
+      while (point != AT_COUNT) begin
+        if (drops_by_point[point] == 0) fail($sformatf("no drop at %s", point.name()));
+        counts = {counts, $sformatf(" %s %0d", point.name(), drops_by_point[point])};
+        point  = point.next();
+      end
+      if (cut_maps == 0 || maps_after_cut == 0) begin
+        fail($sformatf("%0d cut maps, %0d whole maps right after one", cut_maps, maps_after_cut));
+      end
+      if (cut_words.size() != 0) fail("cut map without its end word");
+      $display("tb_evb_map: drops by reader point:%s", counts);
+      $display("tb_evb_map: %0d cut maps, %0d whole maps right after one, longest writer wait %0d",
+               cut_maps, maps_after_cut, longest_next_wait);
+    end
     if (stall_mode && longest_stall < 1000) begin
       fail($sformatf("longest wait for the reader %0d cycles in the stall run", longest_stall));
     end
