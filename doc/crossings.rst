@@ -225,6 +225,10 @@ edges. Each bit is synchronized alone, so a value of several bits can be
 seen in a mixed state for one cycle while it changes. Use the banks for
 levels such as the derandomizer high-water mark, not for pulses or counts.
 
+The bunch-to-core bank carries the trigger masks in the continuous build, one
+bit per channel. In the train build it carries one bit, ``chain_dropping`` of
+``gr_dchain``, at whose rise ``gr_evb`` ends the map that it copies.
+
 Counts
 ------
 
@@ -746,6 +750,10 @@ the falling bunch edge loads. An entry is stable for more than one bunch
 clock before that edge, so the maximum delay of one core period leaves a wide
 margin. The mask levels use the bank ``u_levels_to_core``, whose inputs come
 from one bunch register in ``gr_core``.
+
+In the train build the bank ``u_levels_to_core`` takes ``chain_dropping``
+straight from the register ``drop_r`` of ``gr_dchain``. Bound this path in the
+same way as the mask levels.
 
 The table messages add the data register (``tab_data_r``) into its bunch copy
 (``tab_msg_r``), and the request, acknowledge and epoch levels into their
