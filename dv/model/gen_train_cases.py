@@ -1566,6 +1566,162 @@ def case_train_drop_full(scenario):
     return chain.intent()
 
 
+from gr_train_model import CORE_PER_BUNCH, DROP_TO_END_BUNCHES, HOLD_MIN, PIN_SLACK  # noqa: E402
+
+# Bunch clocks from the release of the line to the fall of o_chip_sat at the latest: the dropping, the end of
+# CONVERSION after it and the output register
+RELEASE_TO_SAT = 24 + DROP_TO_END_BUNCHES + PIN_SLACK
+
+# Wait limit of the drop_cut run, and stimulus bunches from the release of the last chip's line to the wait for a
+# train without a filled column, two bunches after its conversion starts
+CUT_WAIT_LIMIT = 16
+RELEASE_TO_CUT_WAIT = 17
+FULL_CONVERSION_CYCLES = 139000
+
+
+def exact_hold_limit(words):
+    """Smallest HOLD_LIMIT that lets this many map words through."""
+    if not words:
+        return HOLD_MIN
+    return HOLD_ROOM + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * (words - 1)
+
+
+def conversion_bound(fall, columns, resolution):
+    """Bunch by which the model's longest conversion of these columns has ended."""
+    cycles = max(count * column_cycles(resolution[chip]) for chip, count in enumerate(columns))
+    return fall + REG["ADC_SETTLE"][3] + 4 + int(-(-cycles // CORE_PER_BUNCH))
+
+
+class CutRounds:
+    """Rounds of a map of chip 3 cut at a chosen word, each followed at once by the next train."""
+
+    def __init__(self, scenario):
+        self.scenario = scenario
+        self.rng = scenario.rng
+        self.chain = DropChain(scenario)
+        self.resolution = [12] * CHIPS
+        self.sent = {0: [], 3: []}
+        self.whole = {3: []}
+
+    def set(self, chip, register, value):
+        """Write one register of a chip clear of the chain, before the next rise of start-acquisition."""
+        start = self.chain.clear(self.scenario.cursor, i2c_write_span(REG[register][1]))
+        self.scenario.write(chip, register, value, at=start)
+        if register == "HOLD_LIMIT":
+            self.chain.hold[chip] = value
+        elif register == "RESOLUTION":
+            self.resolution[chip] = value
+
+    def note_sent(self, columns):
+        for chip in (0, 3):
+            if columns[chip]:
+                words = columns[chip] * MAP_COLUMN_WORDS
+                self.sent[chip].append((self.chain.records[chip], min(words, hold_words(self.chain.hold[chip])), words))
+
+    def round(self, columns, sent, next_columns, chip0_columns=0):
+        """A train cut after sent map words, the next train from the bunch after the chain's end-readout, and its
+        token. A next train of 16 columns is a full memory, whose hold limit is written during the cut train."""
+        scenario, chain, rng = self.scenario, self.chain, self.rng
+        if sent != hold_words(chain.hold[3]):
+            raise ValueError(f"hold limit {chain.hold[3]} sends {hold_words(chain.hold[3])} words, not {sent}")
+        full = next_columns == COLUMNS
+
+        # Cut train, long enough with a full memory next for the new hold limit to be written before its token
+        first = [chip0_columns, 0, 0, columns]
+        rise = scenario.cursor + 20
+        extra = 0
+        if full:
+            span = i2c_write_span(REG["HOLD_LIMIT"][1])
+            length = FE_SETTLE + 8 + 3 * (columns + 1)
+            shortfall = rise + 5 + span + MARGIN + 4 - conversion_bound(rise + length + 2, first, self.resolution)
+            extra = max(0, -(-shortfall // 3))
+        fall = chain.train(rise, first, extra=extra) + 2
+        wait = conversion_bound(fall, first, self.resolution)
+        chain.convert(fall, first, wait=wait)
+        if full:
+            scenario.write(3, "HOLD_LIMIT", exact_hold_limit(next_columns * MAP_COLUMN_WORDS), at=rise + 5)
+        self.note_sent(first)
+        records, end = chain.token(wait + 1 + rng.randint(0, 3))
+        release = end - LAST_BIT_TO_NEXT_TOKEN
+        text = f"{columns} columns, {sent} map words sent: {drop_note(records)}"
+        if full:
+            chain.hold[3] = exact_hold_limit(next_columns * MAP_COLUMN_WORDS)
+            for channel in range(CHANNELS):
+                scenario.amdef(end, 3, channel, FULL_SCALE, FULL_SCALE)
+
+        # Next train from the bunch after the last end-readout
+        second = [0, 0, 0, next_columns]
+        if full:
+            fall = chain.train(end + 1, second, values=FULL_SCALE) + 2
+            wait = fall + int(-(-FULL_CONVERSION_CYCLES // CORE_PER_BUNCH)) - CUT_WAIT_LIMIT + 2
+        elif next_columns:
+            fall = chain.train(end + 1, second) + 2
+            wait = max(release + RELEASE_TO_SAT, conversion_bound(fall, second, self.resolution))
+        else:
+            # Start-conversion two bunches after a short acquisition, so that the conversion starts while the
+            # rest of the cut map may still be dropped, and the wait ends with the fall of o_chip_sat
+            scenario.acquisition(end + 1, 4)
+            fall = end + 7
+            wait = release + RELEASE_TO_CUT_WAIT
+        chain.convert(fall, second, wait=wait)
+        if next_columns:
+            self.whole[3].append(chain.records[3])
+        token = wait + 1 + rng.randint(1, 4)
+        records, end = chain.token(token)
+        scenario.writer.comment(f"{text}; next train of {next_columns} columns, start-conversion "
+                                f"{fall - release} bunch clocks after the release, {drop_note(records)}")
+        scenario.cursor = max(scenario.cursor, end)
+
+
+@case(seed=45)
+def case_train_drop_cut(scenario):
+    """Maps of 1, 5, 10 and 16 columns in the last chip cut by the hold limit at every point of the map, each
+    followed from the bunch after the chain's end-readout by a train of 0 to 3 columns, and at the end by a full
+    memory at 12 bits; chip 0 cuts its map of one column in some rounds."""
+    low_prologue(scenario)
+    rounds = CutRounds(scenario)
+    rng = scenario.rng
+
+    # Convert chip 3 at 8 bits, so that its trains convert soon; chip 0 sends 34 map words
+    rounds.set(3, "RESOLUTION", 8)
+    rounds.set(0, "HOLD_LIMIT", hold_limit_for(34))
+
+    # Map words that the hold limit lets through, with the map columns and the next train's columns of each round.
+    # The limit is the largest that sends those words, or the smallest where a whole map would not fit otherwise.
+    groups = [
+        (1, [(1, 0), (5, 0), (10, 0), (16, 0)]),
+        (5, [(1, 0), (5, 0)]),
+        (40, [(1, 0), (5, 0)]),
+        (68, [(1, 0), (5, 0)]),
+        (72, [(1, 0), (10, 0)]),
+        (73, [(1, 0), (16, 1)]),
+        (185, [(5, 2)]),
+        (340, [(5, 0)]),
+        (364, [(5, 3)]),
+        (365, [(5, 2)]),
+        (400, [(10, 1), (16, 0)]),
+        (729, [(10, 3)]),
+        (0, [(1, 0), (5, 0), (10, 0), (16, COLUMNS)]),
+    ]
+    for words, cuts in groups:
+        smallest = words in (5, 73, 365)
+        rounds.set(3, "HOLD_LIMIT", exact_hold_limit(words) + (0 if smallest or not words else WORD_BITS - 1))
+        for columns, next_columns in cuts:
+            full = next_columns == COLUMNS
+            if full:
+                rounds.set(3, "RESOLUTION", 12)
+            rounds.round(columns, words, next_columns, 1 if rng.random() < 0.4 and not full else 0)
+
+    # Truncated records of both chips
+    scenario.cursor += 20
+    scenario.read(0, "CNT_TRUNCATED", 2)
+    scenario.read(3, "CNT_TRUNCATED", 2)
+    scenario.end(400000)
+    intent = rounds.chain.intent()
+    intent.update({"sent": rounds.sent, "whole": rounds.whole})
+    return intent
+
+
 # Checks of each case against its intent
 
 
@@ -1606,6 +1762,16 @@ def check_case(name, model, intent):
             record = records[index]
             if not record.columns or record.eoe & TRUNCATED or record.cut_low != len(record.words):
                 problems.append(f"chip {chip} record {index} not a whole map")
+    for chip, cuts in intent.get("sent", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        for index, sent, words in cuts:
+            if index >= len(records):
+                problems.append(f"chip {chip} has no record {index}")
+                continue
+            record = records[index]
+            if len(record.words) != words or (record.cut_low, record.cut_high) != (sent, sent):
+                problems.append(f"chip {chip} record {index}: {record.cut_low} to {record.cut_high} of "
+                                f"{len(record.words)} map words sent, intended {sent} of {words}")
     for key, bit in (("conv_fault", CONV_FAULT), ("ped_stale", PED_STALE)):
         if key not in intent:
             continue
