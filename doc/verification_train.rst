@@ -441,6 +441,23 @@ including its conversion fault and stale-pedestal bits.
        full memory at 12 bits near full scale in every chip, whose
        conversion is checked against 139,000 core cycles while the rest of
        each cut map is dropped; chip 3 reads its new map out whole
+   * - ``drop_cut``
+     - Maps of 1, 5, 10 and 16 columns in chip 3 are cut by the hold limit
+       after the header, inside the BCID words, in the first, a middle and
+       the last column, one word short of the map, and not at all, with the
+       limit at either end of the range that sends those words. Chip 0 cuts
+       its map of one column in some rounds. Each cut record is followed,
+       from the bunch clock after the chain's end-readout, by a train of 0 to
+       3 columns at 8 bits, or at the end by a full memory at 12 bits that
+       is checked against 139,000 core cycles and read with a hold limit of
+       exactly its length. The token of every map comes a few bunch clocks
+       after every ``o_chip_sat`` has fallen, and each new map must be read
+       out whole. Start-conversion of a train without a filled column falls
+       9 bunch clocks after chip 3 releases the line, and the run's wait
+       limit of 16 fails it unless ``o_chip_sat`` falls within about 33
+       bunch clocks of the release. That allows 24 for the dropping, 4 for
+       the end of CONVERSION after it, 2 for the output and 3 for the
+       sampling of the wait.
 
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as
