@@ -1572,11 +1572,9 @@ from gr_train_model import CORE_PER_BUNCH, DROP_TO_END_BUNCHES, HOLD_MIN, PIN_SL
 # CONVERSION after it and the output register
 RELEASE_TO_SAT = 24 + DROP_TO_END_BUNCHES + PIN_SLACK
 
-# Wait limit of the drop_cut run, and stimulus bunches from the release of the last chip's line to the wait for a
-# train without a filled column, two bunches after its conversion starts
-CUT_WAIT_LIMIT = 16
+# Stimulus bunches from the release of the last chip's line to the wait for a train without a filled column, two
+# bunches after its conversion starts
 RELEASE_TO_CUT_WAIT = 17
-FULL_CONVERSION_CYCLES = 139000
 
 
 def exact_hold_limit(words):
@@ -1653,7 +1651,8 @@ class CutRounds:
         second = [0, 0, 0, next_columns]
         if full:
             fall = chain.train(end + 1, second, values=FULL_SCALE) + 2
-            wait = fall + int(-(-FULL_CONVERSION_CYCLES // CORE_PER_BUNCH)) - CUT_WAIT_LIMIT + 2
+            # Wait in the last bunch before the model would end the conversion itself
+            wait = conversion_bound(fall, second, self.resolution) + MARGIN - 1
         elif next_columns:
             fall = chain.train(end + 1, second) + 2
             wait = max(release + RELEASE_TO_SAT, conversion_bound(fall, second, self.resolution))
