@@ -452,12 +452,13 @@ including its conversion fault and stale-pedestal bits.
        is checked against 139,000 core cycles and read with a hold limit of
        exactly its length. The token of every map comes a few bunch clocks
        after every ``o_chip_sat`` has fallen, and each new map must be read
-       out whole. Start-conversion of a train without a filled column falls
-       9 bunch clocks after chip 3 releases the line, and the run's wait
-       limit of 16 fails it unless ``o_chip_sat`` falls within about 33
-       bunch clocks of the release. That allows 24 for the dropping, 4 for
-       the end of CONVERSION after it, 2 for the output and 3 for the
-       sampling of the wait.
+       out whole. Every chip runs at ``ADC_SETTLE`` 0, and start-conversion
+       of a train without a filled column falls 9 bunch clocks after chip 3
+       releases the line, so its ``o_chip_sat`` falls when the dropping
+       ends. The run's wait limit of 19 fails it unless ``o_chip_sat`` falls
+       within about 31 bunch clocks of the release. That allows 24 for the
+       dropping, 4 for the end of CONVERSION after it, 2 for the output and
+       1 for the sampling of the wait.
 
 The run ``full`` fills all 16 columns of every chip at 12 bits, with every
 stored value near full scale (4,093.2 LSB) so that every run lasts as long as

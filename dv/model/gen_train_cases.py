@@ -1573,8 +1573,9 @@ from gr_train_model import CORE_PER_BUNCH, DROP_TO_END_BUNCHES, HOLD_MIN, PIN_SL
 RELEASE_TO_SAT = 24 + DROP_TO_END_BUNCHES + PIN_SLACK
 
 # Stimulus bunches from the release of the last chip's line to the wait for a train without a filled column, two
-# bunches after its conversion starts
-RELEASE_TO_CUT_WAIT = 17
+# bunches after its conversion starts at ADC_SETTLE 0. With the wait limit of 19 in tests.txt, o_chip_sat must
+# then fall within 31 bunch clocks of the release.
+RELEASE_TO_CUT_WAIT = 12
 
 
 def exact_hold_limit(words):
@@ -1584,10 +1585,10 @@ def exact_hold_limit(words):
     return HOLD_ROOM + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * (words - 1)
 
 
-def conversion_bound(fall, columns, resolution):
+def conversion_bound(fall, columns, resolution, settle):
     """Bunch by which the model's longest conversion of these columns has ended."""
-    cycles = max(count * column_cycles(resolution[chip]) for chip, count in enumerate(columns))
-    return fall + REG["ADC_SETTLE"][3] + 4 + int(-(-cycles // CORE_PER_BUNCH))
+    return max(fall + settle[chip] + 4 + int(-(-count * column_cycles(resolution[chip]) // CORE_PER_BUNCH))
+               for chip, count in enumerate(columns))
 
 
 class CutRounds:
@@ -1609,6 +1610,8 @@ class CutRounds:
             self.chain.hold[chip] = value
         elif register == "RESOLUTION":
             self.resolution[chip] = value
+        elif register == "ADC_SETTLE":
+            self.chain.settle[chip] = value
 
     def note_sent(self, columns):
         for chip in (0, 3):
@@ -1631,10 +1634,11 @@ class CutRounds:
         if full:
             span = i2c_write_span(REG["HOLD_LIMIT"][1])
             length = FE_SETTLE + 8 + 3 * (columns + 1)
-            shortfall = rise + 5 + span + MARGIN + 4 - conversion_bound(rise + length + 2, first, self.resolution)
+            bound = conversion_bound(rise + length + 2, first, self.resolution, self.chain.settle)
+            shortfall = rise + 5 + span + MARGIN + 4 - bound
             extra = max(0, -(-shortfall // 3))
         fall = chain.train(rise, first, extra=extra) + 2
-        wait = conversion_bound(fall, first, self.resolution)
+        wait = conversion_bound(fall, first, self.resolution, self.chain.settle)
         chain.convert(fall, first, wait=wait)
         if full:
             scenario.write(3, "HOLD_LIMIT", exact_hold_limit(next_columns * MAP_COLUMN_WORDS), at=rise + 5)
@@ -1652,10 +1656,11 @@ class CutRounds:
         if full:
             fall = chain.train(end + 1, second, values=FULL_SCALE) + 2
             # Wait in the last bunch before the model would end the conversion itself
-            wait = conversion_bound(fall, second, self.resolution) + MARGIN - 1
+            wait = conversion_bound(fall, second, self.resolution, self.chain.settle) + MARGIN - 1
         elif next_columns:
             fall = chain.train(end + 1, second) + 2
-            wait = max(release + RELEASE_TO_SAT, conversion_bound(fall, second, self.resolution))
+            bound = conversion_bound(fall, second, self.resolution, self.chain.settle)
+            wait = max(release + RELEASE_TO_SAT, bound)
         else:
             # Start-conversion two bunches after a short acquisition, so that the conversion starts while the
             # rest of the cut map may still be dropped, and the wait ends with the fall of o_chip_sat
@@ -1681,9 +1686,12 @@ def case_train_drop_cut(scenario):
     rounds = CutRounds(scenario)
     rng = scenario.rng
 
-    # Convert chip 3 at 8 bits, so that its trains convert soon; chip 0 sends 34 map words
+    # Convert chip 3 at 8 bits, so that its trains convert soon, and start every conversion at the fall of
+    # start-conversion; chip 0 sends 34 map words
     rounds.set(3, "RESOLUTION", 8)
-    rounds.set(0, "HOLD_LIMIT", hold_limit_for(34))
+    rounds.chain.configure(0, 0, hold_limit_for(34))
+    for chip in (1, 2):
+        rounds.set(chip, "ADC_SETTLE", 0)
 
     # Map words that the hold limit lets through, with the map columns and the next train's columns of each round.
     # The limit is the largest that sends those words, or the smallest where a whole map would not fit otherwise.
@@ -1704,7 +1712,11 @@ def case_train_drop_cut(scenario):
     ]
     for words, cuts in groups:
         smallest = words in (5, 73, 365)
-        rounds.set(3, "HOLD_LIMIT", exact_hold_limit(words) + (0 if smallest or not words else WORD_BITS - 1))
+        limit = exact_hold_limit(words) + (0 if smallest or not words else WORD_BITS - 1)
+        if rounds.chain.settle[3]:
+            rounds.chain.configure(3, 0, limit)
+        else:
+            rounds.set(3, "HOLD_LIMIT", limit)
         for columns, next_columns in cuts:
             full = next_columns == COLUMNS
             if full:
