@@ -28,7 +28,7 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 # drawn with --since), eleven for the lines that automatic gain selection
 # added to four units, and fifteen for the lines that the readback signatures
 # added to gr_cfg, gr_ped, gr_tp and gr_xdom and for gr_tabcrc (both drawn
-# with --since)
+# with --since), and three for the end of a cut map in the map reader
 SHARES = {
     "gr_xdom": (3 + 1 + 2, 2 + 0 + 1),
     "gr_fcmd": (2 + 2, 1 + 1),
@@ -37,7 +37,7 @@ SHARES = {
     "gr_l1m": (4 + 1, 2 + 1),
     "gr_wilk": (3 + 2 + 6, 2 + 1 + 4),
     "gr_ped": (3 + 2 + 2, 1 + 0 + 0),
-    "gr_evb": (3 + 2 + 1 + 1, 2 + 1 + 0 + 0),
+    "gr_evb": (3 + 2 + 1 + 1 + 3, 2 + 1 + 0 + 0 + 1),
     "gr_uplink": (2, 1),
     "gr_cfg": (3 + 2 + 2 + 6, 2 + 0 + 1 + 3),
     "gr_dchain": (1 + 2, 0 + 2),
