@@ -476,7 +476,7 @@ step therefore leaves to the simulator.
   passes, counted once). The same properties run in the simulator as concurrent
   assertions (`dv/units/formal_harness`), and `make formal-faults` shows
   that each of them fails on a deliberate fault in a copy of the RTL.
-- Mutants (`dv/mutants`): 87 rows across every unit, nine of them in the
+- Mutants (`dv/mutants`): 90 rows across every unit, nine of them in the
   trigger-primitive units `gr_tp` and `gr_tplink`, twelve in the fine
   time stamps (seven in `gr_fine`, five on the lines that the feature added
   to `gr_wilk`, `gr_xdom`, `gr_colmgr` and `gr_evb`), eleven
@@ -487,7 +487,8 @@ step therefore leaves to the simulator.
   `gr_ped` and `gr_xdom` and one to `gr_tp`), thirteen killed by the
   `cfg`, `tabcrc`, `ped` and `xdom` runs and two proved equivalent. Three
   more rows were drawn from the whole of `gr_cfg` for those that the
-  readback signatures removed. Each row is killed by its recorded test, proved equivalent
+  readback signatures removed, and three from the end of a cut map in the
+  map reader of `gr_evb`, all three killed by the `evb` runs. Each row is killed by its recorded test, proved equivalent
   (`make mutants-eqy`) or, for two rows, waived with its reason. CI runs
   all of them.
 
