@@ -323,15 +323,15 @@ step therefore leaves to the simulator.
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Planted faults caught by the simulator twins of the proofs | 36 of 36, in 44 s | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
-| Layout of `gr_train_top` at full size, same figures | 72,276 cells, 11,830.5 µm², 42.3 % | --- | `make pnr` |
-| Routed nets and router DRC violations of each top | every net routed (193,749 and 70,021), 0 violations | all routed, 0 | `make pnr` |
+| Layout of `gr_train_top` at full size, same figures | 72,230 cells, 11,818.9 µm², 42.3 % | --- | `make pnr` |
+| Routed nets and router DRC violations of each top | every net routed (193,749 and 69,977), 0 violations | all routed, 0 | `make pnr` |
 | Worst slack of `gr_cont_top` at the slow corner (WC), core clock setup / hold, bunch clock setup / hold | +702.0 / +42.4 ps, +2,181.5 / +53.1 ps | 0 or more | `make pnr` |
 | Worst slack of `gr_cont_top` at the fast corner (BC), same order | +776.7 / +14.4 ps (pipeline of the pedestal table read in `gr_ped`), +2,405.5 / +14.2 ps (`o_sda_oe`) | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the slow corner (WC), same order | +778.3 / +46.3 ps, +2,283.5 / +46.9 ps | 0 or more | `make pnr` |
-| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,330.4 / +12.0 ps (address of the pedestal table RAM in `gr_ped`), +2,454.7 / +16.6 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the slow corner (WC), same order | +799.1 / +44.5 ps, +2,271.0 / +50.7 ps | 0 or more | `make pnr` |
+| Worst slack of `gr_train_top` at the fast corner (BC), same order | +1,307.4 / +9.8 ps (write enable of a train map RAM in `gr_evb`), +2,448.6 / +16.5 ps | 0 or more | `make pnr` |
 | Hold buffers of `gr_cont_top`, in all, then by the path each pads: to outputs (all on the bunch clock, each stable for 1 ns after the edge) / core registers and RAMs / bunch registers / from inputs (the interpolator data, held 150 ps) | 6,997 (3.5 % of the cells): 6,121 / 443 / 0 / 433 | --- | `make pnr` |
-| Hold buffers of `gr_train_top`, same figures | 2,527 (3.5 % of the cells): 2,333 / 194 / 0 / 0 | --- | `make pnr` |
-| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 249 s and `gr_train_top` in 38 s on a loaded machine | proved | `make pnr` (`make equiv` alone) |
+| Hold buffers of `gr_train_top`, same figures | 2,543 (3.5 % of the cells): 2,331 / 212 / 0 / 0 | --- | `make pnr` |
+| Routed netlist of each top against its RTL, RAM macros compared at their pins | proved equal, `gr_cont_top` in 148 s and `gr_train_top` in 37 s | proved | `make pnr` (`make equiv` alone) |
 | Synthesized netlists from unknown values: `cont_top/smoke`, `cont_top/fine_random`, `cont_top/gain_random`, `cont_top/sig_load` (both compares enabled under readout load) and `train_top/smoke` and `train_top/sig_resets` (both compares enabled, each reset in mid-pass) against the model, control, link and interpolator outputs known after the minimum reset | all six pass on the netlists of the present RTL | pass | `make gates` (outside CI) |
 | Murphi models: column ownership, crossing clear, token chain with the drop of a cut map ahead of the next map | 3 of 3 with no error found, 265 s for the three on a loaded machine | no error within 5 minutes each | `make model` (outside CI) |
 
@@ -585,8 +585,8 @@ step therefore leaves to the simulator.
   edge near a rising core edge, where the coarse count is chosen. The
   `fine_*` runs cover that choice.
 - Hold at the fast corner passes by only 14.2 ps in `gr_cont_top` and
-  12.0 ps in `gr_train_top`, close to the hold repair margin of 10 ps
-  (`make pnr`). The router leaves about
+  9.8 ps in `gr_train_top` (into the write enable of a train map RAM),
+  close to or just under the hold repair margin of 10 ps (`make pnr`). The router leaves about
   14 ps after global routing, and the extracted figures after detailed
   routing come out lower. Earlier layouts passed by as little as 4.9 ps,
   and one missed by 1.8 ps on `o_tp_data[21]`, so another layout can miss.
