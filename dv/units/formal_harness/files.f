@@ -17,6 +17,8 @@ rtl/core/gr_fine_place.sv
 rtl/core/gr_fine_store.sv
 rtl/core/gr_fine_done.sv
 rtl/core/gr_wilk_drain.sv
+rtl/core/gr_evb_obuf.sv
+rtl/core/gr_evb_map_reader.sv
 rtl/bx/gr_cfg_tmr.sv
 rtl/bx/gr_cfg_sig_compare.sv
 dv/formal/formal_afifo.sv
@@ -30,6 +32,7 @@ dv/formal/formal_fine.sv
 dv/formal/formal_wilk_drain.sv
 dv/formal/formal_cfg_tmr.sv
 dv/formal/formal_cfg_sig.sv
+dv/formal/formal_map_reader.sv
 dv/units/formal_harness/tb_formal_harness.sv
 dv/units/formal_harness/tb_formal_chain.sv
 dv/units/formal_harness/tb_formal_tplink.sv
@@ -38,3 +41,4 @@ dv/units/formal_harness/tb_formal_fine_wide.sv
 dv/units/formal_harness/tb_formal_wilk_drain.sv
 dv/units/formal_harness/tb_formal_cfg_tmr.sv
 dv/units/formal_harness/tb_formal_cfg_sig.sv
+dv/units/formal_harness/tb_formal_map_reader.sv
