@@ -169,7 +169,9 @@ module formal_dchain
     end
   end
 
-  // Offer a map only while the chip drops no cut map, as the train sequencer does
+  // Offer a map only while the chip drops no cut map, as the train sequencer does.
+  // The FIFO words stay free, so a drop may also end at an eof word before the
+  // map's last announced word, as the core's end of a cut map does.
   always_comb begin
     if (hard_rst_n) begin
       for (int chip = 0; chip < CHIPS; chip++) assume (!i_map_valid[chip] || !dropping[chip]);
