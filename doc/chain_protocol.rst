@@ -89,6 +89,13 @@ then ahead, and the next map can follow behind them. A long map sends the
 same record as a two-word map, so the model chooses it at the edge that cuts
 the record.
 
+The core of the design ends a cut map with one word that carries ``eof`` a
+few bunch clocks after the drop starts, so the drop ends during the readout
+unless a soft-reset handshake holds it. A cut two-word map, whose rest is
+already in the FIFO, gives that case in the model. The long map gives the
+drops that end only after the readout, which the design reaches through a
+held drop alone, and it is kept because it only widens the search.
+
 Properties
 ----------
 

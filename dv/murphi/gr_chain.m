@@ -483,7 +483,9 @@ end;
 -- chain is read out, or make the two-word map that chip 0 cuts at this edge
 -- a long map. A long map has more words than the model's behind them, which
 -- stay in the train map. It sends the same record as a two-word map, so the
--- choice can wait until the cut. daq: 0 wait, 1 next acquisition step, 2
+-- choice can wait until the cut. The core ends a cut map with one eof word
+-- a few edges after the drop starts, as a cut two-word map does here, and the
+-- long map adds the drops that outlast the readout. daq: 0 wait, 1 next acquisition step, 2
 -- raise start-readout, 3 a second token while chip 0 holds the first. The
 -- next train starts once every chip has read out its map.
 ruleset request: 0..2 * NCHIP do
