@@ -2300,6 +2300,13 @@ assertions fails on a deliberate bug.
        a lasting fault counted once, a resume forgets the previous pass
      - unbounded (k-induction, depth 6)
      - 1 s
+   * - ``formal_map_reader``
+     - ``gr_evb_map_reader`` with its output buffer, 2 channels, 2 columns,
+       a model of the map RAM
+     - ``p_busy``, ``p_quiet``, ``p_word``, ``p_no_read``,
+       ``p_drop_bound``, ``p_progress``, with 11 invariants
+     - unbounded (k-induction, length 1)
+     - 7 s
 
 The run times are from three runs of ``make formal`` with ``FORMAL_JOBS``
 set to three jobs each, on the eight-core machine while other jobs were
@@ -2308,8 +2315,9 @@ running. ``formal_tplink`` was timed alone the same way
 which took 288 s of processor time. ``formal_fine`` is
 the longest job. ``formal_wilk_drain`` was timed alone, at 3 s and 2.6 s of
 processor time, and ``formal_cfg_tmr`` and ``formal_cfg_sig`` alone at about
-1.2 s of processor time each. The target was not timed with all fourteen
-jobs at once.
+1.2 s of processor time each, and ``formal_map_reader`` alone at 7 s
+and 6.7 s of processor time. The target was not timed with all fifteen jobs
+at once.
 
 Accept order
 ~~~~~~~~~~~~
@@ -2817,6 +2825,59 @@ and ``cfg_sig_1``) drive the same harnesses with random inputs for 20,000
 cycles. The twin of the register uses the real copy flop and flips a copy
 with a short force and release.
 
+Train map reader
+~~~~~~~~~~~~~~~~
+
+``formal_map_reader`` takes ``gr_evb_map_reader`` of the train build at 2
+channels and 2 columns, with its 4-word output buffer. The harness holds a
+model of the map RAM with the timing of ``gr_evb`` (one edge for the
+registered request, one for the read). The map, its RAM contents, the start,
+the drop level, the abort, the reset and the uplink ready are free. The map
+starts only on an idle reader and is held while ``o_busy`` is high, as the
+writer ensures. The harness counts the words issued and the words taken by
+the FIFO in each map, and notes a drop when ``i_drop`` rises while the
+reader still issues words of the map and this cycle's issue is not the map's
+own eof.
+
+.. list-table:: Map reader properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Check
+   * - ``p_busy``
+     - ``o_busy`` is high from the start to the word with ``eof`` that the
+       FIFO takes, so every map ends with exactly one such word.
+   * - ``p_quiet``
+     - No word is offered and no RAM read is made outside a map.
+   * - ``p_word``
+     - Every word taken is the map's word of its place (header, end of
+       event, BCID words, then time and charge words per column) up to the
+       eof. After a drop, the word after those already issued is
+       ``{sof 0, eof 1, data 0}``. A rise while idle or after the map's own
+       eof is no drop, so that map and the next are checked whole.
+   * - ``p_no_read``
+     - No RAM read follows the cycle of a drop.
+   * - ``p_drop_bound``
+     - With ready high from the drop on, the eof word leaves within 4 edges.
+   * - ``p_progress``
+     - With ready high, a word leaves at least every 4 edges while a map is
+       open.
+
+The invariants ``q_item``, ``q_s1``, ``q_s2`` and ``q_buffer`` tie the issue
+side, the two RAM stages and the buffer to the harness's word count.
+``q_stall`` and ``q_drop_time`` give the edges still needed by the next word
+and by the eof of a cut map. The proof closes at length 1. It runs on
+``bitwuzla``, which was about ten times faster than ``yices`` on a draft of
+the harness.
+
+The simulator twin ``tb_formal_map_reader`` (run ``map_reader_1``) drives
+the harness at 4 channels and 3 columns for 20,000 cycles, with ready high
+for long stretches. It fails if it saw no whole map, no cut map, no cut map
+with ready high throughout, no rise while idle, no rise after the own eof,
+no rise in the cycle of the own eof or no reset. Seed 1 gave 504 whole and
+231 cut maps, and the longest end of a cut map took the full 4 edges.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -2849,7 +2910,8 @@ turn. A bounded run of that harness at its small
 size, which no target runs, shows them as failed properties at steps 8, 9
 and 14. The four drain faults leave ``formal_wilk_drain`` unproved, because
 its induction step fails, on ``p_gain`` and ``p_flags``, ``p_other``,
-``p_flags`` and ``p_count`` in turn.
+``p_flags`` and ``p_count`` in turn. The two map reader faults leave
+``formal_map_reader`` unproved, on ``q_item`` and ``p_no_read``.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -2946,6 +3008,13 @@ its induction step fails, on ``p_gain`` and ``p_flags``, ``p_other``,
    * - ``count_at_end``
      - a column end in AUTO counts a low pick
      - ``a_count``
+   * - ``cut_at_own_eof``
+     - a rise of the drop in the cycle of the map's own eof still ends the
+       map with a second eof word
+     - ``a_quiet``
+   * - ``read_after_cut``
+     - the end word of a cut map makes a RAM read
+     - ``a_no_read``
 
 Equivalence of the routed netlists
 ----------------------------------
