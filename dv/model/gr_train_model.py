@@ -67,10 +67,17 @@ RESET_SYNC_BUNCHES = 2
 # Events closer than this to a predicted chain or conversion boundary make a case ambiguous
 MARGIN = 24
 
-# Map words that the chain reader may hold ahead of the line when it closes a record, and bunch clocks from the
-# last dropped word of a cut map to the end of CONVERSION
+# Map words that the chain reader may hold ahead of the line when it closes a record, words of the uplink FIFO,
+# bunch clocks after the release of the line by which the dropping of a cut map has ended, and bunch clocks from
+# the last dropped word to the end of CONVERSION
 READ_AHEAD_WORDS = 2
+UPLINK_FIFO_WORDS = 16
+DROP_BUNCHES = 24
 DROP_TO_END_BUNCHES = 4
+
+# Bunch clocks from the release of the line by the chip before the one a wait is for to the first bunch of the
+# stimulus after that wait
+WAIT_RESUME_BUNCHES = 3
 
 # Bunches from a STOP on the pins to the end of its soft-reset handshake at the latest: 8 to see the
 # STOP and 12 for the handshake
@@ -429,7 +436,10 @@ class Chip:
         self.conv_fall = None
         self.conv_end = None
         self.drop = None
+        self.drop_words = None
+        self.drop_release = None
         self.drop_waits = []
+        self.drop_chains = []
         self.map = None
         self.map_lost = False
         self.sreset_flag = False
@@ -753,7 +763,10 @@ class Chip:
         if self.drop is None or self.drop[1] + DROP_TO_END_BUNCHES <= self.conv_end:
             return
         earliest, latest = self.drop
-        if earliest > self.conv_end + MARGIN:
+
+        # Count the wait only when the drop surely outlasts the latest end of the conversion on its own. A drop
+        # lasts 24 bunch clocks at most, so MARGIN would leave no case that waits.
+        if earliest > self.conv_end:
             self.drop_waits.append((number, earliest, latest))
         self.model.note(f"chip {self.index} train {number}: conversion ends once the cut map is dropped, "
                         f"between bunches {earliest} and {latest}")
@@ -1030,15 +1043,19 @@ class Chip:
     def drop_rest(self, bunch, record, sent):
         """First and last bunch in which the dropping of the words a cut record left out can end.
 
-        The chip drops one word per bunch clock once the record is closed. It closes the record at the edge where
-        the first word left out would start, having read up to READ_AHEAD_WORDS words ahead, and starts to drop
-        at its end-readout at the latest.
+        From the edge after the release of the line the chip drops one word per bunch clock up to eof. The core
+        puts eof behind the words it has already issued, so at most DROP_BUNCHES words are dropped. The full
+        uplink FIFO is dropped at least, unless fewer words are left beyond those the reader holds ahead.
         """
         left = len(record.words) - sent
-        closed = bunch + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * sent
-        earliest = closed - WORD_BITS * READ_AHEAD_WORDS + left - READ_AHEAD_WORDS
-        latest = bunch + record.bits() + LAST_BIT_TO_NEXT_TOKEN + left
-        self.drop = (earliest, latest)
+        fewest = max(0, min(left - READ_AHEAD_WORDS, UPLINK_FIFO_WORDS))
+        self.drop_words = (fewest, min(left + 1, DROP_BUNCHES))
+        self.retime_drop(bunch + TOKEN_TO_FIRST_BIT + record.bits(), bunch + TOKEN_TO_FIRST_BIT + record.bits())
+
+    def retime_drop(self, first, last):
+        """Place the drop after a release of the line between these bunches."""
+        self.drop = (first + self.drop_words[0], last + self.drop_words[1])
+        self.drop_release = last
 
 
 # Model of the chain
@@ -1163,6 +1180,10 @@ class TrainModel:
             self.note(f"bunch {bunch}: token while the chain is busy", ambiguous=True)
             return
         self.chain = {"next": 0, "at": bunch, "exact": True}
+        for chip in self.chips:
+            if chip.drop is not None and chip.drop[0] > bunch:
+                chip.drop_chains.append(bunch)
+                self.note(f"bunch {bunch}: token while chip {chip.index} still drops the rest of a cut map")
 
     def step_chain(self, bunch, force_to=None):
         """Pass the token along the chain up to this bunch (or up to a chip, or to the end)."""
@@ -1384,6 +1405,7 @@ class TrainModel:
                 self.note(f"bunch {bunch}: wait for a token that is not on its way", ambiguous=True)
                 return
             self.step_chain(bunch, force_to=chip_index)
+            self.retime_drops(bunch, chip_index)
             self.chain["exact"] = True
             if self.holder is not None:
                 record = self.holder[1]
@@ -1393,6 +1415,21 @@ class TrainModel:
         elif what == "readout":
             if self.chain is not None:
                 self.step_chain(bunch, force_to="all")
+                self.retime_drops(bunch, len(self.chips))
+
+    def retime_drops(self, bunch, upto):
+        """Drops of the records that ended while the stimulus held at this wait.
+
+        The chip before chip `upto` released the line at most WAIT_RESUME_BUNCHES before the stimulus went on.
+        Every chip before it released the line at least one no-map record earlier, so its drop is over.
+        """
+        for chip in self.chips[:upto]:
+            if chip.drop is None or chip.drop_release < bunch:
+                continue
+            if chip.index == upto - 1:
+                chip.retime_drop(bunch - WAIT_RESUME_BUNCHES, bunch)
+            else:
+                chip.drop = (min(chip.drop[0], bunch), min(chip.drop[1], bunch))
 
 
 # Outputs

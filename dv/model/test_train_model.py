@@ -194,20 +194,42 @@ class TrainTest(unittest.TestCase):
 
     def test_drop_delays_conversion_end(self):
         print("test: a train converted while a cut map is still dropped ends its conversion after the drop")
-        hits = [f"{2050 + 10 * index} disc 0 {index} 20 40" for index in range(4)]
-        lines = ["0 acq 0", "0 conv 1", "2 wr 0 2c 2 0064 2000", "2010 acq 1"] + hits + [
-            "2200 acq 0", "2220 conv 0", "2224 conv 1", "2240 wait conv", "2250 token", "2410 acq 1", "2450 acq 0",
-            "2462 conv 0", "2466 conv 1", "2700 token", "2701 wait readout", "2800 end 1000"]
+        hits = [f"{3050 + 10 * index} disc 1 {index} 20 40" for index in range(4)]
+        lines = ["0 acq 0", "0 conv 1", "2 wr 1 2a 4 00640000 3000", "3010 acq 1"] + hits + [
+            "3200 acq 0", "3220 conv 0", "3224 conv 1", "3240 wait conv", "3250 token", "3402 acq 1", "3404 acq 0",
+            "3406 conv 0", "3410 conv 1", "3500 token", "3501 wait readout", "3600 end 1000"]
         model = run_lines(lines)
-        first = model.records[0]
-        self.assertEqual((first.cut_high, len(first.words), first.bits()), (3, 4 * 73, 96))
-        left = 4 * 73 - 3
-        latest = 2250 + 96 + 2 + left
-        self.assertEqual([(number, end) for number, _earliest, end in model.chips[0].drop_waits], [(1, latest)])
-        self.assertEqual(model.chips[0].pins["chip_sat"][-1], (latest + DROP_TO_END_BUNCHES + MARGIN, 0))
-        self.assertEqual(model.chips[1].pins["chip_sat"][-1], (2462 + 6 + 4 + MARGIN, 0))
-        self.assertEqual(model.chips[1].drop_waits, [])
+
+        # Chip 1 takes the token at 3301 after the empty map of chip 0 and releases the line at 3398
+        cut = model.records[1]
+        self.assertEqual((cut.cut_high, len(cut.words), cut.bits()), (3, 4 * 73, 96))
+        release = 3301 + 1 + 96
+        earliest, latest = release + 16, release + 24
+        self.assertEqual(model.chips[1].drop_waits, [(1, earliest, latest)])
+        self.assertEqual(model.chips[1].pins["chip_sat"][-1], (latest + DROP_TO_END_BUNCHES + MARGIN, 0))
+        self.assertEqual(model.chips[0].drop_waits, [])
         self.assertEqual([record.eoe for record in model.records[2:]], [EOE_MARKER | 1] * 2)
+        self.assertEqual(model.ambiguous, [])
+
+        # A drop that may end before the conversion is not counted as a wait, and still holds the end
+        model = run_lines([line.replace("00640000", "00640006") for line in lines])
+        self.assertEqual(model.chips[1].drop_waits, [])
+        self.assertEqual(model.chips[1].pins["chip_sat"][-1], (3406 + 6 + 4 + 10 + MARGIN, 0))
+
+    def test_drop_after_wait(self):
+        print("test: a drop is timed from the end of a wait for the readout, and a token during it is noted")
+        hits = [f"{3050 + 10 * index} disc 1 {index} 20 40" for index in range(4)]
+        lines = ["0 acq 0", "0 conv 1", "2 wr 1 2a 4 00640000 3000", "3010 acq 1"] + hits + [
+            "3200 acq 0", "3220 conv 0", "3224 conv 1", "3240 wait conv", "3250 token", "3251 wait readout",
+            "3253 acq 1", "3255 acq 0", "3257 conv 0", "3261 conv 1", "3266 token", "3267 wait readout",
+            "3400 end 1000"]
+        model = run_lines(lines)
+        self.assertEqual(model.chips[1].drop_waits, [(1, 3251 - 3 + 16, 3251 + 24)])
+        self.assertEqual(model.chips[1].drop_chains, [])
+        self.assertTrue(any("token near the end of conversion" in text for text in model.ambiguous))
+        model = run_lines([line for line in lines if int(line.split()[0]) < 3253] + ["3256 token", "3257 wait readout",
+                                                                                     "3400 end 1000"])
+        self.assertEqual(model.chips[1].drop_chains, [3256])
         self.assertEqual(model.ambiguous, [])
 
     def test_wrong_phase(self):
