@@ -584,8 +584,8 @@ def case_train_no_map(scenario):
 
 @case(seed=40)
 def case_train_drop_token(scenario):
-    """A token in DONE while chips 0 and 3 still drop the rest of their cut maps, then a train that each of them
-    must convert and read out whole."""
+    """A token as soon as the chain is free, passed while chip 3 still drops the rest of a map cut after its
+    header, then a train that each chip must convert and read out whole."""
     scenario.prologue()
     scenario.write(0, "RESOLUTION", 8)
     scenario.write(0, "HOLD_LIMIT", 532)
@@ -594,7 +594,7 @@ def case_train_drop_token(scenario):
     # Cut chip 0's record after 30 of its 584 map words and chip 3's after its header
     bunch = scenario.train(scenario.cursor + 20, 200, [8, 0, 0, 8])
 
-    # Pass the next token as soon as the chain is free, while both chips still drop the rest of their maps
+    # Pass the next token as soon as the chain is free, while chip 3 still drops the rest of its map
     bunch = scenario.readout(bunch)
 
     # Convert three columns in each and read them at the default hold limit
@@ -604,56 +604,49 @@ def case_train_drop_token(scenario):
     bunch = scenario.train(scenario.cursor + 20, 200, [3, 0, 0, 3])
     scenario.cursor = bunch + 20
     scenario.end()
-    return {"records": 12, "readouts": 3, "columns": 22, "cut": [0, 3]}
+    return {"records": 12, "readouts": 3, "columns": 22, "cut": [0, 3], "drop_chains": {0: 0, 3: 1},
+            "whole": {0: [2], 3: [2]}}
 
 
 @case(seed=42)
 def case_train_drop_map(scenario):
-    """Trains converted while the rest of a cut map is still dropped, each read by a token three bunch clocks after
-    the fall of every o_chip_sat. Chip 0 alone first, at RESOLUTION 8, FE_SETTLE 2, ADC_SETTLE 1 and a hold limit
-    of 1,300 with five columns, then chips 1 to 3 with 12, 7 and 4 columns, ADC_SETTLE 0, 2 and 1 and hold limits
-    chosen so that their drops end together. Every second train of one column must be read out whole."""
+    """Trains in which chip 3 has no filled column, converted while chip 3 still drops the rest of a cut map and
+    read by a token three bunch clocks after the fall of every o_chip_sat. Each starts two bunch clocks after the
+    end of the readout that cut the map, at RESOLUTION 8, FE_SETTLE 2 and ADC_SETTLE 0 to 2 in chip 3, with one
+    column in each of chips 0 to 2. The cut maps hold 5, 12, 7 and 4 columns and lose all but 78, 44, 18 and 10
+    map words."""
     scenario.prologue()
-    columns = [5, 12, 7, 4]
-    settle = [1, 0, 2, 1]
-    limit = 1300
-    first_limits = [limit] + [hold_limit_for(words) for words in aligned_words(columns[1:], 10)]
-
-    # Set the resolution, FE_SETTLE, ADC_SETTLE and the hold limit of the first trains
+    chain = DropChain(scenario)
+    rounds = [(5, 78, 0, 1), (12, 44, 1, 0), (7, 18, 2, 0), (4, 10, 0, 1)]
     for chip in range(CHIPS):
         scenario.write(chip, "RESOLUTION", 8)
-        scenario.write(chip, "FE_SETTLE", 2 | settle[chip] << 16 | first_limits[chip] << 32, nbytes=6)
+        scenario.write(chip, "FE_SETTLE", 2, nbytes=2)
+    chain.settle = [REG["ADC_SETTLE"][3]] * 3 + [0]
 
-    # Chip 0 alone: 78 of its 365 map words sent, then one column converted while the other 287 are dropped
-    token = drop_trains(scenario, scenario.cursor + 20, {0: columns[0]}, acquired=20)
-
-    # Place the second train from the record lengths rather than after a wait, so that the stimulus keeps time
-    # with the drop
-    chain = chain_bunches([columns[0], 0, 0, 0], [limit] * CHIPS)
-    token = drop_trains(scenario, token + chain + 3, {0: 1})
-    bunch = scenario.wait_readout(token + 1)
-
-    # Chips 1 to 3, whose hold limits go back to 1,300 for the second train during a long acquisition
-    start = bunch + 20
-    scenario.cursor = start + 40
-    for chip in range(1, CHIPS):
-        scenario.write(chip, "HOLD_LIMIT", limit)
-    token = drop_trains(scenario, start, dict(enumerate(columns[1:], 1)))
-    chain = chain_bunches([0] + columns[1:], first_limits)
-    token = drop_trains(scenario, token + chain + 3, {1: 1, 2: 1, 3: 1})
-    bunch = scenario.wait_readout(token + 1)
-    scenario.cursor = bunch + 20
-    for chip in range(CHIPS):
-        scenario.read(chip, "CNT_TRUNCATED", 2)
+    # Each round: the cut train, and as soon as the DAQ allows a train converted while chip 3 drops
+    held = []
+    whole = []
+    for columns, sent, settle, others in rounds:
+        chain.configure(3, settle, hold_limit_for(sent))
+        fall = chain.train(scenario.cursor + 20, [0, 0, 0, columns]) + 4
+        wait = chain.convert(fall, [0, 0, 0, columns])
+        records, end = chain.token(wait + 2)
+        scenario.writer.comment(f"{drop_note(records)}, then a train with {others} column in chips 0 to 2 and "
+                                f"ADC_SETTLE {settle} in chip 3")
+        fall = held_train(chain, end + 2, [others] * 3 + [0])
+        wait = chain.convert(fall, [others] * 3 + [0])
+        _records, end = chain.token(wait + 2)
+        held.append(chain.records[3] - 1)
+        if others:
+            whole.append(chain.records[3] - 1)
+        scenario.cursor = end + 20
+    scenario.read(3, "CNT_TRUNCATED", 2)
     scenario.end()
-    return {"records": 16, "readouts": 4, "columns": sum(columns) + 4, "cut": [0, 1, 2, 3],
-            "drop_waits": {0: [1], 1: [3], 2: [3], 3: [3]}, "drops_together": [1, 2, 3],
-            "whole": {0: [1], 1: [3], 2: [3], 3: [3]},
-            "counters": {(chip, "CNT_TRUNCATED"): 1 for chip in range(CHIPS)}}
-
-
-def map_words(columns):
-    return columns * (1 + COLUMN_WORDS)
+    intent = chain.intent()
+    intent.update({"drop_waits": {0: [], 1: [], 2: [], 3: held}, "maps": {3: held},
+                   "whole": {chip: whole for chip in range(3)},
+                   "counters": {(3, "CNT_TRUNCATED"): len(rounds)}})
+    return intent
 
 
 def hold_limit_for(words):
@@ -661,49 +654,23 @@ def hold_limit_for(words):
     return HOLD_ROOM + TOKEN_TO_FIRST_BIT + HEADER_BITS + WORD_BITS * (words - 1) + WORD_BITS // 2
 
 
-def chain_bunches(columns, limits):
-    """Bunch clocks from the token into the first chip to the token out of the last one."""
-    return sum(HEADER_BITS + WORD_BITS * min(map_words(count), hold_words(limit)) + EOE_BITS
-               + TOKEN_TO_FIRST_BIT + LAST_BIT_TO_NEXT_TOKEN for count, limit in zip(columns, limits))
-
-
-def aligned_words(columns, last):
-    """Map words that each chip of a run of adjacent chips sends, so that the rest of every cut map is dropped by
-    the same bunch clock, the last chip sending `last` words.
-
-    A chip that sends w of its m map words closes its record 17 + 16 w bunch clocks after its token and then
-    drops m - w words, one per bunch clock, and the next chip takes the token 51 + 16 w bunch clocks after it.
-    """
-    passed = HEADER_BITS + EOE_BITS + TOKEN_TO_FIRST_BIT + LAST_BIT_TO_NEXT_TOKEN
-    words = [last]
-    for here, after in zip(reversed(columns[:-1]), reversed(columns[1:])):
-        words.insert(0, map_words(here) - map_words(after) - passed - (WORD_BITS - 1) * words[0])
-    if not all(0 < sent < map_words(count) for sent, count in zip(words, columns)):
-        raise ValueError(f"no cut of {columns} columns drops them together: {words} words")
-    return words
-
-
-def drop_trains(scenario, start, hits, acquired=12):
-    """A train with hits per chip (columns, one to three channels each, every other bunch from BCID 4), start-
-    conversion falling two bunches after start-acquisition, and the token three bunch clocks after the fall of
-    every o_chip_sat. Returns the bunch of the token."""
-    scenario.add(start, "acq 1")
-    usable = start + 2 + 4
-    for chip, count in hits.items():
+def held_train(chain, rise, columns, first=4):
+    """The shortest train that the DAQ can start at this bunch, with hits every third bunch from `first` bunches
+    after the rise (FE_SETTLE 2 by default); returns the fall of start-conversion."""
+    scenario = chain.scenario
+    scenario.add(rise, "acq 1")
+    last = rise + 2
+    for chip, count in enumerate(columns):
         for index in range(count):
-            channels = scenario.rng.sample(range(CHANNELS), 1 if chip == 0 else scenario.rng.randint(1, 3))
-            scenario.hit(usable + 2 * index, chip, channels)
-    fall = max(scenario.cursor, start + acquired)
-    scenario.add(fall, "acq 0")
-    scenario.add(fall + 2, "conv 0")
-    scenario.add(fall + 6, "conv 1")
+            channels = chain.rng.sample(range(CHANNELS), chain.rng.randint(1, 3))
+            charges = [chain.rng.randint(*LOW_VALUES) for _channel in channels]
+            scenario.hit(rise + first + 3 * index, chip, channels, charges, charges)
+            last = max(last, rise + first + 3 * index)
 
-    # The wait holds the stimulus until every o_chip_sat is low, so the token two stimulus bunches after it is
-    # taken at the third bunch edge after the fall
-    scenario.add(fall + 8, "wait conv")
-    scenario.add(fall + 10, "token")
-    scenario.cursor = fall + 11
-    return fall + 10
+    # The last hit may fall in the second bunch after acquisition, and conversion starts once it is decided
+    scenario.add(max(rise + 3, last - 1), "acq 0")
+    scenario.cursor = max(scenario.cursor, last + 4)
+    return max(rise + 5, last + 3)
 
 
 def sreset_case(scenario, value):
@@ -1422,15 +1389,10 @@ class DropChain:
 
 
 def drop_note(records):
-    """Cut records of a token, and about how many words each chip still has to drop at the chain end."""
+    """Cut records of a token."""
     cut = [f"chip {chip} {columns} columns cut after {sent} of {words} words"
            for chip, columns, sent, words, _end in records if columns is not None and sent < words]
-    chain_end = records[-1][4]
-    left = [f"chip {chip} {words - sent - (chain_end - end)}" for chip, _columns, sent, words, end in records
-            if words - sent > chain_end - end]
-    if not cut:
-        return "no record cut"
-    return ", ".join(cut) + (f" (words still to drop at the chain end, about: {', '.join(left)})" if left else "")
+    return ", ".join(cut) if cut else "no record cut"
 
 
 def random_hold(rng, low=50, high=1400):
@@ -1444,21 +1406,23 @@ def random_hold(rng, low=50, high=1400):
 def drop_round(chain, number, kind, last):
     """One round: a train cut by the hold limits, a short train as soon as the DAQ allows, and its token.
 
-    Chip 0 drops the rest of its map in every round, because only the first chip on the chain gets the
-    token within a few bunch clocks of the fall of o_chip_sat. With kind "map" that token reads the short
-    train. With "no_map" an earlier token reaches chip 0 while its conversion still waits for a long
-    ADC_SETTLE. With "bunch" or "core" that soft reset of chip 0 ends its drop before the short train.
+    Chip 3 drops the rest of its map in every round, because only the last chip on the chain releases the line
+    within a few bunch clocks of the end of the readout. With kind "map" that token reads the short train. With
+    "no_map" an earlier token passes chip 3 while its conversion waits for a long ADC_SETTLE. With "core" the
+    soft reset of chip 3 reaches it while it sends the end-of-event word of its cut record, which leaves nothing
+    to drop. With "bunch" the STOP of that reset comes just after the end of the readout, so that the reset may
+    reach chip 3 before its drop has ended.
     """
     scenario, rng = chain.scenario, chain.rng
 
-    # Columns of each chip in both trains; chip 3 also drops in some rounds
-    first = [rng.choice(UNSPLIT_COLUMNS[3:]), 0, 0, 0]
-    second = [rng.choice((0, 1, 1, 2)), 0, 0, 0]
+    # Columns of each chip in both trains; chip 0 also drops in some rounds
+    first = [0, 0, 0, rng.choice(UNSPLIT_COLUMNS[3:])]
+    second = [0, 0, 0, rng.choice((0, 1, 1, 2))]
     if kind in ("bunch", "core"):
-        first[0] = rng.randint(14, 16)
-    elif kind == "map" and chain.hold[3] <= 1400 and rng.random() < 0.5:
-        first[3] = rng.choice(UNSPLIT_COLUMNS)
-        second[3] = rng.randint(0, 1)
+        first[3] = rng.randint(14, 16)
+    elif kind == "map" and chain.hold[0] <= 1400 and rng.random() < 0.5:
+        first[0] = rng.choice(UNSPLIT_COLUMNS)
+        second[0] = rng.randint(0, 1)
 
     # Train cut by the hold limits
     start = max(scenario.cursor + 20, chain.free + 2)
@@ -1469,25 +1433,32 @@ def drop_round(chain, number, kind, last):
     text = f"round {number} ({kind}): {drop_note(records)}"
 
     if kind in ("bunch", "core"):
-        # Reset chip 0 while it drops: the write starts after the token and its STOP comes after the chain end
-        _chip, _columns, sent, words, chip_end = records[0]
-        stop = max(end + MARGIN + rng.randint(0, 100), token + 2 + i2c_write_stop(1))
-        if stop > chip_end + words - sent - 200:
-            raise ValueError(f"round {number}: soft reset at bunch {stop} after the drop of chip 0")
-        after = scenario.soft_reset(0, kind, stop - i2c_write_stop(1))
-        chain.flagged[0] = True
-        text += f", {kind} soft reset of chip 0 {stop - chip_end} bunch clocks after its record"
-        rise = after + rng.randint(0, 3)
+        # The write starts after the token, so that its STOP keeps time with the chain
+        release = end - LAST_BIT_TO_NEXT_TOKEN
+        if kind == "core":
+            # Keep the STOP clear of the chain end and let the reset reach chip 3 before the release
+            low, high = release - EOE_BITS + 1, min(release - SRESET_BUNCHES, end - MARGIN)
+        else:
+            low, high = end + 1, end + 6
+        low = max(low, token + 2 + i2c_write_stop(1))
+        if low > high:
+            raise ValueError(f"round {number}: no room for the soft reset of chip 3 before bunch {high}")
+        stop = rng.randint(low, high)
+        after = scenario.soft_reset(3, kind, stop - i2c_write_stop(1))
+        chain.flagged[3] = True
+        text += f", {kind} soft reset of chip 3 with its STOP {stop - release} bunch clocks after its release"
+        rise = max(after, end + 2) + rng.randint(0, 3)
     else:
         scenario.add(token + 1, "wait readout")
-        rise = token + 2 + rng.randint(0, 3)
+        rise = token + 2 + (rng.randint(0, 3) if any(second) else 0)
 
-    # Short train as soon as the DAQ allows
-    fall = chain.train(rise, second, extra=rng.randint(0, 1)) + rng.randint(4, 8)
+    # Short train as soon as the DAQ allows; without a filled column it converts while chip 3 still drops
+    fall = held_train(chain, rise, second, first=FE_SETTLE + 2) + (rng.randint(0, 2) if any(second) else 0)
     if kind == "no_map":
-        early = fall + rng.randint(3, 40)
-        records, end = chain.token(early, converting=[0])
-        wait = chain.convert(fall, second, wait=max(end + 2, fall + chain.settle[0] + 3))
+        # The early token finds chips 0 to 2 converted and chip 3 still waiting for ADC_SETTLE
+        early = fall + max(chain.settle[:3]) + 4 + MARGIN + rng.randint(1, 20)
+        records, end = chain.token(early, converting=[3])
+        wait = chain.convert(fall, second, wait=max(end + 2, fall + chain.settle[3] + 3))
         text += f"; token {early - fall} bunch clocks after the fall of start-conversion"
     else:
         wait = chain.convert(fall, second)
@@ -1505,24 +1476,26 @@ def drop_round(chain, number, kind, last):
 def case_train_drop_random(scenario):
     """Rounds of a train whose records are cut by random hold limits, a short train of random size as soon as
     the DAQ allows, and its token 0 to 10 bunch clocks after every o_chip_sat has fallen: map records, a
-    no-map record for a token in CONVERSION, and bunch and core soft resets during the drop."""
+    no-map record for a token in CONVERSION, and a core and a bunch soft reset of the dropping chip."""
     low_prologue(scenario)
     chain = DropChain(scenario)
     rng = scenario.rng
-    chain.configure(3, rng.randint(0, 2), rng.randint(50, 300))
+    chain.configure(0, rng.randint(0, 2), rng.randint(50, 300))
 
-    # Chip 0 takes new settings in every round, written while the chain reads the round before
+    # Chip 3 takes new settings in every round, written while the chain reads the round before
     kinds = ["map", "map", "core", "no_map", "map", "bunch", "map"]
     for number, kind in enumerate(kinds):
         settle = rng.randint(*LATE_SETTLE) if kind == "no_map" else rng.randint(0, 2)
         if kind in ("bunch", "core"):
-            hold = rng.randint(1000, 1400)
+            hold = rng.randint(1300, 1400)
         else:
             hold = random_hold(rng, high=600 if kind == "no_map" else 1400)
-        chain.configure(0, settle, hold)
+        chain.configure(3, settle, hold)
         drop_round(chain, number, kind, number == len(kinds) - 1)
     scenario.end()
-    return chain.intent()
+    intent = chain.intent()
+    intent["drop_waits"] = {0: [], 3: [1, 9]}
+    return intent
 
 
 @case(seed=44)
@@ -1783,6 +1756,15 @@ def check_case(name, model, intent):
             if len(record.words) != words or (record.cut_low, record.cut_high) != (sent, sent):
                 problems.append(f"chip {chip} record {index}: {record.cut_low} to {record.cut_high} of "
                                 f"{len(record.words)} map words sent, intended {sent} of {words}")
+    for chip, indices in intent.get("maps", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        for index in indices:
+            if records[index].eoe >> 26 & 1 or records[index].eoe & TRUNCATED:
+                problems.append(f"chip {chip} record {index} not the map of its train")
+    for chip, count in intent.get("drop_chains", {}).items():
+        if len(model.chips[chip].drop_chains) != count:
+            problems.append(f"chip {chip}: {len(model.chips[chip].drop_chains)} tokens while it surely drops, "
+                            f"intended {count}")
     for key, bit in (("conv_fault", CONV_FAULT), ("ped_stale", PED_STALE)):
         if key not in intent:
             continue
