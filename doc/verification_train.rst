@@ -235,11 +235,18 @@ edge. While the stimulus waits, its bunch count holds, so an output that
 changes during a wait is unknown until the wait has ended. The model also
 leaves a level unknown where the specification does not fix it, such as
 ``o_chip_sat`` during conversion. After a record cut by the hold limit, the
-rest of its map is dropped at one word per bunch clock, from at most two
-words before the cut to the record's end-readout plus one bunch clock per
-word left out. Because the next conversion ends only after the drop,
-``o_chip_sat`` and ``o_pwr_adc`` of the next train stay unknown until four
-bunch clocks after the latest end of the drop. ``o_busy`` rises for the first acquired
+rest of its map is dropped at one word per bunch clock from the edge after
+the release of the line. The model lets the drop end once the 16 words of
+the full uplink FIFO are dropped (fewer when fewer words are left beyond the
+two that the reader holds ahead), and at the latest 24 bunch clocks after
+the release. A record that ends while the stimulus waits for the readout is
+taken as released in the last three bunch clocks of the wait when it is the
+last one on the chain, and as dropped during the wait otherwise. Because the
+next conversion ends only after the drop, ``o_chip_sat`` and ``o_pwr_adc``
+of the next train stay unknown until four bunch clocks after the latest end
+of the drop. A train counts as converted during a drop only when the
+earliest end of the drop comes after the latest end of its own conversion.
+``o_busy`` rises for the first acquired
 bunch with a valid hit, which includes BCID 0 and 1 and a vetoed bunch but
 not the two bunches after acquisition whose columns are still opened.
 
@@ -347,20 +354,24 @@ including its conversion fault and stale-pedestal bits.
        token that passes every chip while its conversion waits for
        ``ADC_SETTLE``, after which the next token reads the maps
    * - ``drop_token``
-     - maps of eight columns cut by the hold limit after 30 map words and
-       after the header, a second token in DONE while the rest of each map
-       is dropped, then a train of three columns per chip that converts
+     - maps of eight columns cut by the hold limit after 30 map words in
+       chip 0 and after the header in chip 3, a second token as soon as the
+       chain is free, which passes chips 0 to 2 while chip 3 still drops the
+       rest of its map, then a train of three columns per chip that converts
        within its bound and is read out whole
    * - ``drop_map``
-     - Trains of one column are converted while the rest of a cut map is
-       still dropped, and each is read out by a token three bunch clocks
-       after the fall of every ``o_chip_sat``. Chip 0 runs alone first, at
-       8 bits with ``FE_SETTLE`` 2, ``ADC_SETTLE`` 1 and a hold limit of
-       1,300, and its five columns are cut after 78 of 365 map words. Chips
-       1 to 3 follow with 12, 7 and 4 columns, cut after 44, 18 and 10 map
-       words, and ``ADC_SETTLE`` 0, 2 and 1, so that their drops end in the
-       same bunch clock. Every map of one column must be read out whole,
-       because its conversion ends only once the drop has ended.
+     - Four maps of chip 3, the last chip of the chain, are cut after 78 of
+       365, 44 of 876, 18 of 511 and 10 of 292 map words at 8 bits. Three
+       bunch clocks after the end-readout of chip 3 a train starts whose
+       acquisition lasts three bunch clocks at ``FE_SETTLE`` 2. It has no
+       filled column in chip 3, with ``ADC_SETTLE`` 0, 1, 2 and 0. Chips 0
+       to 2 have one column in the first and the last of these trains. Chip
+       3 converts each train while it still drops the rest of its cut map,
+       and a token three bunch clocks after the fall of every
+       ``o_chip_sat`` must read the new map of every chip. Every conversion
+       is checked against 11,000 core cycles, which the cut trains of 12
+       columns stay below and a drop of the whole rest of a cut map would
+       exceed.
    * - ``sreset_bunch``
      - a bunch soft reset of chip 2 while chip 0 holds the token, and of
        chip 1 while it holds the token; the next train carries the soft-reset
@@ -426,15 +437,19 @@ including its conversion fault and stale-pedestal bits.
        about 600 bunches into the conversion, while the seventh column
        converts, reads 1
    * - ``drop_random``
-     - seven rounds in which chip 0 (and chip 3 in some) sends a record cut
+     - seven rounds in which chip 3 (and chip 0 in some) sends a record cut
        by a random hold limit, with random column counts and
        ``ADC_SETTLE``, and then takes a train of zero to two columns as
        soon as the DAQ allows, whose token comes 0 to 10 bunch clocks after
-       every ``o_chip_sat`` has fallen, while chip 0 may still drop the rest
-       of its cut map; in one round a token reaches chip 0 in
-       ``CONVERSION`` while it drops, and two rounds end the drop with a
-       core and a bunch soft reset. Only the first chip of the chain takes
-       the token soon enough to meet the words still to be dropped.
+       every ``o_chip_sat`` has fallen. The trains without a filled column
+       (two rounds) convert while chip 3 still drops the rest of its cut
+       map. In one round a token passes chip 3 while its conversion waits
+       for a long ``ADC_SETTLE``. In another, a core soft reset reaches
+       chip 3 while it sends the end-of-event word of its cut record, which
+       leaves nothing to drop. The STOP of a bunch soft reset of chip 3
+       comes just after the end of a readout, so the reset can reach it
+       before its drop has ended. Only the last chip of the chain still
+       drops when the next train starts.
    * - ``drop_full``
      - full maps of 16 columns cut after at most 15 map words by hold
        limits of 50 to 300 bunch clocks, then as soon as the DAQ allows a
