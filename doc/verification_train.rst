@@ -507,6 +507,17 @@ same chip holds the token. It does not cover:
 * ``CNT_FRAMES``, and ``AQ_LEVEL`` and ``FREE_COLUMNS`` while the columns of a
   train are streamed and returned.
 
+A drop ends at most 24 bunch clocks after the release of the line, and every
+chip before the last one on the chain is followed by at least one record of
+51 bunch clocks. Only the last chip can therefore still drop when the next
+train starts, and no token reaches a chip while it drops. The top-level runs
+reach a conversion held by a drop and a chain passed while the last chip
+drops. A token in DONE or a token kept through a soft reset while the chip
+drops is reached only by the unit runs ``dchain/drop_no_map``,
+``dchain/drop_reset`` and ``dchain/drop_short_no_map``, and the rise of the
+drop in every state of the map reader only by ``evb/drop_train``. No cover
+point of ``dv/cover_points.txt`` counts drops.
+
 Automatic gain selection
 ------------------------
 
