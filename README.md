@@ -321,7 +321,8 @@ step therefore leaves to the simulator.
 | Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
 | Formal proof of the triplicated register with its group's upset count, 2 registers of 3 bits, upsets of any bits at any edges but never of two copies of one bit at once: the voted value is always the written one, a write loads all three copies, the copies disagree exactly in the bunch clock after an upset, and the group counts once for each edge with upsets, in the third bunch clock (the OR, the two flops and the counter step are a model in the harness) | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 36 of 36, in 44 s | all | `make formal-faults` (in CI) |
+| Formal proof of the train map reader at 2 channels and 2 columns: one eof word per map, the words in map order, no RAM read after the rise of the chain's drop, and the end word of a cut map within 4 edges with the FIFO ready | proved unbounded (k-induction), 7 s | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 38 of 38, in 16 s with two jobs | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 72,230 cells, 11,818.9 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (193,749 and 69,977), 0 violations | all routed, 0 | `make pnr` |
