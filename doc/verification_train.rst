@@ -451,11 +451,17 @@ including its conversion fault and stale-pedestal bits.
        before its drop has ended. Only the last chip of the chain still
        drops when the next train starts.
    * - ``drop_full``
-     - full maps of 16 columns cut after at most 15 map words by hold
-       limits of 50 to 300 bunch clocks, then as soon as the DAQ allows a
-       full memory at 12 bits near full scale in every chip, whose
-       conversion is checked against 139,000 core cycles while the rest of
-       each cut map is dropped; chip 3 reads its new map out whole
+     - Full memories at 12 bits near full scale are converted as soon as
+       the DAQ allows after maps cut by the hold limit, while the rest of
+       each cut map is dropped, and every conversion is checked against
+       139,000 core cycles. First every chip sends 16 columns cut after at
+       most 15 map words by hold limits of 50 to 300 bunch clocks, and
+       chip 3 reads its full memory out whole. Then chips 2 and 3 send 15
+       and 10 columns cut after a few map words, and last chip 3 alone
+       sends 16 columns of one hit every other bunch, cut after nine map
+       words by a hold limit of 195. Each of these full memories takes a
+       hit in almost every bunch from the bunch clock after the last
+       end-readout, and must be read out whole.
    * - ``drop_cut``
      - Maps of 1, 5, 10 and 16 columns in chip 3 are cut by the hold limit
        after the header, inside the BCID words, in the first, a middle and

@@ -1498,11 +1498,124 @@ def case_train_drop_random(scenario):
     return intent
 
 
+# Codes of every cell of a full memory that follows a cut map, and the bunches of its packed hits
+NEAR_FULL_SCALE = (3990, 4090)
+PACKED_BUNCHES = 20
+
+
+def near_full_scale(rng):
+    return exact_value(rng.randint(*NEAR_FULL_SCALE), 12)
+
+
+def sparse_train(chain, rise, chip):
+    """One hit on one channel in every other bunch until the 16 columns of one chip are filled; returns the fall
+    of start-acquisition."""
+    scenario, rng = chain.scenario, chain.rng
+    first = rise + FE_SETTLE + 4
+    bunches = [first + 2 * index for index in range(COLUMNS - 1)]
+
+    # Once 15 columns are committed the last one opens only in every other bunch, out of step with these hits
+    bunches.append(bunches[-1] + 3)
+    for bunch in bunches:
+        scenario.hit(bunch, chip, [rng.randrange(CHANNELS)], [rng.randint(*LOW_VALUES)], [rng.randint(*LOW_VALUES)])
+    fall = bunches[-1] + 4
+    scenario.add(rise, "acq 1")
+    scenario.add(fall, "acq 0")
+    scenario.cursor = max(scenario.cursor, fall + 10)
+    return fall
+
+
+def packed_train(chain, rise, chips):
+    """A full memory near full scale in each of these chips, with hits in almost every bunch, even channels in
+    even bunches and odd channels in odd ones; returns the fall of start-acquisition."""
+    scenario, rng = chain.scenario, chain.rng
+    for chip in chips:
+        for channel in range(CHANNELS):
+            scenario.amdef(rise, chip, channel, near_full_scale(rng), near_full_scale(rng))
+    first = rise + FE_SETTLE + 4
+    for index in range(PACKED_BUNCHES):
+        # Leave out the bunch after the 16th column, whose hit is blind or dropped depending on the edge, which the
+        # model cannot tell
+        if index == COLUMNS:
+            continue
+        for chip in chips:
+            channels = rng.sample(range(index % 2, CHANNELS, 2), rng.randint(1, 4))
+            scenario.hit(first + index, chip, channels, [near_full_scale(rng) for _channel in channels],
+                         [near_full_scale(rng) for _channel in channels])
+    fall = first + PACKED_BUNCHES + 3
+    scenario.add(rise, "acq 1")
+    scenario.add(fall, "acq 0")
+    scenario.cursor = max(scenario.cursor, fall + 10)
+    return fall
+
+
+def full_after_cut(chain, cut, holds, sparse=False):
+    """Maps cut after a few words by small hold limits, then a full memory in the same chips from the bunch clock
+    after the chain end, read out whole; returns the cut and full records of each chip for the intent."""
+    scenario, rng = chain.scenario, chain.rng
+    chips = sorted(cut)
+    default = REG["HOLD_LIMIT"][3]
+
+    # Set small hold limits, taken at the rise of the cut train
+    for chip in chips:
+        scenario.write(chip, "HOLD_LIMIT", holds[chip])
+    columns = [cut.get(chip, 0) for chip in range(CHIPS)]
+    start = scenario.cursor + 20
+
+    # Bring the stored values back down, so that the cut train converts in a few bunch clocks a column
+    for chip in chips:
+        for channel in range(CHANNELS):
+            scenario.amdef(start, chip, channel, rng.randint(*LOW_VALUES), rng.randint(*LOW_VALUES))
+    if sparse:
+        fall = sparse_train(chain, start, chips[0]) + 3
+    else:
+        fall = chain.train(start, columns) + rng.randint(4, 8)
+    wait = chain.convert(fall, columns)
+
+    # Restore the default hold limits before the token, so that the rise of the full train takes them
+    scenario.cursor = wait + 1
+    for chip in chips:
+        scenario.write(chip, "HOLD_LIMIT", default)
+    token = scenario.cursor + rng.randint(0, 10)
+    for chip in chips:
+        chain.hold[chip] = holds[chip]
+    cut_indices = {chip: chain.records[chip] for chip in chips}
+    records, end = chain.token(token)
+    for chip in chips:
+        chain.hold[chip] = default
+    scenario.add(token + 1, "wait readout")
+
+    # Fill every column from the bunch clock after the last end-readout
+    rise = token + 2 + rng.randint(0, 3)
+    fall = packed_train(chain, rise, chips) + 3
+    wait = chain.convert(fall, [COLUMNS if chip in cut else 0 for chip in range(CHIPS)])
+
+    # Count the words of each cut map still to drop at the fall of start-conversion
+    left = {chip: words - sent - (end - chip_end) - (fall - token - 1)
+            for chip, _columns, sent, words, chip_end in records if chip in cut}
+    if min(left.values()) <= 0:
+        raise ValueError(f"cut maps dropped before the full memory converts: {left}")
+    token = wait + 1 + rng.randint(0, 10)
+    full_indices = {chip: chain.records[chip] for chip in chips}
+    full_records, _end = chain.token(token)
+    scenario.add(token + 1, "wait readout")
+    scenario.cursor = token + 20
+    words = ", ".join(f"chip {chip} {count}" for chip, count in left.items())
+    scenario.writer.comment(f"cut train: {drop_note(records)}; words still to drop at the fall of start-conversion of "
+                            f"the full train, about: {words}; full train: {drop_note(full_records)}")
+    return ({(chip, cut_indices[chip]): cut[chip] for chip in chips},
+            {chip: [full_indices[chip]] for chip in chips})
+
+
 @case(seed=44)
 def case_train_drop_full(scenario):
-    """Full maps of 16 columns cut early by small hold limits, then, as soon as the DAQ allows, a full memory at
-    12 bits near full scale in every chip, whose conversion must end within its bound while the rest of each cut
-    map is dropped; chip 3 reads its new map out whole."""
+    """Full memories at 12 bits near full scale, each converted as soon as the DAQ allows after a map cut by a
+    small hold limit, while the rest of the cut map is dropped, and read out whole.
+
+    First every chip with 16 columns cut by hold limits of 50 to 300, chip 3 alone reading its full memory.
+    Then chips 2 and 3 with 15 and 10 columns, and last chip 3 alone with 16 columns of one hit each, every other
+    bunch, cut by a hold limit of 195.
+    """
     low_prologue(scenario)
     chain = DropChain(scenario)
     rng = scenario.rng
@@ -1535,8 +1648,19 @@ def case_train_drop_full(scenario):
     scenario.add(token + 1, "wait readout")
     scenario.writer.comment(f"cut train: {text}; full train: {drop_note(records)}")
     scenario.cursor = token + 20
+    cut_maps, full_maps = {}, {3: [chain.records[3] - 1]}
+
+    # Cut chips 2 and 3, the last on the chain, so that few records follow while they drop
+    middle = full_after_cut(chain, {2: 15, 3: 10}, {2: rng.randint(70, 300), 3: rng.randint(70, 300)})
+
+    # Cut chip 3 alone after nine map words
+    last = full_after_cut(chain, {3: COLUMNS}, {3: 195}, sparse=True)
+    for cuts, fulls in (middle, last):
+        cut_maps.update(cuts)
+        for chip, indices in fulls.items():
+            full_maps.setdefault(chip, []).extend(indices)
     scenario.end(400000)
-    return chain.intent()
+    return {**chain.intent(), "cut_maps": cut_maps, "full_maps": full_maps}
 
 
 from gr_train_model import CORE_PER_BUNCH, DROP_TO_END_BUNCHES, HOLD_MIN, PIN_SLACK  # noqa: E402
@@ -1765,6 +1889,18 @@ def check_case(name, model, intent):
         if len(model.chips[chip].drop_chains) != count:
             problems.append(f"chip {chip}: {len(model.chips[chip].drop_chains)} tokens while it surely drops, "
                             f"intended {count}")
+    for (chip, index), columns in intent.get("cut_maps", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        record = records[index] if index < len(records) else None
+        if record is None or len(record.columns) != columns or not record.eoe & TRUNCATED:
+            problems.append(f"chip {chip} record {index} not a map of {columns} columns cut by the hold limit")
+    for chip, indices in intent.get("full_maps", {}).items():
+        records = [record for record in model.records if record.chip == chip]
+        for index in indices:
+            record = records[index] if index < len(records) else None
+            if (record is None or len(record.columns) != COLUMNS or record.eoe & TRUNCATED
+                    or record.cut_low != len(record.words)):
+                problems.append(f"chip {chip} record {index} not a whole map of {COLUMNS} columns")
     for key, bit in (("conv_fault", CONV_FAULT), ("ped_stale", PED_STALE)):
         if key not in intent:
             continue
