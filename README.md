@@ -263,9 +263,8 @@ runs read. It runs beside the builds and before the first run.
 A run listed in `dv/known_issues.txt` as `<unit>/<run-name>  <reason>` is
 reported as KNOWN-FAIL and does not fail the target. Use `<unit>/verilator` for
 a unit whose Verilator build or run is known to fail, and
-`<unit>/verilator/<run-name>` for one Verilator run. The list holds
-`train_top/drop_full` at present (see Known issues), which the coverage
-step therefore leaves to the simulator.
+`<unit>/verilator/<run-name>` for one Verilator run. The list is empty at
+present.
 
 ## Measured results
 
@@ -367,12 +366,14 @@ step therefore leaves to the simulator.
   `gr_train_top` on one chain and one I2C bus with a DAQ model, checks that
   at most one chip drives the line in every bunch clock, and compares each
   chip's record bit by bit with the train model, the fault flags of the
-  end-of-event word included. Its 43 runs cover random
+  end-of-event word included. Its 44 runs cover random
   trains, a full memory, saturation with a veto in the bunch of a new hit,
   comparator faults, resolution changes between trains, suppression, the hold
-  limit, a token while the rest of a cut map is dropped, tokens a few bunch
-  clocks after the fall of `o_chip_sat` while cut maps are still dropped
-  (directed, at random with soft resets, and behind a full map),
+  limit, trains converted while the last chip still drops the rest of a
+  cut map and tokens a few bunch clocks after the fall of `o_chip_sat`
+  (directed, at random with soft resets, and full memories behind cut maps
+  of 10 to 16 columns), maps cut at every point of the map and followed at
+  once by the next train,
   wrong-phase edges,
   chips without a map, each soft reset alone in every phase (also while the
   conversion waits for `ADC_SETTLE`) and while a chip holds the token, `i_rst_n` in a train, a random
@@ -501,14 +502,15 @@ step therefore leaves to the simulator.
   record of the overflow FIFO behind the records beyond it that it counts.
   A machine busier than that can stop it without an answer, which fails
   the step.
-- A train of the full memory at 12 bits that converts while the rest of a
-  cut full map is still read out of the train map misses the conversion
-  bound: `train_top/drop_full` measures 163,250 to 207,797 core cycles in
-  its four chips, against at most 139,000. The next map is written only
-  after the last word of the cut map has entered the uplink FIFO, and the
-  chip drops those words at one per bunch clock, so the conversion waits
-  for up to about 1,170 bunch clocks. The run is listed in
-  `dv/known_issues.txt`.
+- The train model takes a rise of `i_start_acq` in the bunch clock right
+  after the last `o_end_readout` of the chain for a wrong-phase edge, while
+  the Train phases table of the specification accepts it there (DONE is
+  entered at the end-readout pulse). The drop runs therefore start the next
+  train one bunch clock later, and no run checks the RTL in that bunch
+  clock.
+- The train model does not hold a bunch soft reset until the chip has
+  passed the token, so no train run places the STOP of such a reset during
+  a record that is still being read out.
 - No run reaches the guard of the chain readout that keeps a cut map's own
   late header from being taken by the next record (it needs the FIFO read
   side stalled just after a release). Its assertion
