@@ -305,7 +305,7 @@ present.
 | Worst setup slack of `gr_cont_top`, core clock 384 MHz, ASAP7 slow corner with RAM macros | +15.4 ps (placement flag in `gr_fine_hist`) | 0 or more | `make synth` (outside CI) |
 | Worst setup slack of `gr_cont_top`, bunch clock 40 MHz, same run | +2,215.1 ps | 0 or more | `make synth` |
 | Cells of `gr_cont_top` after synthesis | 175,997 (38,764 registers, two fakeram7_256x34, two fakeram7_128x64, one fakeram7_2048x39) | --- | `make synth` |
-| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +462.6 ps (statistics accumulator of `gr_ped`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
+| Worst setup slack of `gr_train_top`, core clock 384 MHz, same corner | +365.2 ps (ramp range register of `gr_wilk`) | 0 or more | `make synth SYNTH_TOP=gr_train_top` (outside CI) |
 | Worst setup slack of `gr_train_top`, bunch clock 5 MHz, same run | +2,293.5 ps | 0 or more | `make synth SYNTH_TOP=gr_train_top` |
 | Cells of `gr_train_top` after synthesis | 64,156 (15,997 registers, three fakeram7_256x34, two fakeram7_128x64) | --- | `make synth SYNTH_TOP=gr_train_top` |
 | Triplicated registers kept after synthesis | 706 bits in three copies each in `gr_cont_top`, 683 in `gr_train_top` (640 and 617 before the readback signatures added `CRC_CTRL` and both references) | three copies | `make tmr-check` after `make synth` (add `SYNTH_TOP=gr_train_top` for the train top) |
