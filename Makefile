@@ -514,6 +514,10 @@ gates:
 # Give SIMULATOR_ONLY= to run every line.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
+# Processor seconds of each coverage run. The runs of the configuration unit
+# come close to 600 on a fully loaded machine.
+COVERAGE_RUN_LIMIT ?= 1500
+
 coverage:
 	@$(call require,$(VERILATOR))
 	@$(call require,$(VERILATOR_COVERAGE))
@@ -522,7 +526,7 @@ coverage:
 	@status=0; \
 	$(PYTHON) scripts/units.py --build-dir $(COVERAGE_DIR) --models-dir $(MODELS_DIR) verilate $(UNITS) \
 	  --all-runs --coverage $(if $(SIMULATOR_ONLY),--simulator-only $(SIMULATOR_ONLY)) \
-	  --jobs $(JOBS) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
+	  --jobs $(JOBS) --timeout $(COVERAGE_RUN_LIMIT) --verilator "$(VERILATOR_BUILD) --coverage-line" || status=1; \
 	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --minimum $(COVERAGE_MIN) \
 	  $(if $(SIMULATOR_ONLY),--simulator-only $(SIMULATOR_ONLY)) \
 	  --verilator-coverage $(VERILATOR_COVERAGE) $(UNITS) || status=1; \

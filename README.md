@@ -251,7 +251,8 @@ Each line of the unit's `tests.txt` is one run (`<run-name> <tb-top> <seed>
 simulator exits with 0 and its log holds a PASS line and no FAIL line. Logs are
 written to `build/test/<unit>/<run-name>.log`. The runner prints the wall time
 and processor seconds of every run, build and model hook. A run that takes
-more than 600 processor seconds (`SIM_TIMEOUT` for the simulator), or four
+more than 600 processor seconds (`SIM_TIMEOUT` for the simulator, 1,500 for
+the instrumented runs of `make coverage`, `COVERAGE_RUN_LIMIT`), or four
 times as long in wall time, fails as a time-out. The limit counts processor
 time, so that a loaded machine does not stop a run that a free one finishes. Give `BUILD=build/<name>` to
 keep your outputs apart from other runs in the same tree. A unit folder may
