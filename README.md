@@ -213,15 +213,18 @@ and prints a line when it starts and when it ends, with its result, wall
 time and processor seconds. A failed step does not stop the others, and at
 the end `make ci` prints the log of every failed step and fails. On this
 project's machine (eight cores, 23 GiB) the last `make ci`, run by
-`.ci/run` on a clean clone with an empty `HOME`, took 3,190 s and 23,542
-processor seconds on eight slots (coverage 11,822, test 8,057, formal
-2,251, mutant proofs 670), against 1,437 s and 10,903 processor seconds in
-the run before. It failed two steps, which were mended after it: the
-coverage merge lacked the data of the known failure `train_top/drop_full`,
-which is now left to the simulator, and mutant M032c lost its moved line.
-The coverage merge of that run's data with the new list and
-`make mutants-unit UNIT=fcmd` then passed. Earlier whole runs on the same kind of machine, while other jobs ran
-on it, took up to 20,210 processor seconds. `make ci JOBS=2` was started
+`.ci/run` on a clean clone with an empty `HOME`, took 3,356 s and 25,716
+processor seconds on eight slots (coverage 13,189, test 9,255, formal
+2,092, mutant proofs 507), against 3,190 s and 23,542 processor seconds in
+the run before. It failed only the coverage step, whose instrumented runs
+`cfg/cont_all`, `cfg/cont_random_start`, `train_top/drop_cut` and
+`train_top/drop_full` ended at the 600-second limit that applied then. The
+limit of those runs is now 1,500 seconds (`COVERAGE_RUN_LIMIT`), and
+`drop_full` and `drop_cut` (746 and 1,030 processor seconds in Verilator)
+are left to the simulator. With that, the two `cfg` runs (667 and 660
+processor seconds) passed alone, and the coverage merge of their data with
+the rest of that run passed.
+`make ci JOBS=2` was started
 once on a fresh clone of commit 4fe6858, before the readback signatures,
 and was stopped before it ended, so no two-slot total is given. The figure
 is over the processor-time limit (see Known issues). `make help` lists the
@@ -314,15 +317,15 @@ present.
 | RTL branch coverage, same runs | 100 % (1,469 of 1,469) | 90 % | `make coverage` |
 | Cover points of the test plan, corner cases at both tops included | 296 of 296 reached, same data counted again with the 15 points of the configuration unit's signature runs added to the plan, among them one for every run case of the fine time stamps at the top, the gain selection points of both tops and of the conversion and configuration units, and 28 points of the readback signatures in the `cfg`, `tabcrc`, `tp` and `xdom` runs | all | `make coverage` |
 | Formal proofs: FIFO order and no loss, column states, soft-reset handshake, column release and streaming, one chain driver and a bounded end-readout | 6 of 6 proved unbounded, 1 to 129 s each | all proved | `make formal` (in CI) |
-| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 1,456 s in the last `make ci`, 683 s in the one before | proved | `make formal` |
+| Formal proofs: events in accept order with consecutive numbers, 4-slot accept queue, 2-entry overflow FIFO, latency up to 3, window up to 1 | proved unbounded (k-induction), 1,457 s in the last `make ci`, 1,456 s in the one before | proved | `make formal` |
 | Formal proofs: events in accept order with consecutive numbers, 16-slot accept queue and 8-entry overflow FIFO as built | proved to depth 10 from reset (38 s) and to depth 54 from a full accept queue (45 s), bounded | proved | `make formal` |
 | Formal proof of the trigger-primitive link at full size: one word per bunch, a data word only from the entry tagged t − L and never twice, the BCID of its bunch | proved unbounded (k-induction), 2 to 10 s | proved | `make formal` |
 | Formal proof of the fine stamp store with its placement and completion, 2 columns, 2 hit registers, a write queue of 4: a stamp goes only into a column its bunch owns, an entry is valid only if written after the column's last message, and no stamp is written into a column after its drain has read it | proved unbounded (k-induction), 396 s on a loaded machine | proved | `make formal` |
 | Formal proof of the conversion drain at 2 channels: the charge is the code of the bank that the gain bit names, the pick follows the rule of each mode over every code and flag value, the flags follow the picked gain, and the low-gain count follows the low picks of AUTO | proved unbounded (k-induction), 3 s | proved | `make formal` |
 | Formal proof of the triplicated register with its group's upset count, 2 registers of 3 bits, upsets of any bits at any edges but never of two copies of one bit at once: the voted value is always the written one, a write loads all three copies, the copies disagree exactly in the bunch clock after an upset, and the group counts once for each edge with upsets, in the third bunch clock (the OR, the two flops and the counter step are a model in the harness) | proved unbounded (k-induction), 1 s | proved | `make formal` |
 | Formal proof of the signature compare at 32 bits, every input free: a pass equal to the reference or after a right pass never declares a fault, two compared passes in a row with the same wrong value always declare, a fault counts only on the change from matching to faulty, and a resume or a cleared enable forgets the previous pass | proved unbounded (k-induction), 1 s | proved | `make formal` |
-| Formal proof of the train map reader at 2 channels and 2 columns: one eof word per map, the words in map order, no RAM read after the rise of the chain's drop, and the end word of a cut map within 4 edges with the FIFO ready | proved unbounded (k-induction), 7 s | proved | `make formal` |
-| Planted faults caught by the simulator twins of the proofs | 38 of 38, in 16 s with two jobs | all | `make formal-faults` (in CI) |
+| Formal proof of the train map reader at 2 channels and 2 columns: one eof word per map, the words in map order, no RAM read after the rise of the chain's drop, and the end word of a cut map within 4 edges with the FIFO ready | proved unbounded (k-induction), 12 s in the last `make ci` | proved | `make formal` |
+| Planted faults caught by the simulator twins of the proofs | 38 of 38, in 46 s in the last `make ci` | all | `make formal-faults` (in CI) |
 | Layout of `gr_cont_top` at full size: cells without fill, area of cells and macros, utilization | 200,541 cells, 31,417.7 µm², 42.6 % | --- | `make pnr` (outside CI) |
 | Layout of `gr_train_top` at full size, same figures | 72,230 cells, 11,818.9 µm², 42.3 % | --- | `make pnr` |
 | Routed nets and router DRC violations of each top | every net routed (193,749 and 69,977), 0 violations | all routed, 0 | `make pnr` |
@@ -498,7 +501,7 @@ present.
 ## Known issues
 
 - The unbounded accept-order proof at the small size (`formal_l1m_order_small`)
-  took 1,456 s in the last `make ci` and 683 s in the one before, against
+  took 1,457 s in the last `make ci` and 1,456 s in the one before, against
   the 1,800 s limit of `make formal`, because its invariants place every stored
   record of the overflow FIFO behind the records beyond it that it counts.
   A machine busier than that can stop it without an answer, which fails
@@ -548,8 +551,8 @@ present.
   (`make synth`).
 - `make ci` is far above its processor-time limit of 7,200 s, which a
   two-core machine needs to finish it within two hours. Its last whole run
-  took 23,542 processor seconds in 3,190 s on eight slots (`make ci` by
-  `.ci/run`), the run before it 10,903 in 1,437 s, and earlier runs while
+  took 25,716 processor seconds in 3,356 s on eight slots (`make ci` by
+  `.ci/run`), the runs before it 23,542 in 3,190 s and 10,903 in 1,437 s, and earlier runs while
   other jobs shared the machine took from 19,039 to 23,678.
   The best figure before the readback signatures was 14,780 processor
   seconds (`make ci`, eight slots). Leaving 16 more top-level runs to the simulator in the coverage
